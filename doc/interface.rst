@@ -1,0 +1,187 @@
+.. ============================================================================
+.. interface.rst : ports, registers and ordering rules of asb_top
+.. ============================================================================
+
+###########################
+Assabet-FEC Interface
+###########################
+
+1 Design
+========
+
+``asb_top`` has a core clock domain (``i_clk``, 400 MHz) that holds the
+whole datapath, both client streams and the register file, and an APB clock
+domain (``i_pclk``) that holds only the APB4 slave. Both resets are
+synchronous and active low. The line format, the codes and the decoding
+rules are given in the Assabet-FEC Specification.
+
+2 Parameters
+============
+
+The build parameters are listed below. Every combination of the defaults
+with one option cleared is a shipped build.
+
+.. table:: Build parameters
+
+   ==============  =======  ==========================================================
+   Parameter       Default  Effect when cleared
+   ==============  =======  ==========================================================
+   ``CHASE_EN``    1        inner decoding is hard-decision SEC-DED
+   ``SCHED_EN``    1        one 400G channel, map fixed to 1x400G, no lending
+   ``HIST_EN``     1        decode-slot histograms and their registers removed
+   ``POOL_LANES``  48       not changed in a shipped build
+   ==============  =======  ==========================================================
+
+3 Ports
+=======
+
+All ports except the APB group are in the core clock domain. Inputs are
+sampled at the rising edge of their clock and outputs are driven from
+registers.
+
+.. table:: Ports of asb_top
+
+   ====================  =====  ======  =========================================================
+   Port                  Dir    Width   Description
+   ====================  =====  ======  =========================================================
+   ``i_clk``             in     1       core clock
+   ``i_rst_n``           in     1       core reset, synchronous, active low
+   ``i_pclk``            in     1       APB clock
+   ``i_presetn``         in     1       APB reset, synchronous, active low
+   ``i_rx_valid``        in     1       receive symbols valid; no ready, the line never stalls
+   ``i_rx_sym``          in     5120    160 symbols; symbol ``s`` is bits ``32s+31:32s`` as
+                                        {YQ, YI, XQ, XI}, each signed 8 bits
+   ``o_rx_tvalid``       out    1       receive stream valid
+   ``i_rx_tready``       in     1       receive stream ready
+   ``o_rx_tdata``        out    1280    client data, byte ``i`` in bits ``8i+7:8i``
+   ``o_rx_tkeep``        out    160     all ones except on the last beat of a packet
+   ``o_rx_tlast``        out    1       last beat of a block
+   ``o_rx_tdest``        out    2       channel
+   ``o_rx_tuser``        out    1       block uncorrectable, set on every beat of its packet
+   ``i_tx_tvalid``       in     1       transmit stream valid
+   ``o_tx_tready``       out    1       space for the channel named by ``i_tx_tdest``
+   ``i_tx_tdata``        in     1280    client data
+   ``i_tx_tkeep``        in     160     null bytes allowed anywhere
+   ``i_tx_tlast``        in     1       ignored
+   ``i_tx_tdest``        in     2       channel
+   ``o_tx_space``        out    16      free beats per channel, 4 bits each; 0 in soft reset
+   ``o_tx_valid``        out    1       transmit symbols valid
+   ``i_tx_ready``        in     1       transmit symbols accepted
+   ``o_tx_sym``          out    5120    160 symbols, same format as ``i_rx_sym``
+   ``i_psel``            in     1       APB select
+   ``i_penable``         in     1       APB enable
+   ``i_pwrite``          in     1       APB write
+   ``i_paddr``           in     12      byte address
+   ``i_pwdata``          in     32      write data
+   ``i_pstrb``           in     4       write strobes
+   ``i_pprot``           in     3       ignored
+   ``o_prdata``          out    32      read data
+   ``o_pready``          out    1       access complete
+   ``o_pslverr``         out    1       error
+   ``o_irq``             out    1       level interrupt, core clock domain
+   ====================  =====  ======  =========================================================
+
+4 Registers
+===========
+
+Registers are 32 bits wide at word addresses. Reserved bits read as zero
+and ignore writes. Byte strobes apply to RW fields. An access to an address
+not listed ends with PSLVERR.
+
+.. table:: Register map
+
+   ========  ==============  ====  ======================================================
+   Offset    Name            Type  Fields
+   ========  ==============  ====  ======================================================
+   0x000     ID              RO    0x41534246
+   0x004     BUILD           RO    [0] CHASE_EN, [1] SCHED_EN, [2] HIST_EN,
+                                   [10:8] number of channels, [21:16] pool lanes
+   0x008     MAP             RW    [1:0] channel map, reset 0
+   0x00C     STATUS          RO    [3:0] lock per channel, [8] map write refused
+                                   (sticky, cleared through MAP_CLR)
+   0x010     RX_RST          RW    [3:0] receive soft reset per channel, reset 0
+   0x014     TX_RST          RW    [3:0] transmit soft reset per channel, reset 0
+   0x018     SCALE           RW    [7:0] scale X, [15:8] scale Y, reset 0x2020
+   0x01C     SYNC            RW    [3:0] THR, reset 4; [11:8] LOCK, reset 2;
+                                   [19:16] UNLOCK, reset 3
+   0x020     INT_STATUS      W1C   bit ``8 ch + e`` per channel and event (table below)
+   0x024     INT_ENABLE      RW    same layout, reset 0
+   0x028     SNAPSHOT        WO    write 1 to bit 0 to capture every counter
+   0x02C     MAP_CLR         WO    write 1 to bit 0 to clear STATUS[8]
+   0x100     counters        RO    channel ``ch`` at ``0x100 + 0x40 ch`` (table below)
+   0x200     histograms      RO    channel ``ch``, bin ``b`` at ``0x200 + 0x40 ch + 4 b``
+   ========  ==============  ====  ======================================================
+
+The interrupt events of each channel are listed below. ``o_irq`` is high
+while any bit of INT_STATUS AND INT_ENABLE is set.
+
+.. table:: Interrupt events
+
+   ====  ==============================================
+   e     Event
+   ====  ==============================================
+   0     loss of frame
+   1     lock acquired
+   2     uncorrectable block delivered
+   3     program abandoned at a block event
+   4     tail decode skipped by the deadline
+   5     egress packet cut by overflow
+   6     transmit underrun
+   7     operation discarded as stale
+   ====  ==============================================
+
+Counters count from core reset and wrap. Each read returns the value
+captured by the last SNAPSHOT write. The counters of one channel are listed
+below by offset.
+
+.. table:: Counters per channel
+
+   ======  ==================  ==========================================================
+   Offset  Name                Counts
+   ======  ==================  ==========================================================
+   0x00    PREFEC_LO           bits changed by the inner decoder, low 32 bits
+   0x04    PREFEC_HI           same, high 16 bits
+   0x08    CORR_LO             bits toggled by the outer decoder in delivered rows, low
+   0x0C    CORR_HI             same, high 16 bits
+   0x10    UNCORR              delivered blocks with TUSER
+   0x14    SLOT_USED           pool cycles that issued for the channel
+   0x18    SLOT_LENT           own pool cycles given to another channel
+   0x1C    SLOT_BORROWED       other channels' pool cycles used
+   0x20    TAIL_REJECT         decodes rejected by the snapshot rule
+   0x24    DEC_FAIL            decodes the component decoder failed
+   0x28    ABANDON             programs abandoned at a block event
+   0x2C    TAIL_SKIP           tail decodes refused by the deadline
+   0x30    FLIP_STALL          cycles in which the flip-path share was full
+   0x34    EGR_DROP            packets cut by egress overflow
+   0x38    TX_UNDERRUN         transmit rows zero-filled
+   0x3C    TX_DISCARD          transmit beats discarded
+   ======  ==================  ==========================================================
+
+Histogram bin ``b`` (0 to 15) of a channel counts the block times in which
+the channel used ``16 b`` to ``16 b + 15`` pool cycles; bin 15 also counts
+every larger figure. Histograms are captured by SNAPSHOT as well. Without
+``HIST_EN`` their addresses end with PSLVERR.
+
+5 Ordering rules
+================
+
+Where two requests meet on one address or resource, the outcome is given
+below.
+
+.. table:: Ordering rules
+
+   ===============================================  =========================================================
+   Requests                                         Outcome
+   ===============================================  =========================================================
+   counter event and SNAPSHOT in the same cycle     the event counts towards the next snapshot
+   interrupt event and W1C of its bit, same cycle   the bit stays set
+   MAP write and a soft reset release               the write is checked against the resets in force in the
+                                                    core cycle in which it is applied
+   MAP write while a closing beat is pending        refused, STATUS[8] set
+   two flips on one bit                             both applied, in any order; the result is their XOR
+   toggle read-modify-write and readout, one bank   readout first; a write never targets the block being read
+   toggle read-modify-write and arrival clear       clear first; they never target the same block
+   crossing update and own clear, one codeword      clear, then XOR; the issue rule keeps them apart
+   lending and the owner, one pool cycle            the owner issues if it can
+   APB access during core reset                     PSLVERR, no effect
+   ===============================================  =========================================================

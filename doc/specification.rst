@@ -1,0 +1,553 @@
+.. ============================================================================
+.. specification.rst : Assabet-FEC functional specification
+.. ============================================================================
+
+##############################
+Assabet-FEC Specification
+##############################
+
+1 Design
+========
+
+Assabet-FEC is the forward error correction and framing subsystem of a 400G
+coherent DSP. It sits between carrier recovery and the client mapper. The
+line carries 160 dual-polarization 16QAM symbols per cycle at 400 MHz, which
+is 64 GBd and 1,280 coded bits per cycle. The inner code is a soft-decision
+extended Hamming (128,119) code. The outer code is a staircase code whose
+components are triple-error-correcting BCH(1020,990) codes over GF(2^10). The
+net rate after both codes is 448 Gb/s.
+
+The line is shared by up to four client channels, time-sliced per cycle by a
+calendar. Every channel carries its own superframe and its own staircase
+chain. The receive path decodes each channel in the syndrome domain over a
+window of six blocks, with a pool of 48 component decoders shared by all
+channels. The transmit path builds the same line format from client data.
+
+The ports and registers are given in the Assabet-FEC Interface document. This
+document defines the line format, the codes, the decoding rules that fix the
+output bit for bit, and the timing of every unit.
+
+2 Numbers
+=========
+
+The figures below follow from the codes and the line rate.
+
+.. table:: Fixed figures
+
+   ================================  =========================================
+   Quantity                          Value
+   ================================  =========================================
+   Coded bits per cycle              1,280 (160 symbols of 8 bits)
+   Hamming codewords per cycle       10
+   Information bits per cycle        1,190
+   Staircase row                     510 bits, 480 information and 30 parity
+   Staircase block                   510 rows
+   Row group                         7 rows, carried by 3 channel cycles
+   Superframe                        7 blocks, 3,570 rows, 1,530 channel cycles
+   Superframe overhead               128 bits (marker and descriptor)
+   Client bits per superframe        1,713,472
+   Block time                        218 4/7 channel cycles
+   ================================  =========================================
+
+A channel cycle (also called a tick) is a valid line cycle whose calendar
+slot belongs to the channel.
+
+3 Line format
+=============
+
+3.1 Bit order on the symbol bus
+-------------------------------
+
+Bit ``b`` (0 to 1,279) of a line cycle is carried by symbol ``s = b / 8``,
+field ``k = b % 8``, as listed below. Within an axis, label bit 0 is the sign
+bit and label bit 1 selects the outer or inner level.
+
+.. table:: Bits of a symbol
+
+   ===  ============  ===  ============
+   k    Field         k    Field
+   ===  ============  ===  ============
+   0    XI label 0    4    YI label 0
+   1    XI label 1    5    YI label 1
+   2    XQ label 0    6    YQ label 0
+   3    XQ label 1    7    YQ label 1
+   ===  ============  ===  ============
+
+Each axis uses Gray labels on four levels. The transmitter drives the levels
+given below as signed 8-bit samples, and the demapper assumes the same grid.
+
+.. table:: Gray 16QAM labels per axis
+
+   ==============  ===============  ================
+   Label (0, 1)    Level            Sample value
+   ==============  ===============  ================
+   (0, 0)          +3               +96
+   (0, 1)          +1               +32
+   (1, 1)          -1               -32
+   (1, 0)          -3               -96
+   ==============  ===============  ================
+
+Hamming word ``l`` (0 to 9) of a cycle occupies line bits ``128 l`` to
+``128 l + 127``. Word bit ``t`` is line bit ``128 l + t``.
+
+3.2 Inner code
+--------------
+
+The inner code is the extended Hamming (128,119) code, shortened from
+Hamming (255,247) with an overall parity bit. Word bits 0 to 118 carry
+information, bits 119 to 126 the Hamming parity and bit 127 the overall even
+parity. Each bit ``t`` has an 8-bit parity-check column ``h(t)``:
+
+* for an information bit ``j``, ``h(j)`` is the ``j``-th value, counting
+  from 0, in the increasing list of 8-bit values with two or more ones
+  (3, 5, 6, 7, 9, 10, 11, 12, 13, 14, 15, 17, and so on up to 175);
+* for parity bit ``119 + i``, ``h`` is the unit vector with bit ``i`` set.
+
+The Hamming syndrome of a word ``z`` is the XOR of ``h(t)`` over the bits set
+in ``z`` among bits 0 to 126, and the parity check is the XOR of all 128
+bits. Every column is distinct and nonzero, so a single error is located.
+Two errors give a nonzero syndrome with even overall parity, so they are
+detected. The minimum distance is therefore 4.
+
+SEC-DED decoding of a word ``z`` gives either a valid word or a failure:
+
+.. table:: SEC-DED decoding
+
+   ==================  ==============  ============================================
+   Syndrome            Overall parity  Result
+   ==================  ==============  ============================================
+   zero                even            ``z``
+   zero                odd             ``z`` with bit 127 inverted
+   unit vector e(i)    odd             ``z`` with bit 119 + i inverted
+   equal to h(j)       odd             ``z`` with bit j inverted
+   any other           odd             failure
+   nonzero             even            failure
+   ==================  ==============  ============================================
+
+3.3 Row group interleaver
+-------------------------
+
+Three consecutive channel cycles with ``sf_pos`` equal to ``3g``, ``3g+1``
+and ``3g+2`` form row group ``g`` (0 to 509 in a superframe). They carry 30
+Hamming words, numbered ``w = 10 c + l`` for cycle ``c`` of the group and
+word ``l`` of the cycle, and their 3,570 information bits are the seven rows
+``7g`` to ``7g+6`` of the superframe. Information bit ``j`` of word ``w``
+carries group position ``p = 30 j + w``. A position below 3,360 is
+information column ``p % 480`` of row ``p / 480`` of the group. A position
+``p`` of 3,360 or more is parity column ``480 + (p - 3360) % 30`` of row
+``(p - 3360) / 30``.
+
+Every word thus spreads 16 information bits and one parity bit over each of
+the seven rows, so an inner decoding error adds at most a few bits to any
+one staircase row. The interleaver is a fixed wiring and costs a double
+buffer of one row group per channel at each end.
+
+3.4 Superframe and overhead
+---------------------------
+
+Superframe row ``R`` (0 to 3,569) is row ``R % 510`` of block ``R / 510``.
+The overhead is 128 information bits in rows 0 to 3 of block 0, at
+information columns ``30 m`` and ``30 m + 1`` for ``m`` from 0 to 15. By the
+interleaver these are bits 0 to 63 of words 0 and 1 of the first cycle of
+the superframe. The marker is bit ``j`` of word 0 and the descriptor is bit
+``j`` of word 1, for ``j`` from 0 to 63, so both appear uncoded in symbols 0
+to 7 and 16 to 23 of that cycle.
+
+* The marker is the constant ``3B5F9C06A1E472D8`` (hexadecimal), bit ``j``
+  being bit ``j`` of the constant.
+* Descriptor bit ``d`` carries field ``f = d % 8``. Fields 0 and 1 are bits
+  0 and 1 of the channel map, fields 2 and 3 are bits 0 and 1 of the channel
+  number, and fields 4 to 7 are the inverses of fields 0 to 3.
+
+A receiver decodes each of the four descriptor bits by a vote of its 16
+copies (8 direct, 8 inverted). Nine or more votes decide the bit; a tie
+makes the descriptor invalid.
+
+Overhead bits are written at the framer, are not scrambled and are removed
+by the egress. All other information bits are client data. The client bit
+stream of a channel fills the information columns of each row in increasing
+order, row by row, skipping overhead positions.
+
+3.5 Scrambler
+-------------
+
+Every client bit is scrambled before staircase encoding. The scrambler
+sequence of superframe row ``R`` is the 480 output bits of a Fibonacci
+generator of x^31 + x^28 + 1 with a 31-bit state ``s``, started at
+``s = {7'h55, R[11:0], 12'hA5C}``. At each step the output is ``s[30] ^
+s[27]``, and ``s`` becomes ``{s[29:0], output}``. Output ``k`` (from 0) is
+XORed onto information column ``k``. Overhead columns are left clear. Every
+row therefore starts from a state that depends only on its place in the
+superframe, so an idle client or a client sending constant bytes still
+gives a random-looking line.
+
+3.6 Staircase code
+------------------
+
+Blocks ``B(j)`` of 510 by 510 bits are numbered per channel from a restart.
+Group ``G(j)`` is the 510 codewords formed by the rows of
+``[B(j-1) transposed | B(j)]``. Codeword ``c`` of ``G(j)`` holds bit
+``B(j-1)[i][c]`` at bit index ``i`` for ``i`` below 510, and bit
+``B(j)[c][i-510]`` at bit index ``i`` from 510 to 1,019. Bit index ``i``
+stands for the polynomial term ``x^(1019 - i)``, so the 30 parity bits of
+row ``c`` of ``B(j)`` (columns 480 to 509) are the coefficients of
+``x^29`` down to ``x^0``.
+
+The field GF(2^10) is built on the primitive polynomial x^10 + x^3 + 1 with
+``alpha`` a root. The generator is ``g(x) = m1(x) m3(x) m5(x)``, the product
+of the minimal polynomials of ``alpha``, ``alpha^3`` and ``alpha^5``:
+``g(x) = 0x50A91113`` in hexadecimal, bit ``k`` being the coefficient of
+``x^k``. It is BCH(1023,993) shortened by three. The parity of row ``c`` of
+``B(j)`` is the remainder of ``x^30 m(x)`` divided by ``g(x)``, where
+``m(x)`` holds the 990 information bits of codeword ``c``.
+
+The syndrome of a codeword is ``S = {S5, S3, S1}`` with ``Sk`` the sum over
+its set bits of ``alpha^(k (1019 - i))``. The position syndrome ``P(i)`` is
+the syndrome of a single one at bit index ``i``.
+
+3.7 Channel maps and calendar
+-----------------------------
+
+The calendar has four slots. The channel map assigns each slot to a channel
+as listed below, and the weight of a channel is its number of slots.
+
+.. table:: Channel maps
+
+   =====  ===============  ======  ======  ======  ======  ==========
+   Code   Map              Slot 0  Slot 1  Slot 2  Slot 3  Weights
+   =====  ===============  ======  ======  ======  ======  ==========
+   0      1x400G           0       0       0       0       4
+   1      2x200G           0       1       0       1       2, 2
+   2      1x200G+2x100G    0       1       0       2       2, 1, 1
+   3      4x100G           0       1       2       3       1, 1, 1, 1
+   =====  ===============  ======  ======  ======  ======  ==========
+
+The receive calendar advances on every valid receive cycle, and the
+transmit calendar on every accepted transmit cycle. A channel of weight 1
+or 2 starts every superframe in its lowest slot. In 1x400G, 1,530 is not a
+multiple of 4, so superframes start in slots 0 and 2 in turn.
+
+4 Receive front end
+===================
+
+4.1 Demapper
+------------
+
+For each axis sample ``v`` (signed, -128 to 127) the demapper forms the
+max-log metrics of the two label bits, in sample units:
+
+* ``f0 = v`` if ``|v| <= 64``, else ``2 v - 64 sign(v)``;
+* ``f1 = |v| - 64``.
+
+Each metric is scaled by the scale register of its polarization (X for XI
+and XQ, Y for YI and YQ, unsigned 8 bits) and quantized with rounding half
+away from zero and saturation:
+
+``LLR = sign(f) min(15, (|f| scale + 128) >> 8)``
+
+An LLR is a 5-bit two's complement value from -15 to +15. A positive LLR
+favours a 0 bit. The hard decision of an LLR is 1 when it is negative.
+
+4.2 Frame alignment
+-------------------
+
+The aligner works on the hard decisions of the LLRs. While no channel is
+locked, it compares the marker with the 64 hard decisions starting at each
+of the 160 symbol offsets of every cycle, including offsets whose 24
+symbols of marker and descriptor run into the next cycle. A candidate
+matches when at most ``SYNC.THR`` of the 64 bits differ and its descriptor
+is valid, names the configured map and names a channel of that map. The
+first match (lowest offset) fixes the rotation, and its cycle becomes the
+first slot of the named channel. In 1x400G the phase of the calendar is not
+checked.
+
+Once any channel is locked the rotation and the calendar phase are held,
+and each channel that is not locked checks for its marker only at symbol 0
+of its own cycles.
+
+Each channel has its own lock machine.
+
+.. table:: Lock machine
+
+   ========  ===================================  ==================================
+   State     Event                                Next
+   ========  ===================================  ==================================
+   HUNT      marker match for this channel        PRESYNC, count 1
+   PRESYNC   match at the next superframe start   count + 1, LOCKED at ``SYNC.LOCK``
+   PRESYNC   miss at the next superframe start    HUNT
+   LOCKED    match                                miss count cleared
+   LOCKED    miss                                 miss count + 1, HUNT at ``SYNC.UNLOCK``
+   any       receive soft reset                   HUNT
+   ========  ===================================  ==================================
+
+The chain of a channel restarts at the superframe whose marker completes
+the lock count. Every cycle of that superframe and after is tagged live,
+with the position ``sf_pos`` counting 0 to 1,529 through the superframe.
+The channel position keeps counting through loss of frame and hunt, so that
+the block in delivery can finish. Each channel has a 4-bit epoch that
+advances at loss of frame, at the rising edge of its receive soft reset and
+at a restart. A ``SYNC.LOCK`` or ``SYNC.UNLOCK`` of 0 counts as 1.
+
+4.3 Chase decoder
+-----------------
+
+Each of the ten words of a cycle is decoded from its 128 LLRs.
+
+1. The hard decision ``y`` and the reliability ``r(t) = |LLR(t)|`` are formed.
+2. The four least reliable positions are taken in order of increasing
+   reliability, ties going to the lower bit index: ``q0`` (least reliable)
+   to ``q3``.
+3. Test pattern ``k`` (0 to 15) is ``y`` with bit ``q(i)`` inverted for
+   every set bit ``i`` of ``k``. Each test pattern is SEC-DED decoded
+   (section 3.2).
+4. The metric of a valid candidate is the sum of ``r(t)`` over the bits in
+   which it differs from ``y``.
+5. The candidate of least metric wins, ties going to the lower ``k``. When
+   every pattern fails, the output is ``y``.
+
+The decoder outputs information bits 0 to 118 of the chosen word and the
+number of its 128 bits that differ from ``y`` (0 to 5). Without Chase, only
+pattern 0 is decoded, with the same failure rule.
+
+5 Staircase decoder
+===================
+
+5.1 Window
+----------
+
+For a channel whose newest complete block is ``B(n)``, the data memory
+holds ``B(n-5)`` to ``B(n)`` and the arriving block ``B(n+1)`` in seven
+block slots. Block ``B(j)`` is held in slot ``j % 7``, which is its block
+index in the superframe because every restart is at a superframe start. The
+exiting block ``B(n-6)`` shares its slot with ``B(n+1)``.
+
+Syndromes of groups ``G(n-5)`` to ``G(n+1)`` are held in seven group slots,
+``G(j)`` in slot ``j % 7``. The column parts of ``B(n+1)`` accumulate in a
+separate accumulator for ``G(n+2)``. The roles are named by their distance
+from the index ``a`` of the arriving block.
+
+.. table:: Group roles
+
+   =========  ==============  ==================  =========================================
+   Role       Group           Slot                Use
+   =========  ==============  ==================  =========================================
+   FIN        G(n+1)          a                   row syndromes added as B(n+1) arrives
+   G5         G(n)            a - 1               newest window group
+   G4 to G2   G(n-1)..G(n-3)  a - 2 to a - 4      window groups
+   G1         G(n-4)          a - 5               tail group
+   FROZEN     G(n-5)          a - 6               updated by crossings, never decoded
+   =========  ==============  ==================  =========================================
+
+5.2 Arrival
+-----------
+
+Row emission follows the tick of the channel. At each tick the emitter takes
+the oldest rows not yet emitted whose row group is complete, at most three,
+and never rows of two blocks. A row group is complete at the tick of its
+third cycle. The schedule depends only on ``sf_pos``.
+
+For each emitted row ``r`` of ``B(n+1)``:
+
+* the row is read from its slot for readout (it holds row ``r`` of the
+  exiting block), then the new row is written and its toggle row cleared;
+* its own syndrome is added to codeword ``r`` of the finishing group;
+* ``P(r)`` is added to codeword ``c`` of the accumulator for every set
+  column ``c``.
+
+The block event of ``B(n+1)`` follows the tick that emits its row 509. At
+the event:
+
+1. the uncorrectable flag of the exiting block ``B(n-5)`` is the OR of the
+   nonzero flags of the FROZEN and G1 groups;
+2. the FROZEN slot is loaded with the accumulator, which becomes the
+   finishing group of the next block, and the accumulator is cleared;
+3. ``a`` advances, so every role moves one slot.
+
+Syndromes are never recomputed after arrival. On a restart every group slot
+and the accumulator of the channel are cleared. Group ``G(0)`` after a
+restart lacks the columns of its missing predecessor and is never decoded.
+Blocks ``B(0)`` and ``B(1)`` after a restart are read out but not
+delivered, so the first delivered block is ``B(2)``.
+
+5.3 Decode program
+------------------
+
+Between two block events each channel runs one program of three passes.
+Each pass visits G1, G3, G5, G2, G4 in that order and skips a group that is
+not decodable (``G(0)`` or a group older than the restart). A group decode
+takes a snapshot of the nonzero flags of the group when it starts and
+issues every codeword whose flag is set. Lane ``l`` of the pool takes the
+codewords ``c`` with ``c % 48 = l`` in increasing order, one per issue
+cycle, so a group decode lasts as many issue cycles as the largest count
+over the lanes, at most 11. A group with no nonzero codeword takes no
+cycle.
+
+A group decode of a channel may start only when all of the following hold
+for that channel:
+
+* no issue cycle of the same group or of an adjacent group is in the pool
+  or in the flip path before its own clears are applied;
+* no crossing update into the group is pending;
+* no crossing update is pending into the group whose zero flags it
+  snapshots (FROZEN for G1, G1 for G2).
+
+A decode is accepted when the decoder finds one to three errors at
+distinct bit indices below 1,020 and the number of roots equals the degree
+of the locator. Otherwise it is a failure and nothing changes. An accepted
+decode of G1 is rejected when one of its bits below index 510 crosses into
+a FROZEN codeword whose syndrome was zero when the group decode started.
+The same rule holds for G2 against G1. A rejected decode changes nothing.
+Every other accepted decode clears its own syndrome and sends one flip per
+error.
+
+A flip at bit index ``i`` of codeword ``c`` of ``G(j)``:
+
+* for ``i`` from 510: toggles bit ``i - 510`` of row ``c`` of ``B(j)`` and
+  adds ``P(c)`` to codeword ``i - 510`` of ``G(j+1)``;
+* for ``i`` below 510: toggles bit ``c`` of row ``i`` of ``B(j-1)`` and
+  adds ``P(510 + c)`` to codeword ``i`` of ``G(j-1)``.
+
+The outcome of a program depends only on the channel's own syndromes, so
+lending and the timing of other channels never change what a channel
+decodes.
+
+5.4 Deadline and abandonment
+----------------------------
+
+Every toggle into the exiting block must land before its readout starts at
+the next block event. No tail (G1) decode starts when fewer than
+``TAIL_DEADLINE`` (40) ticks of the channel remain before its next block
+event, and the flip path lands every operation of a channel within that
+bound. A refused tail decode is skipped and counted. A program that has not
+finished at the block event is abandoned there and counted. Both raise an
+interrupt, and a run in which either happens is not expected to match the
+reference model.
+
+5.5 Epochs and generations
+--------------------------
+
+Every issue carries the channel epoch and the channel's superframe count
+and arriving block index at issue. An operation whose epoch differs from
+the channel's current epoch, or whose target slot has been recycled since
+its issue, is discarded and counted and fires an assertion. In normal
+operation only an epoch change discards anything.
+
+5.6 Pool
+--------
+
+The pool has 48 lanes, each accepting one codeword per cycle with a fixed
+latency and no stall. A lane derives ``S2``, ``S4`` and ``S6`` from ``S1``
+and ``S3``, solves the locator of degree up to three in closed form
+(Peterson), finds the roots of the cubic by a change of variable and
+constant tables, and checks the positions.
+
+5.7 Flip path
+-------------
+
+Each accepted decode makes a toggle and a crossing update per error, and
+the own clear. Toggles of one issue cycle into one row become one masked
+read-modify-write, and crossing updates of one issue cycle into one
+codeword become one XOR-combined update. The toggle memory has 48 banks by
+row modulo 48, and the syndrome store 48 banks by codeword modulo 48.
+Syndrome updates and toggles travel in separate per-bank queues. Each
+syndrome bank applies one update per cycle, and each toggle bank one
+read-modify-write per two cycles, with readout and arrival clears first.
+
+The flip path is partitioned per channel. Each channel has its own share of
+every queue, reserved when its codewords issue, and each bank serves
+channels by the pool calendar, lending service that its owner does not
+need. A full share stops only that channel's issue. No operation is ever
+dropped.
+
+5.8 Scheduler
+-------------
+
+Pool cycle ``t`` belongs to the channel of calendar slot ``t % 4``. The
+owner issues if it can. Otherwise the cycle goes by deficit round robin,
+with quanta equal to the weights, to a channel whose program is unfinished,
+whose current group still has codewords to issue and whose issue rule and
+share allow it. The scheduler counts used, lent and borrowed cycles per
+channel. Without the multi-channel scheduler there is one channel and no
+lending.
+
+5.9 Readout and egress
+----------------------
+
+The exiting block is read row by row as the arriving block replaces it,
+data XOR toggles, and the 30 parity columns are dropped. The egress removes
+the overhead, descrambles, and packs the client bits of each block into
+1,280-bit beats, one packet per block. Bit ``q`` of a packet is bit ``q %
+1280`` of beat ``q / 1280``. A packet holds 244,800 bits (192 beats, 40
+bytes in the last) or, for block 0, 244,672 bits (192 beats, 20 bytes in
+the last). Each channel has a staging buffer, and its beats are launched
+only at its own ticks, at most one per tick, so that its latency depends on
+its own block events alone. A shared output FIFO of at least 64 beats
+absorbs back-pressure. When it would overflow, the rest of that packet is
+dropped, the packet is closed by a beat with TLAST and TUSER set, and the
+drop is counted.
+
+6 Transmit path
+===============
+
+The transmit path takes one client stream whose TDEST selects the channel.
+Null bytes are dropped and TLAST is ignored, so each channel's input is a
+byte stream. Each channel has a buffer of a few beats. TREADY follows the
+space of the addressed channel, and a sideband shows the space of every
+channel. When the framer builds a row and fewer bytes are buffered than the
+row takes (60, or 56 in an overhead row), the whole row gets zero client
+bytes, the buffered bytes wait for the next row, and an underrun is counted.
+The zero bytes are scrambled like any other client bytes. A beat for a channel in transmit soft reset or
+absent from the map is accepted, discarded and counted.
+
+Per channel the framer inserts the overhead, the scrambler runs, and the
+staircase encoder forms the parity of each row from the column remainders
+of the previous block and the row's own bits. After a transmit soft reset
+or a map change, a channel starts at a superframe start with a zero
+previous block. The interleaver, the ten Hamming encoders and the Gray
+mapper produce 160 symbols per accepted cycle.
+
+7 Resets
+========
+
+.. table:: Reset behaviour
+
+   ===========================  =================================================================
+   Event                        Action
+   ===========================  =================================================================
+   Core reset                   Datapath, calendars and registers return to their defaults.
+                                An APB access during it ends with PSLVERR and no effect.
+   APB reset alone              The access in flight is abandoned. The core keeps running.
+   Receive soft reset           The channel goes to HUNT, its epoch advances, its open packet
+                                is closed at once by a beat with TLAST and TUSER and the rest of
+                                its block is discarded. Other channels are unaffected.
+   Transmit soft reset          The channel's buffer and framer clear. Its beats are discarded.
+   Loss of frame                The block in delivery finishes, the window is discarded and the
+                                channel restarts at its next lock.
+   Map change                   Accepted only while every channel is in receive and transmit
+                                soft reset and no closing beat is pending; refused otherwise.
+   ===========================  =================================================================
+
+8 Errors
+========
+
+.. table:: Errors and actions
+
+   ===========================================  ===============================================
+   Event                                        Action
+   ===========================================  ===============================================
+   Invalid input cycle                          ignored, calendar does not advance
+   Saturated LLRs                               clipped at plus or minus 15
+   Marker missing in lock                       tolerated up to the unlock count
+   Loss of frame                                interrupt, restart at the next lock
+   Decoder failure or tail rejection            codeword unchanged, counted
+   Program not finished at a block event        rest abandoned, counted, interrupt
+   Tail decode past its deadline                skipped, counted, interrupt
+   Operation of an old epoch or recycled slot   discarded, counted, assertion
+   Flip-path share full                         that channel stops issuing, others continue
+   Block leaves with a nonzero syndrome         TUSER set, counted, interrupt
+   Egress FIFO overflow                         rest of packet dropped, packet closed, counted
+   Transmit underrun                            zero fill, counted, interrupt
+   TDEST names an unused or reset channel       beat accepted, discarded, counted
+   Map write while a channel is active          refused, status bit
+   APB access to an unmapped address            PSLVERR
+   ===========================================  ===============================================

@@ -1,0 +1,2 @@
+// Build: default
+-F asb_files.f

@@ -1,0 +1,3 @@
+// Build: no_chase
+-F asb_files.f
+-GCHASE_EN=0

@@ -1,0 +1,3 @@
+// Build: no_hist
+-F asb_files.f
+-GHIST_EN=0

@@ -1,0 +1,3 @@
+// Build: single
+-F asb_files.f
+-GSCHED_EN=0
