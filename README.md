@@ -1,0 +1,77 @@
+# Assabet-FEC
+
+Assabet-FEC is the FEC and framing subsystem of a 400G-class coherent DSP.
+It carries 64 GBd DP-16QAM at 1,280 coded bits per cycle (160 symbols at
+400 MHz) and serves up to four time-sliced client channels. The inner code is
+a soft-decision extended Hamming (128,119) code, and the outer code a
+staircase code of triple-error-correcting BCH(1020,990) components, decoded
+in the syndrome domain over a six-block window per channel. The net rate is
+448 Gb/s.
+
+## Block diagram
+
+```
+ i_rx_sym --> asb_demap --> asb_frm_rx --> asb_chase --> asb_syn ------------> asb_blk_mem
+ 160 symbols  LLRs          align, tag     1,190 bits    rows, syndromes          data, toggles
+                                                           ^      |                  |
+                                             clears,       |      | syndromes        v
+                                             updates       |      v              asb_egress --> o_rx_t*
+                                      asb_flip <------ asb_bch_pool <-- asb_sched     AXI4-Stream 1,280 bits
+                                      queues --> toggle read-modify-write (asb_blk_mem)
+ i_tx_t* --> asb_tx (framer, scrambler, staircase and Hamming encoders, mapper) --> o_tx_sym
+ APB4 <--> asb_csr (registers, counters, interrupts, histograms)
+```
+
+## Features
+
+- Max-log demapper over Gray 16QAM with a scale register per polarization.
+- Frame alignment on a 64-bit marker with lock and unlock hysteresis, four
+  channel maps (1x400G, 2x200G, 1x200G+2x100G, 4x100G).
+- Chase decoding of ten Hamming words per cycle, 16 test patterns.
+- Row-group interleaver and per-row scrambler (see the specification).
+- Staircase decoding in the syndrome domain with a pool of 48 component
+  decoders shared by deficit round robin, per-channel flip-path shares and
+  a toggle memory on SRAM macros.
+- Transmit framer, encoders and mapper for every map.
+- APB4 registers with shadowed counters, interrupts and decode-slot
+  histograms.
+
+## Build options
+
+| Parameter  | Default | When cleared                                      |
+|------------|---------|---------------------------------------------------|
+| `CHASE_EN` | 1       | hard-decision SEC-DED inner decoding              |
+| `SCHED_EN` | 1       | single 400G channel, no multi-channel scheduler   |
+| `HIST_EN`  | 1       | no decode-slot histograms                         |
+
+The file lists `rtl/asb_default.f`, `rtl/asb_no_chase.f`, `rtl/asb_single.f`
+and `rtl/asb_no_hist.f` select the four shipped builds.
+
+## Running
+
+The test command is `make ci`, which runs `lint`, `test` and `elab`. It
+needs Verilator, slang and Python 3.11 or later, and creates a virtual
+environment in `.venv` from `dv/requirements.txt`. The tools used for
+elaboration, synthesis, layout and equivalence, their versions and the
+steps they run are described in `tools/README.rst`.
+
+| Target      | Runs                                                        |
+|-------------|-------------------------------------------------------------|
+| `lint`      | Verilator `-Wall` and slang on each shipped build           |
+| `test`      | unit, model and top-level tests                             |
+| `elab`      | elaboration checks for latches, loops and drivers           |
+| `test-long` | the 300-block target runs                                   |
+| `synth`     | full-size synthesis                                         |
+| `pnr`       | unit-by-unit layout at reduced sizes                        |
+
+## Documents
+
+- `doc/specification.rst`: line format, codes, decoding rules, timing.
+- `doc/interface.rst`: ports, registers and ordering rules.
+- `doc/design_review.rst`: review findings and their coverage.
+- `doc/known_issues.rst`: open issues and missed targets.
+- `doc/testplan.rst`: test plan and cover points.
+
+## Measured results
+
+No result is claimed yet.
