@@ -478,7 +478,7 @@ data XOR toggles, and the 30 parity columns are dropped. The egress removes
 the overhead, descrambles, and packs the client bits of each block into
 1,280-bit beats, one packet per block. Bit ``q`` of a packet is bit ``q %
 1280`` of beat ``q / 1280``. A packet holds 244,800 bits (192 beats, 40
-bytes in the last) or, for block 0, 244,672 bits (192 beats, 20 bytes in
+bytes in the last) or, for block 0, 244,672 bits (192 beats, 24 bytes in
 the last). Each channel has a staging buffer, and its beats are launched
 only at its own ticks, at most one per tick, so that its latency depends on
 its own block events alone. A shared output FIFO of at least 64 beats

@@ -20,8 +20,10 @@ module asb_ram_1r1w #(
   localparam int TILE_W = 64;
   localparam int TILE_D = 64;
   localparam int COLS   = (WIDTH + TILE_W - 1) / TILE_W;
+  localparam int ROWS   = (DEPTH + TILE_D - 1) / TILE_D;
+  localparam int RSEL_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
-  if (BITS <= 4096 || DEPTH > TILE_D) begin : g_flops
+  if (BITS <= 4096) begin : g_flops
 
     logic [WIDTH-1:0] mem [DEPTH];
 
@@ -32,26 +34,43 @@ module asb_ram_1r1w #(
 
   end else begin : g_macro
 
-    logic [COLS*TILE_W-1:0] wdata_pad;
-    logic [COLS*TILE_W-1:0] rdata_pad;
+    logic [COLS*TILE_W-1:0]           wdata_pad;
+    logic [ROWS-1:0][COLS*TILE_W-1:0] tile_rdata;
+    logic [RSEL_W-1:0]                wsel;
+    logic [RSEL_W-1:0]                rsel;
+    logic [RSEL_W-1:0]                rsel_r;
 
     assign wdata_pad = (COLS*TILE_W)'(i_wdata);
+    assign wsel      = RSEL_W'(i_waddr / TILE_D);
+    assign rsel      = RSEL_W'(i_raddr / TILE_D);
 
-    for (genvar c = 0; c < COLS; c++) begin : g_col
-      fakeregfile_64x64 u_rf (
-        .wclk      (i_clk),
-        .rclk      (i_clk),
-        .wen_in    (i_we),
-        .waddr_in  (6'(i_waddr)),
-        .wdata_in  (wdata_pad[c*TILE_W +: TILE_W]),
-        .wmask_in  ({TILE_W{1'b1}}),
-        .ren_in    (i_re),
-        .raddr_in  (6'(i_raddr)),
-        .rdata_out (rdata_pad[c*TILE_W +: TILE_W])
-      );
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      for (genvar c = 0; c < COLS; c++) begin : g_col
+        fakeregfile_64x64 u_rf (
+          .wclk      (i_clk),
+          .rclk      (i_clk),
+          .wen_in    (i_we && (wsel == RSEL_W'(r))),
+          .waddr_in  (6'(i_waddr % TILE_D)),
+          .wdata_in  (wdata_pad[c*TILE_W +: TILE_W]),
+          .wmask_in  ({TILE_W{1'b1}}),
+          .ren_in    (i_re && (rsel == RSEL_W'(r))),
+          .raddr_in  (6'(i_raddr % TILE_D)),
+          .rdata_out (tile_rdata[r][c*TILE_W +: TILE_W])
+        );
+      end
     end
 
-    assign o_rdata = rdata_pad[WIDTH-1:0];
+    always_ff @(posedge i_clk) begin
+      if (i_re) rsel_r <= rsel;
+    end
+
+    // padding bits of the last tile column are never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [COLS*TILE_W-1:0] rdata_sel;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign rdata_sel = tile_rdata[rsel_r];
+    assign o_rdata   = rdata_sel[WIDTH-1:0];
 
   end
 

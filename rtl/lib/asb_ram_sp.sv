@@ -73,7 +73,13 @@ module asb_ram_sp #(
       if (i_en && !i_we) rsel_r <= rsel;
     end
 
-    assign o_rdata = tile_rdata[rsel_r][WIDTH-1:0];
+    // padding bits of the last tile column are never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [COLS*TILE_W-1:0] rdata_sel;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign rdata_sel = tile_rdata[rsel_r];
+    assign o_rdata   = rdata_sel[WIDTH-1:0];
 
   end
 
