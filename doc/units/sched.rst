@@ -1,0 +1,122 @@
+.. ============================================================================
+.. sched.rst : iteration scheduler unit
+.. ============================================================================
+
+##################
+asb_sched
+##################
+
+1 Design
+========
+
+``asb_sched`` runs one decode program per channel and gives each pool cycle
+to one channel. A program restarts at every block event of its channel and at
+every epoch change. It makes three passes over the window groups in the order
+G1, G3, G5, G2, G4 and issues, one issue cycle at a time, every codeword whose
+nonzero flag was set when its group decode started. The issue decision of a
+cycle is registered once, so ``o_iss_*`` are register outputs and the syndrome
+store reads the issued codewords in the cycle that they are visible.
+
+``asb_sched_prog`` holds one channel's program and ``asb_sched`` holds the
+pool calendar, the lending and the issue register.
+
+2 Program
+=========
+
+The program is a list of 15 visits. A visit names a role, and the role names
+a group slot from the arriving block index ``a`` (G5 is slot ``a - 1`` and G1
+slot ``a - 5``). Role G\ *k* refers to group ``G(n - 5 + k)``, where ``n`` is
+the newest complete block since the restart, so it is decodable only once
+``nblk`` reaches ``7 - k``.
+
+A group decode may start only when its issue rule holds: no issue cycle of
+the group or of either adjacent group is in flight (``i_busy`` of the three
+slots clear), no crossing update into the group is pending, and none into the
+slot whose flags it snapshots (the FROZEN slot for G1, the G1 slot for G2).
+The issue now on the bus is counted as busy too, because the flip path sees
+it only one cycle later. A start also needs ``i_share_ok``, and so does every
+later issue cycle of the decode.
+
+In a cycle with no decode in progress the program looks at the visits from
+its current one. A visit is passed over when its group is not decodable, when
+it is a G1 visit and fewer than 40 ticks remain before the next block event,
+or when the issue rule holds and the group has no nonzero flag. A group that
+is passed over takes no cycle. The first visit that is not passed over is
+the next start. It starts in this cycle if the issue rule holds, the share
+allows and the channel gets the cycle, and otherwise the program waits there.
+
+At the start the group's 510 flags become the work list, and the first issue
+cycle is taken from them in the same cycle. In each issue cycle lane ``l``
+takes the lowest remaining codeword ``l + 48 hi``. For G1 and G2 the start
+also stores ``o_snap_zero``, the inverse of the flags of the snapshot slot,
+which holds until the channel's next G1 or G2 start.
+
+.. table:: Program events
+
+   =====================================  ============================================
+   Event                                  Action
+   =====================================  ============================================
+   G1 visit reached with ``i_evt_ticks``  visit skipped, ``o_tail_skip`` for one
+   below 40, group nonzero                cycle
+   block event with the program           ``o_abandon`` for one cycle, program
+   unfinished                             restarts
+   block event                            ``o_hist_valid`` with the issue cycles of
+                                          the past block time in ``o_hist_slots``
+   epoch change                           program restarts, nothing counted
+   =====================================  ============================================
+
+No channel issues in the cycle of its own block event or epoch change.
+
+3 Calendar and lending
+======================
+
+Pool cycle ``t`` belongs to the owner of calendar slot ``t mod 4`` in the
+channel map. The owner issues if it can. Otherwise the cycle is lent by
+deficit round robin to another channel that can issue in this cycle, either
+because its decode has work left or because its next start passes the issue
+rule and its share, with the group nonzero. Each channel's deficit is refilled
+with its weight when no channel that can borrow has credit left, and a
+borrower keeps the turn until its credit runs out. A channel with no work or
+in soft reset never borrows, and lending never changes what a channel
+decodes, only when.
+
+.. table:: Statistics outputs, one cycle after the issue decision
+
+   ================  =============================================================
+   Output            Meaning
+   ================  =============================================================
+   ``o_used``        the channel issued in the cycle
+   ``o_lent``        the owner could not issue and another channel did
+   ``o_borrowed``    the channel issued in a cycle that it does not own
+   ================  =============================================================
+
+Without the multi-channel build (``SCHED_EN`` = 0) there is one channel, the
+calendar always names it and nothing is lent.
+
+4 Verification
+==============
+
+``dv/unit/sched/test_sched.py`` runs the unit against a cycle model of the
+programs and the calendar, written from the specification, and compares the
+issue bus, the lanes, the statistics, the snapshot flags and the histogram
+every cycle. A stand-in for the flip path holds each issue busy for nine
+cycles, then clears most of its flags and sends random crossing updates that
+hold the target slot pending for up to 12 cycles and change its flags when
+they land. Concurrent assertions in the unit check the issue rule, the
+deadline, the owner's priority and lending.
+
+.. table:: Unit tests
+
+   ========================  ======================================================
+   Test                      Checks
+   ========================  ======================================================
+   ``test_program_*``        4x100G, 1x200G+2x100G and 1x400G against the model,
+                             with share drops and events every 120 ticks
+   ``test_deadline_abandon`` full groups in short blocks: tail skips and abandoned
+                             programs counted
+   ``test_lend_idle``        idle channels lend, only channels with work borrow
+   ``test_epoch_restart``    epoch change in mid-program
+   ``test_fairness_*``       every channel saturated for eight block times, each
+                             channel's share of issue cycles within 3% of its
+                             weight
+   ========================  ======================================================

@@ -1,0 +1,440 @@
+// =============================================================================
+// asb_flip.sv : own clears, merged crossing updates and toggle queues
+// =============================================================================
+
+module asb_flip
+  import asb_pkg::*;
+  import asb_flip_pkg::*;
+#(
+  parameter int NUM_CH = MAX_CH
+) (
+  input  logic                                  i_clk,
+  input  logic                                  i_rst_n,
+  input  map_e                                  i_map,
+  input  epoch_t [NUM_CH-1:0]                   i_epoch,
+  input  logic [NUM_CH-1:0][SLOT_W-1:0]         i_arr_blk,
+  input  logic [NUM_CH-1:0][1:0]                i_sf_cnt,
+
+  // issue bus at the scheduler output; only channel, slot and epoch are used
+  input  logic                                  i_iss_valid,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  iss_t                                  i_iss,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // pool results
+  input  logic                                  i_res_valid,
+  input  iss_t                                  i_res_iss,
+  input  logic [BANKS-1:0]                      i_res_lane_valid,
+  input  logic [BANKS-1:0][CW_HI_W-1:0]         i_res_lane_hi,
+  input  logic [BANKS-1:0]                      i_res_accept,
+  input  logic [BANKS-1:0]                      i_res_fail,
+  input  logic [BANKS-1:0]                      i_res_reject,
+  input  logic [BANKS-1:0][1:0]                 i_res_nerr,
+  input  logic [BANKS-1:0][BCH_T-1:0][POS_W-1:0] i_res_pos,
+
+  // own clears
+  output logic [BANKS-1:0]                      o_clr_valid,
+  output ch_t                                   o_clr_ch,
+  output logic [SLOT_W-1:0]                     o_clr_slot,
+  output logic [BANKS-1:0][CW_HI_W-1:0]         o_clr_hi,
+
+  // crossing updates, one per syndrome bank
+  output logic [BANKS-1:0]                      o_upd_valid,
+  output ch_t  [BANKS-1:0]                      o_upd_ch,
+  output logic [BANKS-1:0][SLOT_W-1:0]          o_upd_slot,
+  output logic [BANKS-1:0][CW_HI_W-1:0]         o_upd_hi,
+  output logic [BANKS-1:0][SYN_W-1:0]           o_upd_val,
+
+  // toggles, one request per toggle bank
+  output logic [BANKS-1:0]                      o_tog_valid,
+  input  logic [BANKS-1:0]                      i_tog_ready,
+  output ch_t  [BANKS-1:0]                      o_tog_ch,
+  output logic [BANKS-1:0][SLOT_W-1:0]          o_tog_slot,
+  output logic [BANKS-1:0][CW_HI_W-1:0]         o_tog_hi,
+  output logic [BANKS-1:0][ROW_BITS-1:0]        o_tog_mask,
+
+  // state towards the scheduler
+  output logic [NUM_CH-1:0][WIN_SLOTS-1:0]      o_busy,
+  output logic [NUM_CH-1:0][WIN_SLOTS-1:0]      o_pend,
+  output logic [NUM_CH-1:0]                     o_share_ok,
+
+  // statistics, per channel and cycle
+  output logic [NUM_CH-1:0]                     o_stall,
+  output logic [NUM_CH-1:0][5:0]                o_stale,
+  output logic [NUM_CH-1:0][5:0]                o_tail_reject,
+  output logic [NUM_CH-1:0][5:0]                o_dec_fail
+);
+
+  localparam int CHX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
+
+  // ---------------------------------------------------------------------------
+  // Calendar and epoch changes
+  // ---------------------------------------------------------------------------
+  logic [1:0]           cal_r;
+  epoch_t [NUM_CH-1:0]  epoch_r;
+  logic [NUM_CH-1:0]    epoch_chg;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cal_r   <= '0;
+      epoch_r <= '0;
+    end else begin
+      cal_r   <= cal_r + 1'b1;
+      epoch_r <= i_epoch;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) epoch_chg[c] = (i_epoch[c] != epoch_r[c]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Result intake: stale check, lanes whose flips apply, record of the flips
+  // ---------------------------------------------------------------------------
+  logic [CHX_W-1:0]  res_ch;
+  logic              res_cur;
+  logic              res_live;
+  logic [BANKS-1:0]  act;
+  rec_t              rec;
+  logic              rec_store;
+
+  assign res_ch = CHX_W'(i_res_iss.ch);
+
+  always_comb begin
+    res_cur  = i_res_valid && (i_res_iss.epoch == i_epoch[res_ch]);
+    res_live = res_cur && !gen_stale(i_res_iss.sf_cnt, i_res_iss.arr_blk, i_res_iss.slot,
+                                     i_sf_cnt[res_ch], i_arr_blk[res_ch]);
+    act      = i_res_lane_valid & i_res_accept & ~i_res_fail & ~i_res_reject & {BANKS{res_live}};
+
+    rec         = '0;
+    rec.iss     = i_res_iss;
+    rec.lane_hi = i_res_lane_hi;
+    for (int l = 0; l < BANKS; l++) begin
+      for (int k = 0; k < BCH_T; k++) begin
+        rec.fv[l*BCH_T + k]   = act[l] && (2'(k) < i_res_nerr[l]);
+        rec.flip[l*BCH_T + k] = flip_decode(i_res_pos[l][k]);
+        if (rec.fv[l*BCH_T + k] && rec.flip[l*BCH_T + k].row) rec.tv[l] = 1'b1;
+        if (rec.fv[l*BCH_T + k] && !rec.flip[l*BCH_T + k].row) rec.has_col = 1'b1;
+      end
+    end
+    rec.has_row = |rec.tv;
+    rec_store   = |rec.fv;
+  end
+
+  // record register, one cycle after the result
+  logic arr_valid_r;
+  rec_t arr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arr_valid_r <= 1'b0;
+    end else begin
+      arr_valid_r <= rec_store;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rec_store) arr_r <= rec;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Own clears, applied by the store at the end of the next cycle
+  // ---------------------------------------------------------------------------
+  logic              cnt_valid_r;
+  logic [CHX_W-1:0]  cnt_ch_r;
+  logic [SLOT_W-1:0] cnt_slot_r;
+  epoch_t            cnt_epoch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_clr_valid <= '0;
+      cnt_valid_r <= 1'b0;
+    end else begin
+      o_clr_valid <= act;
+      cnt_valid_r <= res_cur;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_clr_ch    <= i_res_iss.ch;
+    o_clr_slot  <= i_res_iss.slot;
+    o_clr_hi    <= i_res_lane_hi;
+    cnt_ch_r    <= res_ch;
+    cnt_slot_r  <= i_res_iss.slot;
+    cnt_epoch_r <= i_res_iss.epoch;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Merge stage and bank queues
+  // ---------------------------------------------------------------------------
+  logic [NUM_CH-1:0]                         rec_free;
+  logic [NUM_CH-1:0]                         rec_stale;
+  logic [NUM_CH-1:0][WIN_SLOTS-1:0]          merge_pend;
+  logic [BANKS-1:0][NUM_CH-1:0][1:0]         tog_room;
+  logic [BANKS-1:0][NUM_CH-1:0][1:0]         syn_room;
+  ch_t                                       rsv_ch;
+  logic [BANKS-1:0][1:0]                     tog_rsv;
+  logic [BANKS-1:0][1:0]                     syn_rsv;
+  ch_t                                       wr_ch;
+  logic [BANKS-1:0][WR_PORTS-1:0]            tog_wr;
+  tog_ent_t [BANKS-1:0][WR_PORTS-1:0]        tog_ent;
+  logic [BANKS-1:0][WR_PORTS-1:0]            syn_wr;
+  syn_ent_t [BANKS-1:0][WR_PORTS-1:0]        syn_ent;
+  logic                                      wr_cur;
+  logic [SLOT_W-1:0]                         wr_slot;
+  logic [PUSH_W-1:0]                         wr_row_cnt;
+  logic [PUSH_W-1:0]                         wr_col_cnt;
+  logic [CV_DEPTH-1:0][POOL_LANES-1:0][CW_HI_W-1:0] cv;
+  logic [BANKS-1:0]                          cv_pop;
+  logic [BANKS-1:0][CV_W-1:0]                cv_pop_idx;
+
+  asb_flip_merge #(
+    .NUM_CH (NUM_CH)
+  ) u_merge (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_map        (i_map),
+    .i_cal        (cal_r),
+    .i_epoch      (i_epoch),
+    .i_rec_valid  (arr_valid_r),
+    .i_rec        (arr_r),
+    .o_rec_free   (rec_free),
+    .o_rec_stale  (rec_stale),
+    .o_pend       (merge_pend),
+    .i_tog_room   (tog_room),
+    .i_syn_room   (syn_room),
+    .o_rsv_ch     (rsv_ch),
+    .o_tog_rsv    (tog_rsv),
+    .o_syn_rsv    (syn_rsv),
+    .o_wr_ch      (wr_ch),
+    .o_tog_wr     (tog_wr),
+    .o_tog_ent    (tog_ent),
+    .o_syn_wr     (syn_wr),
+    .o_syn_ent    (syn_ent),
+    .o_wr_cur     (wr_cur),
+    .o_wr_slot    (wr_slot),
+    .o_wr_row_cnt (wr_row_cnt),
+    .o_wr_col_cnt (wr_col_cnt),
+    .o_cv         (cv),
+    .i_cv_pop     (cv_pop),
+    .i_cv_pop_idx (cv_pop_idx)
+  );
+
+  logic [BANKS-1:0]               dec_valid;
+  ch_t  [BANKS-1:0]               dec_ch;
+  logic [BANKS-1:0][SLOT_W-1:0]   dec_slot;
+  logic [BANKS-1:0][NUM_CH-1:0][1:0] syn_stale;
+  logic [BANKS-1:0][NUM_CH-1:0][1:0] tog_stale;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    asb_flip_syn_bank #(
+      .NUM_CH (NUM_CH)
+    ) u_syn (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_map         (i_map),
+      .i_cal         (cal_r),
+      .i_epoch       (i_epoch),
+      .i_sf_cnt      (i_sf_cnt),
+      .i_arr_blk     (i_arr_blk),
+      .i_rsv_ch      (rsv_ch),
+      .i_rsv         (syn_rsv[b]),
+      .o_room        (syn_room[b]),
+      .i_wr_ch       (wr_ch),
+      .i_wr          (syn_wr[b]),
+      .i_wr_ent      (syn_ent[b]),
+      .o_upd_valid   (o_upd_valid[b]),
+      .o_upd_ch      (o_upd_ch[b]),
+      .o_upd_slot    (o_upd_slot[b]),
+      .o_upd_hi      (o_upd_hi[b]),
+      .o_upd_val     (o_upd_val[b]),
+      .o_dec_valid   (dec_valid[b]),
+      .o_dec_ch      (dec_ch[b]),
+      .o_dec_slot    (dec_slot[b]),
+      .o_stale       (syn_stale[b])
+    );
+
+    asb_flip_tog_bank #(
+      .NUM_CH (NUM_CH)
+    ) u_tog (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_map         (i_map),
+      .i_epoch       (i_epoch),
+      .i_sf_cnt      (i_sf_cnt),
+      .i_arr_blk     (i_arr_blk),
+      .i_rsv_ch      (rsv_ch),
+      .i_rsv         (tog_rsv[b]),
+      .o_room        (tog_room[b]),
+      .i_wr_ch       (wr_ch),
+      .i_wr          (tog_wr[b]),
+      .i_wr_ent      (tog_ent[b]),
+      .i_cv          (cv),
+      .o_cv_pop      (cv_pop[b]),
+      .o_cv_pop_idx  (cv_pop_idx[b]),
+      .o_tog_valid   (o_tog_valid[b]),
+      .i_tog_ready   (i_tog_ready[b]),
+      .o_tog_ch      (o_tog_ch[b]),
+      .o_tog_slot    (o_tog_slot[b]),
+      .o_tog_hi      (o_tog_hi[b]),
+      .o_tog_mask    (o_tog_mask[b]),
+      .o_stale       (tog_stale[b])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Busy: issue cycles of a group slot whose own clears have not been applied.
+  // Pending: crossing updates into a slot not yet applied. Both restart at an
+  // epoch change, and operations of an older epoch never touch them.
+  // ---------------------------------------------------------------------------
+  logic [NUM_CH-1:0][WIN_SLOTS-1:0][BUSY_W-1:0] busy_r;
+  logic [NUM_CH-1:0][WIN_SLOTS-1:0][PEND_W-1:0] pend_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= '0;
+      pend_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        for (int s = 0; s < WIN_SLOTS; s++) begin
+          logic              inc;
+          logic              dec;
+          logic [PEND_W-1:0] p_inc;
+          logic [PEND_W-1:0] p_dec;
+
+          inc = i_iss_valid && (CHX_W'(i_iss.ch) == CHX_W'(c)) && (i_iss.slot == SLOT_W'(s))
+                && (i_iss.epoch == i_epoch[c]);
+          dec = cnt_valid_r && (cnt_ch_r == CHX_W'(c)) && (cnt_slot_r == SLOT_W'(s))
+                && (cnt_epoch_r == i_epoch[c]);
+
+          p_inc = '0;
+          if (wr_cur && (CHX_W'(wr_ch) == CHX_W'(c))) begin
+            if (slot_add(wr_slot, SLOT_W'(1)) == SLOT_W'(s)) p_inc += PEND_W'(wr_row_cnt);
+            if (slot_sub(wr_slot, SLOT_W'(1)) == SLOT_W'(s)) p_inc += PEND_W'(wr_col_cnt);
+          end
+          p_dec = '0;
+          for (int b = 0; b < BANKS; b++) begin
+            if (dec_valid[b] && (CHX_W'(dec_ch[b]) == CHX_W'(c)) && (dec_slot[b] == SLOT_W'(s))) begin
+              p_dec += PEND_W'(1);
+            end
+          end
+
+          if (epoch_chg[c]) begin
+            busy_r[c][s] <= BUSY_W'(inc);
+            pend_r[c][s] <= '0;
+          end else begin
+            busy_r[c][s] <= busy_r[c][s] + BUSY_W'(inc) - BUSY_W'(dec);
+            pend_r[c][s] <= pend_r[c][s] + p_inc - p_dec;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int s = 0; s < WIN_SLOTS; s++) begin
+        o_busy[c][s] = (busy_r[c][s] != '0);
+        o_pend[c][s] = (pend_r[c][s] != '0) || merge_pend[c][s];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Result space reservation: an issue takes a record until its result is
+  // dropped or its record has been merged
+  // ---------------------------------------------------------------------------
+  logic [NUM_CH-1:0][RS_W:0] resv_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      resv_r     <= '0;
+      o_share_ok <= '0;
+      o_stall    <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        logic [RS_W:0] n;
+        logic [RS_W:0] size;
+        size = (RS_W+1)'(part_size(i_map, c, NUM_CH, RS_DEPTH));
+        n = resv_r[c]
+            + (RS_W+1)'(i_iss_valid && (CHX_W'(i_iss.ch) == CHX_W'(c)))
+            - (RS_W+1)'(i_res_valid && (res_ch == CHX_W'(c)) && !rec_store)
+            - (RS_W+1)'(rec_free[c]);
+        resv_r[c]     <= n;
+        o_share_ok[c] <= ((RS_W+2)'(n) + (RS_W+2)'(2) <= (RS_W+2)'(size));
+        o_stall[c]    <= (size != '0) && ((RS_W+2)'(n) + (RS_W+2)'(2) > (RS_W+2)'(size));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Statistics. Stale discards can exceed the 6-bit increment in one cycle,
+  // so they are held in a backlog and reported 63 at a time.
+  // ---------------------------------------------------------------------------
+  logic [NUM_CH-1:0][STALE_W-1:0] stale_acc_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stale_acc_r   <= '0;
+      o_stale       <= '0;
+      o_tail_reject <= '0;
+      o_dec_fail    <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        logic [STALE_W-1:0] add;
+        logic [STALE_W-1:0] acc;
+        logic [5:0]         rej;
+        logic [5:0]         fail;
+        add = STALE_W'(i_res_valid && (res_ch == CHX_W'(c)) && !res_live)
+              + STALE_W'(rec_stale[c]);
+        for (int b = 0; b < BANKS; b++) begin
+          add += STALE_W'(syn_stale[b][c]) + STALE_W'(tog_stale[b][c]);
+        end
+        acc = stale_acc_r[c] - STALE_W'(o_stale[c]) + add;
+        stale_acc_r[c] <= acc;
+        o_stale[c]     <= (acc > STALE_W'(63)) ? 6'd63 : acc[5:0];
+
+        rej  = '0;
+        fail = '0;
+        for (int l = 0; l < BANKS; l++) begin
+          rej  += 6'(i_res_lane_valid[l] && i_res_reject[l]);
+          fail += 6'(i_res_lane_valid[l] && i_res_fail[l]);
+        end
+        o_tail_reject[c] <= (res_cur && (res_ch == CHX_W'(c))) ? rej : '0;
+        o_dec_fail[c]    <= (res_cur && (res_ch == CHX_W'(c))) ? fail : '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // tests that provoke recycled slots pass +asb_flip_stale_ok
+  logic stale_ok;
+
+  initial stale_ok = $test$plusargs("asb_flip_stale_ok");
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_chk
+    for (genvar s = 0; s < WIN_SLOTS; s++) begin : g_slot
+      // counts never wrap below zero
+      a_busy : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !epoch_chg[c] && (busy_r[c][s] == '0) |=> (busy_r[c][s] != '1));
+      a_pend : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !epoch_chg[c] && (pend_r[c][s] == '0) |=> (pend_r[c][s] != '1));
+    end
+
+    // the scheduler never issues past the share
+    a_share : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      resv_r[c] <= (RS_W+1)'(part_size(i_map, c, NUM_CH, RS_DEPTH)));
+
+    // a recycled target slot is a design fault; epoch discards are expected
+    a_gen_stale : assert property (@(posedge i_clk) disable iff (!i_rst_n || stale_ok)
+      !(i_res_valid && res_cur && !res_live && (res_ch == CHX_W'(c))));
+  end
+
+  a_one_result : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_res_valid |-> (int'(i_res_iss.ch) < NUM_CH));
+`endif
+
+endmodule

@@ -1,0 +1,535 @@
+// =============================================================================
+// asb_flip_merge.sv : result space and per-bank merge of flips
+// =============================================================================
+
+module asb_flip_merge
+  import asb_pkg::*;
+  import asb_flip_pkg::*;
+#(
+  parameter int NUM_CH = MAX_CH
+) (
+  input  logic                                             i_clk,
+  input  logic                                             i_rst_n,
+  input  map_e                                             i_map,
+  input  logic [1:0]                                       i_cal,
+  input  epoch_t [NUM_CH-1:0]                              i_epoch,
+
+  // accepted results, one record per issue cycle
+  input  logic                                             i_rec_valid,
+  input  rec_t                                             i_rec,
+
+  // result space
+  output logic [NUM_CH-1:0]                                o_rec_free,
+  output logic [NUM_CH-1:0]                                o_rec_stale,
+  output logic [NUM_CH-1:0][WIN_SLOTS-1:0]                 o_pend,
+
+  // queue space and reservations
+  input  logic [BANKS-1:0][NUM_CH-1:0][1:0]                i_tog_room,
+  input  logic [BANKS-1:0][NUM_CH-1:0][1:0]                i_syn_room,
+  output ch_t                                              o_rsv_ch,
+  output logic [BANKS-1:0][1:0]                            o_tog_rsv,
+  output logic [BANKS-1:0][1:0]                            o_syn_rsv,
+
+  // queue writes
+  output ch_t                                              o_wr_ch,
+  output logic [BANKS-1:0][WR_PORTS-1:0]                   o_tog_wr,
+  output tog_ent_t [BANKS-1:0][WR_PORTS-1:0]               o_tog_ent,
+  output logic [BANKS-1:0][WR_PORTS-1:0]                   o_syn_wr,
+  output syn_ent_t [BANKS-1:0][WR_PORTS-1:0]               o_syn_ent,
+  output logic                                             o_wr_cur,
+  output logic [SLOT_W-1:0]                                o_wr_slot,
+  output logic [PUSH_W-1:0]                                o_wr_row_cnt,
+  output logic [PUSH_W-1:0]                                o_wr_col_cnt,
+
+  // column vectors
+  output logic [CV_DEPTH-1:0][POOL_LANES-1:0][CW_HI_W-1:0] o_cv,
+  input  logic [BANKS-1:0]                                 i_cv_pop,
+  input  logic [BANKS-1:0][CV_W-1:0]                       i_cv_pop_idx
+);
+
+  localparam int CHX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
+  localparam int REC_W = $bits(rec_t);
+
+  // ---------------------------------------------------------------------------
+  // Channel shares of the result space and of the column vectors
+  // ---------------------------------------------------------------------------
+  logic [NUM_CH-1:0][RS_W:0]   rs_size;
+  logic [NUM_CH-1:0][RS_W-1:0] rs_base;
+  logic [NUM_CH-1:0][CV_W:0]   cv_size;
+  logic [NUM_CH-1:0][CV_W-1:0] cv_base;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      rs_size[c] = (RS_W+1)'(part_size(i_map, c, NUM_CH, RS_DEPTH));
+      rs_base[c] = RS_W'(part_base(i_map, c, NUM_CH, RS_DEPTH));
+      cv_size[c] = (CV_W+1)'(part_size(i_map, c, NUM_CH, CV_DEPTH));
+      cv_base[c] = CV_W'(part_base(i_map, c, NUM_CH, CV_DEPTH));
+    end
+  end
+
+  function automatic logic [RS_W-1:0] rs_inc(logic [RS_W-1:0] idx, logic [RS_W:0] sz);
+    rs_inc = ((RS_W+1)'(idx) + 1'b1 >= sz) ? '0 : idx + 1'b1;
+  endfunction
+
+  function automatic logic [CV_W-1:0] cv_inc(logic [CV_W-1:0] idx, logic [CV_W:0] sz);
+    cv_inc = ((CV_W+1)'(idx) + 1'b1 >= sz) ? '0 : idx + 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Result space: one ring of records per channel in a two-port RAM, with
+  // the fields that the pending flags need kept in flops beside it
+  // ---------------------------------------------------------------------------
+  logic [NUM_CH-1:0][RS_W-1:0] rs_head_r;
+  logic [NUM_CH-1:0][RS_W-1:0] rs_tail_r;
+  logic [NUM_CH-1:0][RS_W:0]   rs_cnt_r;
+
+  logic [RS_DEPTH-1:0]                 st_valid_r;
+  logic [RS_DEPTH-1:0][SLOT_W-1:0]     st_slot_r;
+  epoch_t [RS_DEPTH-1:0]               st_epoch_r;
+  logic [RS_DEPTH-1:0]                 st_col_r;
+  logic [RS_DEPTH-1:0]                 st_row_r;
+  logic [RS_DEPTH-1:0][CHX_W-1:0]      st_ch_r;
+
+  logic [CHX_W-1:0]  arr_ch;
+  logic [RS_W-1:0]   arr_idx;
+
+  assign arr_ch  = CHX_W'(i_rec.iss.ch);
+  assign arr_idx = rs_base[arr_ch] + rs_tail_r[arr_ch];
+
+  // prefetch read
+  logic              rd_en;
+  logic [RS_W-1:0]   rd_idx;
+  logic [REC_W-1:0]  rd_data;
+  logic              nxt_valid_r;
+  logic [CHX_W-1:0]  nxt_ch_r;
+  logic [RS_W-1:0]   nxt_rel_r;
+  rec_t              nxt_rec;
+
+  asb_ram_1r1w #(
+    .DEPTH (RS_DEPTH),
+    .WIDTH (REC_W)
+  ) u_rs (
+    .i_clk   (i_clk),
+    .i_we    (i_rec_valid),
+    .i_waddr (arr_idx),
+    .i_wdata (i_rec),
+    .i_re    (rd_en),
+    .i_raddr (rd_idx),
+    .o_rdata (rd_data)
+  );
+
+  assign nxt_rec = rec_t'(rd_data);
+
+  // ---------------------------------------------------------------------------
+  // Work record: the one in progress, else the prefetched head of a channel,
+  // else a new arrival whose channel has nothing older waiting
+  // ---------------------------------------------------------------------------
+  logic             cur_valid_r;
+  rec_t             cur_r;
+  logic             nxt_ok;
+  logic             arr_ok;
+  logic             work_valid;
+  rec_t             work;
+  logic [CHX_W-1:0] m;
+  logic             work_new;
+
+  always_comb begin
+    nxt_ok = nxt_valid_r && !cur_valid_r && (rs_cnt_r[nxt_ch_r] != '0)
+             && (rs_head_r[nxt_ch_r] == nxt_rel_r);
+    arr_ok = i_rec_valid && !cur_valid_r && !nxt_ok && (rs_cnt_r[arr_ch] == '0);
+    work_valid = cur_valid_r || nxt_ok || arr_ok;
+    work_new   = !cur_valid_r;
+    if (cur_valid_r) begin
+      work = cur_r;
+    end else if (nxt_ok) begin
+      work = nxt_rec;
+    end else begin
+      work = i_rec;
+    end
+    m = CHX_W'(work.iss.ch);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Per-channel merge state of the head record
+  // ---------------------------------------------------------------------------
+  logic [NUM_CH-1:0]                  init_r;
+  logic [NUM_CH-1:0][FLIPS-1:0]       pflip_r;
+  logic [NUM_CH-1:0][POOL_LANES-1:0]  ptog_r;
+  logic [NUM_CH-1:0]                  cv_asg_r;
+  logic [NUM_CH-1:0][CV_W-1:0]        cv_idx_r;
+
+  // entry formation stage
+  logic                                   e3_valid_r;
+  logic                                   e3_cur_r;
+  logic [CHX_W-1:0]                       e3_ch_r;
+  logic [SLOT_W-1:0]                      e3_slot_r;
+  stamp_t                                 e3_stamp_r;
+  logic [POOL_LANES-1:0][CW_HI_W-1:0]     e3_hi_r;
+  logic [CV_W-1:0]                        e3_cv_r;
+  logic                                   e3_last_r;
+  logic                                   e3_had_cv_r;
+  logic [BANKS-1:0]                       e3_tog_r;
+  logic [BANKS-1:0][1:0]                  e3_push_r;
+  logic [BANKS-1:0][1:0][KEY_W-1:0]       e3_key_r;
+  logic [BANKS-1:0][1:0][POOL_LANES-1:0]  e3_lm_r;
+  logic [BANKS-1:0][BCH_T-1:0]            e3_tv_r;
+  logic [BANKS-1:0][BCH_T-1:0][PAIR_W-1:0] e3_tp_r;
+
+  logic                                   e3_cv_done;
+  logic [CV_W-1:0]                        e3_cv;
+  logic [BANKS-1:0][1:0]                  e3_lanes_wr;
+
+  // column vector rings
+  logic [NUM_CH-1:0][CV_W-1:0]        cv_head_r;
+  logic [NUM_CH-1:0][CV_W-1:0]        cv_tail_r;
+  logic [NUM_CH-1:0][CV_W:0]          cv_cnt_r;
+  logic [CV_DEPTH-1:0]                cv_done_r;
+  logic [CV_DEPTH-1:0][BANKS-1:0][CVCNT_W-1:0] cv_bcnt_r;
+  logic [CV_DEPTH-1:0][POOL_LANES-1:0][CW_HI_W-1:0] cv_data_r;
+
+  assign o_cv = cv_data_r;
+
+  logic              live;
+  logic [FLIPS-1:0]  pf;
+  logic [POOL_LANES-1:0] pt;
+  logic              cv_need;
+  logic              cv_alloc;
+  logic              cv_ok;
+  logic [CV_W-1:0]   cv_use;
+
+  always_comb begin
+    live    = work_valid && (work.iss.epoch == i_epoch[m]);
+    pf      = init_r[m] ? pflip_r[m] : work.fv;
+    pt      = init_r[m] ? ptog_r[m] : work.tv;
+    cv_need = work.has_col && !cv_asg_r[m];
+    cv_ok   = !work.has_col || cv_asg_r[m] || (cv_cnt_r[m] < cv_size[m]);
+    cv_alloc = live && cv_need && cv_ok;
+    cv_use  = cv_asg_r[m] ? cv_idx_r[m] : (cv_base[m] + cv_tail_r[m]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Per-bank selection: the keys {half, hi} of the first and the last pending
+  // flip that lands in the bank, each merged with every other pending flip of
+  // the same key. A column key needs a toggle and an update entry, a row key
+  // an update entry, and a lane's own row-half toggle a toggle entry.
+  // ---------------------------------------------------------------------------
+  logic [BANKS-1:0]                  sel_tog;
+  logic [BANKS-1:0][1:0]             sel_push;
+  logic [BANKS-1:0][1:0][KEY_W-1:0]  sel_key;
+  logic [BANKS-1:0][1:0][POOL_LANES-1:0] sel_lm;
+  logic [BANKS-1:0][FLIPS-1:0]       sel_clr;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_sel
+    asb_flip_sel u_sel (
+      .i_bank     (BANK_W'(b)),
+      .i_live     (live),
+      .i_cv_ok    (cv_ok),
+      .i_pend     (pf),
+      .i_flip     (work.flip),
+      .i_tog_pend (pt[b]),
+      .i_tog_room (i_tog_room[b][m]),
+      .i_syn_room (i_syn_room[b][m]),
+      .o_push_tog (sel_tog[b]),
+      .o_push     (sel_push[b]),
+      .o_key      (sel_key[b]),
+      .o_lm       (sel_lm[b]),
+      .o_clr      (sel_clr[b]),
+      .o_tog_rsv  (o_tog_rsv[b]),
+      .o_syn_rsv  (o_syn_rsv[b])
+    );
+  end
+
+  assign o_rsv_ch = ch_t'(m);
+
+  logic [FLIPS-1:0]      pf_nxt;
+  logic [POOL_LANES-1:0] pt_nxt;
+  logic                  done;
+  logic                  progress;
+
+  always_comb begin
+    logic [FLIPS-1:0] clr;
+    clr = '0;
+    for (int b = 0; b < BANKS; b++) clr |= sel_clr[b];
+    pf_nxt   = pf & ~clr;
+    pt_nxt   = pt & ~sel_tog;
+    done     = work_valid && (!live || ((pf_nxt == '0) && (pt_nxt == '0)));
+    progress = cv_alloc || (|sel_tog) || (|sel_push);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Prefetch of the next head record: calendar owner first, else round robin
+  // ---------------------------------------------------------------------------
+  logic [NUM_CH-1:0]           cand;
+  logic [NUM_CH-1:0][RS_W-1:0] cand_rel;
+  logic [CHX_W-1:0]            rr_r;
+  logic [CHX_W-1:0]            pick;
+  logic                        pick_lend;
+  ch_t                         owner;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (work_valid && (m == CHX_W'(c))) begin
+        cand[c]     = (rs_cnt_r[c] > (RS_W+1)'(1));
+        cand_rel[c] = rs_inc(rs_head_r[c], rs_size[c]);
+      end else begin
+        cand[c]     = (rs_cnt_r[c] != '0);
+        cand_rel[c] = rs_head_r[c];
+      end
+    end
+    owner     = slot_owner(i_map, i_cal);
+    rd_en     = 1'b0;
+    pick      = '0;
+    pick_lend = 1'b0;
+    if ((int'(owner) < NUM_CH) && cand[CHX_W'(owner)]) begin
+      rd_en = 1'b1;
+      pick  = CHX_W'(owner);
+    end else begin
+      for (int k = NUM_CH - 1; k >= 0; k--) begin
+        if (cand[CHX_W'((int'(rr_r) + k) % NUM_CH)]) begin
+          rd_en     = 1'b1;
+          pick      = CHX_W'((int'(rr_r) + k) % NUM_CH);
+          pick_lend = 1'b1;
+        end
+      end
+    end
+    rd_idx = rs_base[pick] + cand_rel[pick];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Engine state
+  // ---------------------------------------------------------------------------
+  logic [RS_W-1:0] head_idx;
+
+  assign head_idx = rs_base[m] + rs_head_r[m];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rs_head_r   <= '0;
+      rs_tail_r   <= '0;
+      rs_cnt_r    <= '0;
+      st_valid_r  <= '0;
+      cur_valid_r <= 1'b0;
+      nxt_valid_r <= 1'b0;
+      rr_r        <= '0;
+      init_r      <= '0;
+      cv_asg_r    <= '0;
+      cv_head_r   <= '0;
+      cv_tail_r   <= '0;
+      cv_cnt_r    <= '0;
+      cv_done_r   <= '0;
+      cv_bcnt_r   <= '0;
+    end else begin
+      // arrivals
+      if (i_rec_valid) begin
+        rs_tail_r[arr_ch]   <= rs_inc(rs_tail_r[arr_ch], rs_size[arr_ch]);
+        st_valid_r[arr_idx] <= 1'b1;
+      end
+      for (int c = 0; c < NUM_CH; c++) begin
+        rs_cnt_r[c] <= rs_cnt_r[c] + (RS_W+1)'(i_rec_valid && (arr_ch == CHX_W'(c)))
+                       - (RS_W+1)'(done && (m == CHX_W'(c)));
+      end
+
+      // merge progress of the work record
+      if (work_valid) begin
+        pflip_r[m] <= pf_nxt;
+        ptog_r[m]  <= pt_nxt;
+        init_r[m]  <= !done;
+        if (cv_alloc) begin
+          cv_asg_r[m]  <= 1'b1;
+          cv_idx_r[m]  <= cv_use;
+          cv_tail_r[m] <= cv_inc(cv_tail_r[m], cv_size[m]);
+        end
+        if (done) begin
+          rs_head_r[m]         <= rs_inc(rs_head_r[m], rs_size[m]);
+          st_valid_r[head_idx] <= 1'b0;
+          cv_asg_r[m]          <= 1'b0;
+        end
+      end
+      cur_valid_r <= work_valid && !done && progress;
+
+      // prefetch
+      nxt_valid_r <= rd_en;
+      if (pick_lend) rr_r <= (int'(pick) == NUM_CH - 1) ? '0 : pick + 1'b1;
+
+      // column vectors: count, mark done, free in order
+      for (int c = 0; c < NUM_CH; c++) begin
+        logic [CV_W-1:0] oldest;
+        logic            free;
+        oldest = cv_base[c] + cv_head_r[c];
+        free   = (cv_cnt_r[c] != '0) && cv_done_r[oldest] && (cv_bcnt_r[oldest] == '0);
+        if (free) begin
+          cv_head_r[c]      <= cv_inc(cv_head_r[c], cv_size[c]);
+          cv_done_r[oldest] <= 1'b0;
+        end
+        cv_cnt_r[c] <= cv_cnt_r[c] + (CV_W+1)'(cv_alloc && (m == CHX_W'(c))) - (CV_W+1)'(free);
+      end
+      if (e3_cv_done) cv_done_r[e3_cv] <= 1'b1;
+      for (int b = 0; b < BANKS; b++) begin
+        for (int v = 0; v < CV_DEPTH; v++) begin
+          cv_bcnt_r[v][b] <= cv_bcnt_r[v][b]
+                             + ((e3_cv == CV_W'(v)) ? (CVCNT_W'(e3_lanes_wr[b][0]) + CVCNT_W'(e3_lanes_wr[b][1])) : '0)
+                             - CVCNT_W'(i_cv_pop[b] && (i_cv_pop_idx[b] == CV_W'(v)));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rec_valid) begin
+      st_slot_r[arr_idx]  <= i_rec.iss.slot;
+      st_epoch_r[arr_idx] <= i_rec.iss.epoch;
+      st_col_r[arr_idx]   <= i_rec.has_col;
+      st_row_r[arr_idx]   <= i_rec.has_row;
+      st_ch_r[arr_idx]    <= arr_ch;
+    end
+    if (work_valid && work_new) cur_r <= work;
+    if (rd_en) begin
+      nxt_ch_r  <= pick;
+      nxt_rel_r <= cand_rel[pick];
+    end
+    if (cv_alloc) cv_data_r[cv_use] <= work.lane_hi;
+  end
+
+  assign o_rec_free  = NUM_CH'(done) << m;
+  assign o_rec_stale = NUM_CH'(done && !live) << m;
+
+  // ---------------------------------------------------------------------------
+  // Entry formation, one cycle after selection
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      e3_valid_r <= 1'b0;
+    end else begin
+      e3_valid_r <= work_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (work_valid) begin
+      e3_cur_r    <= live;
+      e3_ch_r     <= m;
+      e3_slot_r   <= work.iss.slot;
+      e3_stamp_r    <= '{epoch: work.iss.epoch, sf_cnt: work.iss.sf_cnt, arr_blk: work.iss.arr_blk};
+      e3_hi_r     <= work.lane_hi;
+      e3_cv_r     <= cv_use;
+      e3_last_r   <= done;
+      e3_had_cv_r <= cv_asg_r[m] || cv_alloc;
+      e3_tog_r    <= sel_tog;
+      e3_push_r   <= sel_push;
+      e3_key_r    <= sel_key;
+      e3_lm_r     <= sel_lm;
+      for (int l = 0; l < POOL_LANES; l++) begin
+        for (int k = 0; k < BCH_T; k++) begin
+          e3_tv_r[l][k] <= work.fv[l*BCH_T + k] && work.flip[l*BCH_T + k].row;
+          e3_tp_r[l][k] <= {work.flip[l*BCH_T + k].hi, work.flip[l*BCH_T + k].bank};
+        end
+      end
+    end
+  end
+
+  assign e3_cv_done = e3_valid_r && e3_last_r && e3_had_cv_r;
+  assign e3_cv      = e3_cv_r;
+
+  // lane syndromes of the codewords in flight
+  logic [POOL_LANES-1:0][SYN_W-1:0] p_row;
+  logic [POOL_LANES-1:0][SYN_W-1:0] p_col;
+
+  always_comb begin
+    for (int l = 0; l < POOL_LANES; l++) begin
+      p_row[l] = lane_psyn(0, l, e3_hi_r[l]);
+      p_col[l] = lane_psyn(ROW_BITS, l, e3_hi_r[l]);
+    end
+  end
+
+  logic [PUSH_W-1:0] row_cnt;
+  logic [PUSH_W-1:0] col_cnt;
+
+  logic [BANKS-1:0][1:0] row_wr;
+  logic [BANKS-1:0][1:0] col_wr;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_ent
+    asb_flip_form u_form (
+      .i_valid    (e3_valid_r),
+      .i_slot     (e3_slot_r),
+      .i_stamp    (e3_stamp_r),
+      .i_cv       (e3_cv_r),
+      .i_lane_hi  (e3_hi_r),
+      .i_p_row    (p_row),
+      .i_p_col    (p_col),
+      .i_tog      (e3_tog_r[b]),
+      .i_tog_hi   (e3_hi_r[b]),
+      .i_tog_v    (e3_tv_r[b]),
+      .i_tog_pair (e3_tp_r[b]),
+      .i_push     (e3_push_r[b]),
+      .i_key      (e3_key_r[b]),
+      .i_lm       (e3_lm_r[b]),
+      .o_tog_wr   (o_tog_wr[b]),
+      .o_tog_ent  (o_tog_ent[b]),
+      .o_syn_wr   (o_syn_wr[b]),
+      .o_syn_ent  (o_syn_ent[b]),
+      .o_lanes_wr (e3_lanes_wr[b]),
+      .o_row_wr   (row_wr[b]),
+      .o_col_wr   (col_wr[b])
+    );
+  end
+
+  always_comb begin
+    row_cnt = '0;
+    col_cnt = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      row_cnt = row_cnt + PUSH_W'(row_wr[b][0]) + PUSH_W'(row_wr[b][1]);
+      col_cnt = col_cnt + PUSH_W'(col_wr[b][0]) + PUSH_W'(col_wr[b][1]);
+    end
+  end
+
+  assign o_wr_ch      = ch_t'(e3_ch_r);
+  assign o_wr_cur     = e3_valid_r && e3_cur_r && (e3_stamp_r.epoch == i_epoch[e3_ch_r]);
+  assign o_wr_slot    = e3_slot_r;
+  assign o_wr_row_cnt = row_cnt;
+  assign o_wr_col_cnt = col_cnt;
+
+  // ---------------------------------------------------------------------------
+  // Pending flags of updates not yet counted by the flip top
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    o_pend = '0;
+    for (int i = 0; i < RS_DEPTH; i++) begin
+      if (st_valid_r[i] && (int'(st_ch_r[i]) < NUM_CH)
+          && (st_epoch_r[i] == i_epoch[st_ch_r[i]])) begin
+        if (st_row_r[i]) o_pend[st_ch_r[i]][slot_add(st_slot_r[i], SLOT_W'(1))] = 1'b1;
+        if (st_col_r[i]) o_pend[st_ch_r[i]][slot_sub(st_slot_r[i], SLOT_W'(1))] = 1'b1;
+      end
+    end
+    if (i_rec_valid && (i_rec.iss.epoch == i_epoch[arr_ch])) begin
+      if (i_rec.has_row) o_pend[arr_ch][slot_add(i_rec.iss.slot, SLOT_W'(1))] = 1'b1;
+      if (i_rec.has_col) o_pend[arr_ch][slot_sub(i_rec.iss.slot, SLOT_W'(1))] = 1'b1;
+    end
+    if (o_wr_cur && (row_cnt != '0)) o_pend[e3_ch_r][slot_add(e3_slot_r, SLOT_W'(1))] = 1'b1;
+    if (o_wr_cur && (col_cnt != '0)) o_pend[e3_ch_r][slot_sub(e3_slot_r, SLOT_W'(1))] = 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_chk
+    a_rs_cnt : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rs_cnt_r[c] <= rs_size[c]);
+    a_cv_cnt : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cv_cnt_r[c] <= cv_size[c]);
+  end
+
+  a_rec_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rec_valid |-> (rs_cnt_r[arr_ch] < rs_size[arr_ch]));
+
+  // a pushed key always takes at least one flip with it
+  a_progress : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    work_valid && (|sel_push) |-> (pf_nxt != pf));
+
+  // a lane mask entry always refers to the column vector of its record
+  a_cv_asg : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (|e3_lanes_wr) |-> e3_had_cv_r);
+`endif
+
+endmodule

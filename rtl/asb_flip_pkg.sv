@@ -1,0 +1,269 @@
+// =============================================================================
+// asb_flip_pkg.sv : flip path sizes, entry types and tables
+// =============================================================================
+
+package asb_flip_pkg;
+
+  import asb_pkg::*;
+
+  /* verilator lint_off UNUSEDPARAM */
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam int FLIPS     = POOL_LANES * BCH_T;         // error positions per result
+  localparam int BANK_W    = 6;
+  localparam int KEY_W     = 1 + CW_HI_W;                // {row half, hi}
+  localparam int PAIR_W    = CW_HI_W + BANK_W;           // {hi, lane} of one toggled bit
+  localparam int WR_PORTS  = 2;                          // queue writes per bank and cycle
+
+  localparam int RS_DEPTH  = 16;                         // result records, all channels
+  localparam int RS_W      = 4;
+  localparam int CV_DEPTH  = 8;                          // stored column vectors, all channels
+  localparam int CV_W      = 3;
+  localparam int TQ_DEPTH  = 16;                         // toggle entries per bank
+  localparam int SQ_DEPTH  = 16;                         // update entries per bank
+  localparam int Q_W       = 4;
+  localparam int QCNT_W    = 5;
+  localparam int CVCNT_W   = 4;                          // lane-mask entries per bank and vector
+
+  localparam int BUSY_W    = 6;
+  localparam int PEND_W    = 11;
+  localparam int STALE_W   = 12;
+  localparam int PUSH_W    = 7;                          // updates written in one cycle, 0..96
+
+  // ---------------------------------------------------------------------------
+  // Types
+  // ---------------------------------------------------------------------------
+  // issue stamp checked against the channel state when an operation lands
+  typedef struct packed {
+    epoch_t            epoch;
+    logic [1:0]        sf_cnt;
+    logic [SLOT_W-1:0] arr_blk;
+  } stamp_t;
+
+  // one error position, split by half and bank
+  typedef struct packed {
+    logic               row;                             // index 510 and up
+    logic [BANK_W-1:0]  bank;                            // (index mod 510) mod 48
+    logic [CW_HI_W-1:0] hi;                              // (index mod 510) / 48
+  } flip_t;
+
+  // accepted results of one issue cycle
+  typedef struct packed {
+    iss_t                               iss;
+    logic [POOL_LANES-1:0][CW_HI_W-1:0] lane_hi;
+    logic [FLIPS-1:0]                   fv;              // flip f = 3 lane + k is present
+    flip_t [FLIPS-1:0]                  flip;
+    logic [POOL_LANES-1:0]              tv;              // lane has row-half flips
+    logic                               has_col;
+    logic                               has_row;
+  } rec_t;
+
+  // toggle entry; a sparse payload holds up to three {hi, lane} pairs, a lane
+  // payload is a lane mask over the stored column vector cv
+  typedef struct packed {
+    logic                  lanes;
+    logic [SLOT_W-1:0]     slot;                         // block slot
+    logic [CW_HI_W-1:0]    hi;                           // row / 48
+    logic [1:0]            cnt;                          // sparse pairs used, 1..3
+    logic [POOL_LANES-1:0] payload;
+    logic [CV_W-1:0]       cv;
+    stamp_t                stamp;
+  } tog_ent_t;
+
+  // syndrome update entry
+  typedef struct packed {
+    logic [SLOT_W-1:0]  slot;                            // group slot
+    logic [CW_HI_W-1:0] hi;                              // codeword / 48
+    logic [SYN_W-1:0]   val;
+    stamp_t             stamp;
+  } syn_ent_t;
+
+  // ---------------------------------------------------------------------------
+  // Partitions: each channel owns a share of a pool of depth entries in
+  // proportion to its weight
+  // ---------------------------------------------------------------------------
+  function automatic int part_size(map_e map, int ch, int num_ch, int depth);
+    if (num_ch == 1) begin
+      part_size = (ch == 0) ? depth : 0;
+    end else begin
+      part_size = int'(ch_weight(map, ch_t'(ch))) * (depth / SLOTS);
+    end
+  endfunction
+
+  function automatic int part_base(map_e map, int ch, int num_ch, int depth);
+    part_base = 0;
+    for (int c = 0; c < ch; c++) part_base += part_size(map, c, num_ch, depth);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Error position decode without a divider
+  // ---------------------------------------------------------------------------
+  function automatic flip_t flip_decode(logic [POS_W-1:0] pos);
+    logic [POS_W-1:0] q;
+    logic [POS_W-1:0] base;
+    flip_decode.row = (pos >= POS_W'(ROW_BITS));
+    q = flip_decode.row ? (pos - POS_W'(ROW_BITS)) : pos;
+    flip_decode.hi = '0;
+    for (int k = 1; k <= (ROW_BITS - 1) / POOL_LANES; k++) begin
+      if (q >= POS_W'(k * POOL_LANES)) flip_decode.hi = CW_HI_W'(k);
+    end
+    base = (POS_W'(flip_decode.hi) << 5) + (POS_W'(flip_decode.hi) << 4);
+    flip_decode.bank = BANK_W'(q - base);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Generation check: the target slot held distance role_iss from the arriving
+  // block at issue; it is recycled once the channel has advanced so far that
+  // the distance reaches the window size
+  // ---------------------------------------------------------------------------
+  function automatic logic [4:0] sf_pos(logic [1:0] sf_cnt, logic [SLOT_W-1:0] arr_blk);
+    sf_pos = (5'(sf_cnt) << 3) - 5'(sf_cnt) + 5'(arr_blk);
+  endfunction
+
+  function automatic logic gen_stale(logic [1:0] sf_iss, logic [SLOT_W-1:0] arr_iss,
+                                     logic [SLOT_W-1:0] tgt,
+                                     logic [1:0] sf_now, logic [SLOT_W-1:0] arr_now);
+    logic [4:0] now_pos;
+    logic [4:0] iss_pos;
+    logic [4:0] adv;
+    logic [4:0] dist_now;
+    now_pos = sf_pos(sf_now, arr_now);
+    iss_pos = sf_pos(sf_iss, arr_iss);
+    adv      = (now_pos >= iss_pos) ? (now_pos - iss_pos) : (now_pos + 5'd28 - iss_pos);
+    dist_now = 5'(slot_sub(arr_iss, tgt)) + adv;
+    gen_stale = (adv >= 5'(WIN_SLOTS)) || (dist_now >= 5'(WIN_SLOTS));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Position syndromes P(i), i = 0..1019, built once at elaboration
+  // ---------------------------------------------------------------------------
+  typedef logic [BCH_N-1:0][SYN_W-1:0] psyn_tab_t;
+
+  function automatic psyn_tab_t psyn_table();
+    gf_t x;
+    gf_t x2;
+    gf_t x3;
+    x = gf_t'(1);
+    for (int i = BCH_N - 1; i >= 0; i--) begin
+      x2 = gf_mul(x, x);
+      x3 = gf_mul(x2, x);
+      psyn_table[i] = {gf_mul(x2, x3), x3, x};
+      x = gf_mul(x, gf_t'(2));
+    end
+  endfunction
+
+  localparam psyn_tab_t PSYN = psyn_table();
+
+  // P(off + lane + 48 hi), zero past the code length
+  function automatic logic [SYN_W-1:0] lane_psyn(int off, int lane, logic [CW_HI_W-1:0] hi);
+    lane_psyn = '0;
+    for (int h = 0; h <= (ROW_BITS - 1) / POOL_LANES; h++) begin
+      if ((hi == CW_HI_W'(h)) && (lane + h * POOL_LANES < ROW_BITS)) begin
+        lane_psyn = PSYN[off + lane + h * POOL_LANES];
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Toggle mask of an entry: bit lane + 48 hi for each pair or masked lane
+  // ---------------------------------------------------------------------------
+  localparam int MASK_W = ((ROW_BITS - 1) / POOL_LANES + 1) * POOL_LANES;
+
+  function automatic logic [ROW_BITS-1:0] tog_mask(logic lanes, logic [1:0] cnt,
+                                                   logic [POOL_LANES-1:0] payload,
+                                                   logic [POOL_LANES-1:0][CW_HI_W-1:0] cv_hi);
+    /* verilator no_inline_task */
+    logic [MASK_W-1:0] wide;
+    logic [MASK_W-1:0] one;
+    logic [PAIR_W-1:0] pair;
+    wide = '0;
+    if (lanes) begin
+      for (int l = 0; l < POOL_LANES; l++) begin
+        one   = MASK_W'(payload[l]) << l;
+        wide |= one << (POOL_LANES * int'(cv_hi[l]));
+      end
+    end else begin
+      for (int k = 0; k < BCH_T; k++) begin
+        pair  = payload[k*PAIR_W +: PAIR_W];
+        one   = MASK_W'(2'(k) < cnt) << pair[BANK_W-1:0];
+        wide |= one << (POOL_LANES * int'(pair[PAIR_W-1:BANK_W]));
+      end
+    end
+    tog_mask = wide[ROW_BITS-1:0];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Key selection of one bank: the keys of the first and the last pending
+  // flip that land in the bank, and the flips that share each key
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                  v1;
+    logic                  v2;
+    logic [KEY_W-1:0]      key1;
+    logic [KEY_W-1:0]      key2;
+    logic [FLIPS-1:0]      m1;
+    logic [FLIPS-1:0]      m2;
+  } keys_t;
+
+  function automatic keys_t bank_keys(logic [BANK_W-1:0] bank, logic [FLIPS-1:0] pend,
+                                      flip_t [FLIPS-1:0] flip);
+    /* verilator no_inline_task */
+    logic [FLIPS-1:0] hit;
+    logic [FLIPS-1:0] rev;
+    logic [FLIPS-1:0] first;
+    logic [FLIPS-1:0] last;
+    for (int f = 0; f < FLIPS; f++) hit[f] = pend[f] && (flip[f].bank == bank);
+    rev   = {<<{hit}};
+    rev   = rev & (~rev + 1'b1);
+    last  = {<<{rev}};
+    first = hit & (~hit + 1'b1);
+    bank_keys = '0;
+    for (int f = 0; f < FLIPS; f++) begin
+      if (first[f]) bank_keys.key1 = {flip[f].row, flip[f].hi};
+      if (last[f])  bank_keys.key2 = {flip[f].row, flip[f].hi};
+    end
+    bank_keys.v1 = |hit;
+    bank_keys.v2 = bank_keys.v1 && (bank_keys.key2 != bank_keys.key1);
+    for (int f = 0; f < FLIPS; f++) begin
+      bank_keys.m1[f] = hit[f] && ({flip[f].row, flip[f].hi} == bank_keys.key1);
+      bank_keys.m2[f] = hit[f] && ({flip[f].row, flip[f].hi} == bank_keys.key2);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Merged key of one entry: its update value and, for a toggle, the lowest
+  // and the highest lane, and whether more lanes lie between
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic               wide;
+    logic               one;
+    logic [BANK_W-1:0]  lo;
+    logic [BANK_W-1:0]  hi;
+    logic [SYN_W-1:0]   val;
+  } key_form_t;
+
+  function automatic key_form_t key_form(logic [POOL_LANES-1:0] lm, logic col,
+                                         logic [POOL_LANES-1:0][SYN_W-1:0] p_row,
+                                         logic [POOL_LANES-1:0][SYN_W-1:0] p_col);
+    /* verilator no_inline_task */
+    logic [POOL_LANES-1:0] lo;
+    logic [POOL_LANES-1:0] hi;
+    lo = lm & (~lm + 1'b1);
+    hi = {<<{lm}};
+    hi = hi & (~hi + 1'b1);
+    hi = {<<{hi}};
+    key_form      = '0;
+    key_form.wide = ((lm & ~lo & ~hi) != '0);
+    key_form.one  = (lo == hi);
+    for (int l = 0; l < POOL_LANES; l++) begin
+      if (lo[l]) key_form.lo = BANK_W'(l);
+      if (hi[l]) key_form.hi = BANK_W'(l);
+      key_form.val ^= {SYN_W{lm[l]}} & (col ? p_col[l] : p_row[l]);
+    end
+  endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
+
+endpackage

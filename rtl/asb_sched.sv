@@ -1,0 +1,206 @@
+// =============================================================================
+// asb_sched.sv : iteration scheduler of the component decoder pool
+// =============================================================================
+
+module asb_sched
+  import asb_pkg::*;
+#(
+  parameter int NUM_CH   = MAX_CH,
+  parameter bit SCHED_EN = 1'b1
+) (
+  input  logic                                              i_clk,
+  input  logic                                              i_rst_n,
+  input  map_e                                              i_map,
+
+  // channel state
+  input  logic [NUM_CH-1:0]                                 i_evt,
+  input  logic [NUM_CH-1:0][SLOT_W-1:0]                     i_arr_blk,
+  input  logic [NUM_CH-1:0][1:0]                            i_sf_cnt,
+  input  epoch_t [NUM_CH-1:0]                               i_epoch,
+  input  logic [NUM_CH-1:0][2:0]                            i_nblk,
+  input  logic [NUM_CH-1:0][7:0]                            i_evt_ticks,
+  input  logic [NUM_CH-1:0][WIN_SLOTS-1:0][BLK_ROWS-1:0]    i_nz,
+
+  // flip path state
+  input  logic [NUM_CH-1:0][WIN_SLOTS-1:0]                  i_busy,
+  input  logic [NUM_CH-1:0][WIN_SLOTS-1:0]                  i_pend,
+  input  logic [NUM_CH-1:0]                                 i_share_ok,
+
+  // issue
+  output logic                                              o_iss_valid,
+  output iss_t                                              o_iss,
+  output logic [POOL_LANES-1:0]                             o_iss_lane_valid,
+  output logic [POOL_LANES-1:0][CW_HI_W-1:0]                o_iss_lane_hi,
+  output logic [NUM_CH-1:0][BLK_ROWS-1:0]                   o_snap_zero,
+
+  // statistics
+  output logic [NUM_CH-1:0]                                 o_used,
+  output logic [NUM_CH-1:0]                                 o_lent,
+  output logic [NUM_CH-1:0]                                 o_borrowed,
+  output logic [NUM_CH-1:0]                                 o_abandon,
+  output logic [NUM_CH-1:0]                                 o_tail_skip,
+  output logic [NUM_CH-1:0]                                 o_hist_valid,
+  output logic [NUM_CH-1:0][9:0]                            o_hist_slots
+);
+
+  localparam int CHX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
+
+  // ---------------------------------------------------------------------------
+  // Channel programs
+  // ---------------------------------------------------------------------------
+  logic [NUM_CH-1:0]                                can;
+  logic [NUM_CH-1:0][SLOT_W-1:0]                    cand_slot;
+  role_e [NUM_CH-1:0]                               cand_role;
+  logic [NUM_CH-1:0][POOL_LANES-1:0]                cand_valid;
+  logic [NUM_CH-1:0][POOL_LANES-1:0][CW_HI_W-1:0]   cand_hi;
+  logic [NUM_CH-1:0]                                grant;
+  logic [NUM_CH-1:0]                                in_map;
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_prog
+    assign in_map[c] = (ch_weight(i_map, ch_t'(c)) != '0);
+
+    asb_sched_prog u_prog (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_en          (in_map[c]),
+      .i_evt         (i_evt[c]),
+      .i_arr_blk     (i_arr_blk[c]),
+      .i_epoch       (i_epoch[c]),
+      .i_nblk        (i_nblk[c]),
+      .i_evt_ticks   (i_evt_ticks[c]),
+      .i_nz          (i_nz[c]),
+      .i_busy        (i_busy[c]),
+      .i_pend        (i_pend[c]),
+      .i_share_ok    (i_share_ok[c]),
+      .i_fwd_valid   (o_iss_valid && (o_iss.ch == ch_t'(c))),
+      .i_fwd_slot    (o_iss.slot),
+      .o_can         (can[c]),
+      .o_slot        (cand_slot[c]),
+      .o_role        (cand_role[c]),
+      .o_lane_valid  (cand_valid[c]),
+      .o_lane_hi     (cand_hi[c]),
+      .i_grant       (grant[c]),
+      .o_snap_zero   (o_snap_zero[c]),
+      .o_abandon     (o_abandon[c]),
+      .o_tail_skip   (o_tail_skip[c]),
+      .o_hist_valid  (o_hist_valid[c]),
+      .o_hist_slots  (o_hist_slots[c])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pool calendar: the owner of the cycle issues if it can, otherwise the
+  // cycle is lent by deficit round robin with quanta equal to the weights
+  // ---------------------------------------------------------------------------
+  logic [1:0]                    cal_r;
+  logic [CHX_W-1:0]              ptr_r;
+  logic [NUM_CH-1:0][2:0]        deficit_r;
+  ch_t                           owner;
+  logic                          owner_ok;
+  logic [NUM_CH-1:0]             borrow_ok;
+  logic [NUM_CH-1:0]             credit;
+  logic                          refill;
+  logic                          lend;
+  logic [CHX_W-1:0]              lend_ch;
+  logic                          any_grant;
+  logic [CHX_W-1:0]              gch;
+
+  always_comb begin
+    owner    = SCHED_EN ? slot_owner(i_map, cal_r) : '0;
+    owner_ok = (int'(owner) < NUM_CH) && can[CHX_W'(owner)];
+
+    for (int c = 0; c < NUM_CH; c++) begin
+      borrow_ok[c] = SCHED_EN && can[c] && (ch_t'(c) != owner);
+      credit[c]    = borrow_ok[c] && (deficit_r[c] != '0);
+    end
+    refill = (credit == '0);
+
+    lend    = 1'b0;
+    lend_ch = '0;
+    if (!owner_ok) begin
+      for (int k = NUM_CH - 1; k >= 0; k--) begin
+        if (refill ? borrow_ok[(int'(ptr_r) + k) % NUM_CH] : credit[(int'(ptr_r) + k) % NUM_CH]) begin
+          lend    = 1'b1;
+          lend_ch = CHX_W'((int'(ptr_r) + k) % NUM_CH);
+        end
+      end
+    end
+
+    any_grant = owner_ok || lend;
+    gch       = owner_ok ? CHX_W'(owner) : lend_ch;
+    grant     = NUM_CH'(any_grant) << gch;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cal_r     <= '0;
+      ptr_r     <= '0;
+      deficit_r <= '0;
+    end else begin
+      cal_r <= cal_r + 1'b1;
+      if (lend) begin
+        logic [2:0] d;
+        for (int c = 0; c < NUM_CH; c++) begin
+          if (refill) deficit_r[c] <= borrow_ok[c] ? ch_weight(i_map, ch_t'(c)) : '0;
+        end
+        d = refill ? ch_weight(i_map, ch_t'(lend_ch)) : deficit_r[lend_ch];
+        deficit_r[lend_ch] <= d - 1'b1;
+        if (d == 3'd1) ptr_r <= (int'(lend_ch) == NUM_CH - 1) ? '0 : lend_ch + 1'b1;
+        else           ptr_r <= lend_ch;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue register
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_iss_valid      <= 1'b0;
+      o_iss_lane_valid <= '0;
+      o_used           <= '0;
+      o_lent           <= '0;
+      o_borrowed       <= '0;
+    end else begin
+      o_iss_valid      <= any_grant;
+      o_iss_lane_valid <= any_grant ? cand_valid[gch] : '0;
+      o_used           <= grant;
+      o_lent           <= (lend && (int'(owner) < NUM_CH)) ? (NUM_CH'(1) << CHX_W'(owner)) : '0;
+      o_borrowed       <= lend ? grant : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (any_grant) begin
+      o_iss.ch      <= ch_t'(gch);
+      o_iss.slot    <= cand_slot[gch];
+      o_iss.role    <= cand_role[gch];
+      o_iss.epoch   <= i_epoch[gch];
+      o_iss.sf_cnt  <= i_sf_cnt[gch];
+      o_iss.arr_blk <= i_arr_blk[gch];
+      o_iss_lane_hi <= cand_hi[gch];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_one_grant : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0(grant));
+
+  // the owner is never passed over when it can issue
+  a_owner : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    owner_ok |-> grant[CHX_W'(owner)]);
+
+  // lending goes only to a channel with work that passes its own rule
+  a_lend : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lend |-> can[lend_ch]);
+
+  // the single-channel build never lends
+  if (!SCHED_EN) begin : g_single
+    a_single : assert property (@(posedge i_clk) disable iff (!i_rst_n) !lend);
+  end
+`endif
+
+endmodule
