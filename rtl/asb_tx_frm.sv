@@ -1,0 +1,271 @@
+// =============================================================================
+// asb_tx_frm.sv : per-channel framer, overhead insertion and scrambler
+// =============================================================================
+
+module asb_tx_frm
+  import asb_pkg::*;
+  import asb_tx_pkg::*;
+#(
+  parameter int CH    = 0,
+  parameter int LANES = 3,
+  parameter int AVL_W = 12,
+  parameter int WIN_W = LANES * ROW_INFO,
+  parameter int START = 480
+) (
+  input  logic                          i_clk,
+  input  logic                          i_rst_n,
+  input  logic                          i_active,
+  input  map_e                          i_map,
+  input  logic                          i_stall,
+
+  // client buffer
+  input  logic [AVL_W-1:0]              i_avail,
+  input  logic [WIN_W-1:0]              i_win,
+  output logic                          o_take,
+  output logic [WOFF_W-1:0]             o_take_words,
+
+  // rows towards the encoder
+  output logic                          o_valid,
+  output logic [LANES-1:0]              o_lane_valid,
+  output logic [LANES-1:0][ROW_INFO-1:0] o_info,
+  output logic                          o_blk_first,
+  output logic                          o_blk_last,
+  output logic                          o_grp_slot,
+  output logic [2:0]                    o_grp_off,
+  output logic                          o_grp_last,
+  output rem_t                          o_term,
+
+  output logic                          o_underrun
+);
+
+  localparam int K_W = 2;
+
+  // ---------------------------------------------------------------------------
+  // Row position
+  // ---------------------------------------------------------------------------
+  logic [SF_ROW_W-1:0] sfrow_r;                          // row in superframe
+  logic [ROW_W-1:0]    brow_r;                           // row in block
+  logic [2:0]          goff_r;                           // row in row group
+  logic                gslot_r;                          // group buffer slot
+  rem_t                term_r;                           // x^(1019 - brow) mod g
+  logic                seen_r;                           // client data since start
+  logic                run_r;                            // rows are being built
+  logic [7:0]          wait_r;                           // cycles waiting for the first data
+
+  // ---------------------------------------------------------------------------
+  // Chunk of rows for this cycle, never across a row group or a block
+  // ---------------------------------------------------------------------------
+  logic [K_W-1:0] chunk;
+
+  always_comb begin
+    chunk = K_W'(LANES);
+    if ((3'd7 - goff_r) < 3'(chunk)) chunk = K_W'(3'd7 - goff_r);
+    if ((ROW_W'(BLK_ROWS) - brow_r) < ROW_W'(chunk)) chunk = K_W'(ROW_W'(BLK_ROWS) - brow_r);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Underrun rule: a row takes its whole size or zero bytes
+  // ---------------------------------------------------------------------------
+  logic [LANES-1:0]             lane_valid;
+  logic [LANES-1:0]             lane_data;
+  logic [LANES-1:0][WOFF_W-1:0] lane_off;
+  logic [LANES-1:0][ROW_INFO-1:0] lane_client;
+  logic [WOFF_W-1:0]            take_words;
+
+  always_comb begin
+    logic [WOFF_W-1:0] cum;
+    cum        = '0;
+    take_words = '0;
+    for (int l = 0; l < LANES; l++) begin
+      lane_valid[l] = K_W'(l) < chunk;
+      lane_off[l]   = cum;
+      cum           = cum + ((sfrow_r + SF_ROW_W'(l) < SF_ROW_W'(OH_ROWS)) ? WOFF_W'(OH_ROW_WORDS)
+                                                                          : WOFF_W'(ROW_WORDS));
+      lane_data[l]  = lane_valid[l] && (i_avail >= AVL_W'({cum, 2'b00}));
+      if (lane_data[l]) take_words = cum;
+      lane_client[l] = lane_data[l] ? ROW_INFO'(i_win >> {lane_off[l], 5'b00000}) : '0;
+    end
+  end
+
+  logic issue;
+  logic any_zero;
+
+  assign issue        = i_active && run_r && !i_stall;
+  assign any_zero     = |(lane_valid & ~lane_data);
+  assign o_take       = issue && lane_data[0];
+  assign o_take_words = take_words;
+
+  // ---------------------------------------------------------------------------
+  // Position update
+  // ---------------------------------------------------------------------------
+  rem_t term_next;
+
+  // term of the row after the chunk
+  always_comb begin
+    rem_t t;
+    t         = term_r;
+    term_next = term_r;
+    for (int l = 1; l <= LANES; l++) begin
+      t = rem_div_x(t);
+      if (chunk == K_W'(l)) term_next = t;
+    end
+  end
+
+  logic [ROW_W-1:0]    brow_sum;
+  logic [2:0]          goff_sum;
+  logic [SF_ROW_W-1:0] sfrow_sum;
+
+  assign brow_sum  = brow_r + ROW_W'(chunk);
+  assign goff_sum  = goff_r + 3'(chunk);
+  assign sfrow_sum = sfrow_r + SF_ROW_W'(chunk);
+
+  // The first row is built once the buffer holds what the framer runs ahead
+  // (two row groups and the pipeline), or after 255 cycles without it so an
+  // idle client still gets a framed line. Zero rows before the first client
+  // byte are idle fill and are not counted as underrun.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_active) begin
+      sfrow_r    <= '0;
+      brow_r     <= '0;
+      goff_r     <= '0;
+      gslot_r    <= 1'b0;
+      term_r     <= COL_TERM0;
+      seen_r     <= 1'b0;
+      run_r      <= 1'b0;
+      wait_r     <= '0;
+      o_underrun <= 1'b0;
+    end else begin
+      wait_r <= wait_r + 8'(!run_r);
+      if ((i_avail >= AVL_W'(START)) || (wait_r == '1)) run_r <= 1'b1;
+      o_underrun <= issue && any_zero && (seen_r || lane_data[0]);
+      if (issue) begin
+        sfrow_r <= (sfrow_sum == SF_ROW_W'(SF_ROWS)) ? '0 : sfrow_sum;
+        brow_r  <= (brow_sum == ROW_W'(BLK_ROWS)) ? '0 : brow_sum;
+        goff_r  <= (goff_sum == 3'd7) ? 3'd0 : goff_sum;
+        gslot_r <= gslot_r ^ (goff_sum == 3'd7);
+        term_r  <= (brow_sum == ROW_W'(BLK_ROWS)) ? COL_TERM0 : term_next;
+        seen_r  <= seen_r || lane_data[0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1 registers
+  // ---------------------------------------------------------------------------
+  logic                                s1_valid;
+  logic [LANES-1:0]                    s1_lane_valid;
+  logic [LANES-1:0][ROW_INFO-1:0]      s1_client;
+  logic [LANES-1:0][SF_ROW_W-1:0]      s1_row;
+  logic                                s1_blk_first;
+  logic                                s1_blk_last;
+  logic                                s1_grp_slot;
+  logic [2:0]                          s1_grp_off;
+  logic                                s1_grp_last;
+  rem_t                                s1_term;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_active) begin
+      s1_valid <= 1'b0;
+    end else if (!i_stall) begin
+      s1_valid <= issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_stall) begin
+      s1_lane_valid <= lane_valid;
+      s1_client     <= lane_client;
+      for (int l = 0; l < LANES; l++) s1_row[l] <= sfrow_r + SF_ROW_W'(l);
+      s1_blk_first  <= (brow_r == '0);
+      s1_blk_last   <= (brow_sum == ROW_W'(BLK_ROWS));
+      s1_grp_slot   <= gslot_r;
+      s1_grp_off    <= goff_r;
+      s1_grp_last   <= (goff_sum == 3'd7);
+      s1_term       <= term_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Overhead and scrambling
+  // ---------------------------------------------------------------------------
+  localparam logic [1:0] CH_BITS = 2'(CH);
+
+  logic [1:0] map_bits;
+  logic [7:0] desc;
+
+  assign map_bits = i_map;
+  assign desc     = {~CH_BITS, ~map_bits, CH_BITS, map_bits};
+
+  logic [LANES-1:0][ROW_INFO-1:0] info;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      logic [ROW_INFO-1:0] scr;
+      logic [15:0]         marker;
+      logic                oh;
+
+      scr = SCR_BASE;
+      for (int b = 0; b < SF_ROW_W; b++) begin
+        if (s1_row[l][b]) scr = scr ^ SCR_BASIS[b];
+      end
+
+      oh     = s1_row[l] < SF_ROW_W'(OH_ROWS);
+      marker = 16'(FRAME_MARKER >> {s1_row[l][1:0], 4'b0000});
+
+      if (oh) begin
+        for (int m = 0; m < OH_PER_ROW / 2; m++) begin
+          info[l][OH_GROUP*m]     = marker[m];
+          info[l][OH_GROUP*m + 1] = desc[m % 8];
+          for (int t = 0; t < OH_GROUP_DATA; t++) begin
+            info[l][OH_GROUP*m + 2 + t] = s1_client[l][OH_GROUP_DATA*m + t]
+                                        ^ scr[OH_GROUP*m + 2 + t];
+          end
+        end
+      end else begin
+        info[l] = s1_client[l] ^ scr;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2 registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_active) begin
+      o_valid <= 1'b0;
+    end else if (!i_stall) begin
+      o_valid <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_stall) begin
+      o_lane_valid <= s1_lane_valid;
+      o_info       <= info;
+      o_blk_first  <= s1_blk_first;
+      o_blk_last   <= s1_blk_last;
+      o_grp_slot   <= s1_grp_slot;
+      o_grp_off    <= s1_grp_off;
+      o_grp_last   <= s1_grp_last;
+      o_term       <= s1_term;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_row_range: assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_active)
+    (sfrow_r < SF_ROW_W'(SF_ROWS)) && (brow_r < ROW_W'(BLK_ROWS)) && (goff_r < 3'd7));
+  a_chunk_range: assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_active)
+    chunk != '0);
+`endif
+
+  if (LANES > 1) begin : g_a_prefix
+`ifndef SYNTHESIS
+    a_data_first: assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_active)
+      (lane_data[LANES-1:1] & ~lane_data[LANES-2:0]) == '0);
+`endif
+  end
+
+endmodule

@@ -1,0 +1,314 @@
+// =============================================================================
+// asb_tx_ingress.sv : transmit stream intake, null-byte compaction
+// =============================================================================
+
+module asb_tx_ingress
+  import asb_pkg::*;
+  import asb_tx_pkg::*;
+#(
+  parameter int NUM_CH = MAX_CH
+) (
+  input  logic                   i_clk,
+  input  logic                   i_rst_n,
+  input  logic [NUM_CH-1:0]      i_active,
+  input  logic [NUM_CH-1:0]      i_room,
+
+  // client stream
+  input  logic                   i_tvalid,
+  output logic                   o_tready,
+  input  logic [LINE_BITS-1:0]   i_tdata,
+  input  logic [BEAT_BYTES-1:0]  i_tkeep,
+  input  logic [CH_W-1:0]        i_tdest,
+
+  // per-channel events
+  output logic [NUM_CH-1:0]      o_accept,
+  output logic [NUM_CH-1:0]      o_discard,
+
+  // compacted beat placed after the partial line of its channel
+  output logic                   o_wr_valid,
+  output logic [CH_W-1:0]        o_wr_ch,
+  output logic [2*LINE_BITS-1:0] o_wr_win,
+  output logic [OFF_W-1:0]       o_wr_fill,
+  output logic [CNT_W-1:0]       o_wr_cnt
+);
+
+  localparam int NB      = BEAT_BYTES;
+  localparam int GRP     = 16;                 // bytes per popcount group
+  localparam int NGRP    = NB / GRP;
+  localparam int LOC_W   = 4;
+  localparam int GCNT_W  = 5;
+  localparam int Z_W     = 8;                  // nulls before a byte, 0..159
+  localparam int LO_STGS = 3;                  // shift stages in the second cycle
+
+  // ---------------------------------------------------------------------------
+  // Accept or discard
+  // ---------------------------------------------------------------------------
+  logic dest_live;
+  logic dest_room;
+  logic take;
+
+  always_comb begin
+    dest_live = 1'b0;
+    dest_room = 1'b0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (i_tdest == CH_W'(c)) begin
+        dest_live = i_active[c];
+        dest_room = i_room[c];
+      end
+    end
+  end
+
+  assign o_tready = !dest_live || dest_room;
+  assign take     = i_tvalid && dest_live && dest_room;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) o_accept[c] = take && (i_tdest == CH_W'(c));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_discard <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        o_discard[c] <= i_tvalid && !dest_live && (i_tdest == CH_W'(c));
+      end
+    end
+  end
+
+  // a beat in flight dies with its channel
+  function automatic logic alive(logic [CH_W-1:0] ch, logic [NUM_CH-1:0] active);
+    alive = 1'b0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (ch == CH_W'(c)) alive = active[c];
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stage 0: input register
+  // ---------------------------------------------------------------------------
+  logic                  s0_valid;
+  logic [CH_W-1:0]       s0_ch;
+  logic [LINE_BITS-1:0]  s0_data;
+  logic [NB-1:0]         s0_keep;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s0_valid <= 1'b0;
+    end else begin
+      s0_valid <= take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      s0_ch   <= i_tdest;
+      s0_data <= i_tdata;
+      s0_keep <= i_tkeep;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: null counts per group and within each group
+  // ---------------------------------------------------------------------------
+  logic [NB-1:0][LOC_W-1:0]    loc;
+  logic [NGRP-1:0][GCNT_W-1:0] gcnt;
+
+  always_comb begin
+    for (int g = 0; g < NGRP; g++) begin
+      logic [GCNT_W-1:0] run;
+      run = '0;
+      for (int b = 0; b < GRP; b++) begin
+        loc[g*GRP+b] = LOC_W'(run);
+        run          = run + GCNT_W'(!s0_keep[g*GRP+b]);
+      end
+      gcnt[g] = run;
+    end
+  end
+
+  logic                         s1_valid;
+  logic [CH_W-1:0]              s1_ch;
+  logic [LINE_BITS-1:0]         s1_data;
+  logic [NB-1:0]                s1_keep;
+  logic [NB-1:0][LOC_W-1:0]     s1_loc;
+  logic [NGRP-1:0][GCNT_W-1:0]  s1_gcnt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid <= 1'b0;
+    end else begin
+      s1_valid <= s0_valid && alive(s0_ch, i_active);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_ch   <= s0_ch;
+    s1_data <= s0_data;
+    s1_keep <= s0_keep;
+    s1_loc  <= loc;
+    s1_gcnt <= gcnt;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: nulls before each byte, first compaction stages
+  //
+  // Each kept byte moves down by the number of nulls before it, one binary
+  // digit per stage starting from the least significant. Kept bytes never
+  // collide on this order, so each stage is a 2:1 mux per position.
+  // ---------------------------------------------------------------------------
+  logic [NGRP-1:0][Z_W-1:0] gbase;
+  logic [NB-1:0][Z_W-1:0]   zcnt;
+  logic [Z_W-1:0]           nulls;
+
+  // prefix sums over the groups, log depth
+  always_comb begin
+    logic [NGRP-1:0][Z_W-1:0] sum;
+    for (int g = 0; g < NGRP; g++) sum[g] = Z_W'(s1_gcnt[g]);
+    for (int d = 1; d < NGRP; d = d * 2) begin
+      for (int g = NGRP - 1; g >= d; g--) sum[g] = sum[g] + sum[g-d];
+    end
+    for (int g = 0; g < NGRP; g++) gbase[g] = (g == 0) ? '0 : sum[g-1];
+    nulls = sum[NGRP-1];
+    for (int i = 0; i < NB; i++) zcnt[i] = gbase[i/GRP] + Z_W'(s1_loc[i]);
+  end
+
+  typedef struct packed {
+    logic           valid;
+    logic [Z_W-1:0] shift;
+    logic [7:0]     data;
+  } elem_t;
+
+  function automatic elem_t [NB-1:0] compact_stage(elem_t [NB-1:0] in, int k);
+    for (int q = 0; q < NB; q++) begin
+      compact_stage[q] = '0;
+      if ((q + (1 << k) < NB) && in[q+(1<<k)].valid && in[q+(1<<k)].shift[k]) begin
+        compact_stage[q] = in[q+(1<<k)];
+      end else if (in[q].valid && !in[q].shift[k]) begin
+        compact_stage[q] = in[q];
+      end
+    end
+  endfunction
+
+  elem_t [NB-1:0] lo_elem;
+
+  always_comb begin
+    elem_t [NB-1:0] e;
+    for (int i = 0; i < NB; i++) begin
+      e[i].valid = s1_keep[i];
+      e[i].shift = zcnt[i];
+      e[i].data  = s1_data[8*i +: 8];
+    end
+    for (int k = 0; k < LO_STGS; k++) e = compact_stage(e, k);
+    lo_elem = e;
+  end
+
+  logic                 s2_valid;
+  logic [CH_W-1:0]      s2_ch;
+  elem_t [NB-1:0]       s2_elem;
+  logic [CNT_W-1:0]     s2_cnt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid <= 1'b0;
+    end else begin
+      s2_valid <= s1_valid && alive(s1_ch, i_active);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s2_ch   <= s1_ch;
+    s2_elem <= lo_elem;
+    s2_cnt  <= CNT_W'(NB) - nulls;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: remaining compaction stages
+  // ---------------------------------------------------------------------------
+  logic [LINE_BITS-1:0] packed_data;
+
+  always_comb begin
+    elem_t [NB-1:0] e;
+    e = s2_elem;
+    for (int k = LO_STGS; k < Z_W; k++) e = compact_stage(e, k);
+    for (int i = 0; i < NB; i++) packed_data[8*i +: 8] = e[i].valid ? e[i].data : 8'h00;
+  end
+
+  logic                 s3_valid;
+  logic [CH_W-1:0]      s3_ch;
+  logic [LINE_BITS-1:0] s3_data;
+  logic [CNT_W-1:0]     s3_cnt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s3_valid <= 1'b0;
+    end else begin
+      s3_valid <= s2_valid && alive(s2_ch, i_active);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s3_ch   <= s2_ch;
+    s3_data <= packed_data;
+    s3_cnt  <= s2_cnt;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: place after the channel's partial line
+  // ---------------------------------------------------------------------------
+  logic [NUM_CH-1:0][OFF_W-1:0] fill_r;
+  logic [OFF_W-1:0]             fill_cur;
+  logic [OFF_W:0]               fill_sum;
+  logic                         s3_live;
+
+  always_comb begin
+    fill_cur = '0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (s3_ch == CH_W'(c)) fill_cur = fill_r[c];
+    end
+  end
+
+  assign s3_live  = s3_valid && alive(s3_ch, i_active);
+  assign fill_sum = {1'b0, fill_cur} + (OFF_W+1)'(s3_cnt);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (!i_active[c]) begin
+          fill_r[c] <= '0;
+        end else if (s3_live && (s3_ch == CH_W'(c))) begin
+          fill_r[c] <= (fill_sum >= (OFF_W+1)'(NB)) ? OFF_W'(fill_sum - (OFF_W+1)'(NB))
+                                                    : fill_sum[OFF_W-1:0];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_wr_valid <= 1'b0;
+    end else begin
+      o_wr_valid <= s3_live;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s3_live) begin
+      o_wr_ch   <= s3_ch;
+      o_wr_win  <= (2*LINE_BITS)'(s3_data) << {fill_cur, 3'b000};
+      o_wr_fill <= fill_cur;
+      o_wr_cnt  <= s3_cnt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_count_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid |-> (s2_cnt <= CNT_W'(NB)));
+  a_discard_ready: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_tvalid && !dest_live) |-> o_tready);
+`endif
+
+endmodule
