@@ -29,7 +29,6 @@ with one option cleared is a shipped build.
    ``CHASE_EN``    1        inner decoding is hard-decision SEC-DED
    ``SCHED_EN``    1        one 400G channel, map fixed to 1x400G, no lending
    ``HIST_EN``     1        decode-slot histograms and their registers removed
-   ``POOL_LANES``  48       not changed in a shipped build
    ==============  =======  ==========================================================
 
 3 Ports
@@ -153,7 +152,7 @@ below by offset.
    0x2C    TAIL_SKIP           tail decodes refused by the deadline
    0x30    FLIP_STALL          cycles in which the flip-path share was full
    0x34    EGR_DROP            packets cut by egress overflow
-   0x38    TX_UNDERRUN         transmit rows zero-filled
+   0x38    TX_UNDERRUN         transmit cycles in which rows were zero-filled
    0x3C    TX_DISCARD          transmit beats discarded
    ======  ==================  ==========================================================
 

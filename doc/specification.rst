@@ -100,7 +100,7 @@ parity. Each bit ``t`` has an 8-bit parity-check column ``h(t)``:
 
 * for an information bit ``j``, ``h(j)`` is the ``j``-th value, counting
   from 0, in the increasing list of 8-bit values with two or more ones
-  (3, 5, 6, 7, 9, 10, 11, 12, 13, 14, 15, 17, and so on up to 175);
+  (3, 5, 6, 7, 9, 10, 11, 12, 13, 14, 15, 17, and so on up to 126);
 * for parity bit ``119 + i``, ``h`` is the unit vector with bit ``i`` set.
 
 The Hamming syndrome of a word ``z`` is the XOR of ``h(t)`` over the bits set

@@ -7,8 +7,7 @@ module asb_top
 #(
   parameter bit CHASE_EN   = 1'b1,
   parameter bit SCHED_EN   = 1'b1,
-  parameter bit HIST_EN    = 1'b1,
-  parameter int POOL_LANES = asb_pkg::POOL_LANES
+  parameter bit HIST_EN    = 1'b1
 ) (
   input  logic                      i_clk,
   input  logic                      i_rst_n,

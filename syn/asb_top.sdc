@@ -12,8 +12,8 @@ create_clock -name apb_clk  -period $apb_period  [get_ports i_pclk]
 set_clock_groups -asynchronous -group {core_clk} -group {apb_clk}
 
 # port budgets
-set core_in  [remove_from_collection [all_inputs] [get_ports {i_clk i_pclk i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot* i_presetn}]]
-set core_out [remove_from_collection [all_outputs] [get_ports {o_prdata* o_pready o_pslverr}]]
+set core_in  [get_ports {i_rst_n i_rx_* i_tx_*}]
+set core_out [get_ports {o_rx_* o_tx_* o_irq}]
 set apb_in   [get_ports {i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot* i_presetn}]
 set apb_out  [get_ports {o_prdata* o_pready o_pslverr}]
 
