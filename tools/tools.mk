@@ -12,7 +12,7 @@ ASAP7_DIR   = $(FLOW_HOME)/platforms/asap7
 ASAP7_WC    = $(foreach f,AO INVBUF OA SIMPLE SEQ,$(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_$(f)_RVT_SS_nldm_2*.lib*)
 ASAP7_MACRO = $(wildcard $(ASAP7_DIR)/lib/NLDM/fakeram7_64x256.lib $(ASAP7_DIR)/lib/NLDM/fakeram7_256x256.lib \
                          $(ASAP7_DIR)/lib/NLDM/fakeregfile_64x64.lib)
-DONT_USE    = '*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*'
+DONT_USE    = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 .PHONY: elab synth pnr tools-check
 
@@ -40,7 +40,7 @@ elab: tools-check
 synth: tools-check
 	mkdir -p $(BUILD_DIR)/synth
 	$(GATESYN) --top $(TOP) $(foreach l,$(ASAP7_WC) $(ASAP7_MACRO),--lib $(l)) \
-	  --threads $(THREADS) --dont-use $(DONT_USE) --same-polarity \
+	  --threads $(THREADS) $(foreach d,$(DONT_USE),--dont-use '$(d)') --same-polarity \
 	  --sdc syn/asb_top.sdc -o $(BUILD_DIR)/synth/$(TOP).v -F rtl/asb_default.f \
 	  > $(BUILD_DIR)/synth/synth.log 2>&1 || { tail -n 40 $(BUILD_DIR)/synth/synth.log; exit 1; }
 	tail -n 20 $(BUILD_DIR)/synth/synth.log
@@ -54,7 +54,7 @@ pnr: tools-check
 	@set -e; for u in $(PNR_UNITS); do \
 	  d=$(BUILD_DIR)/pnr/$$u; mkdir -p $$d; \
 	  $(GATESYN) --top $$u $(foreach l,$(ASAP7_WC) $(ASAP7_MACRO),--lib $(l)) \
-	    --threads $(THREADS) --dont-use $(DONT_USE) --same-polarity \
+	    --threads $(THREADS) $(foreach d,$(DONT_USE),--dont-use '$(d)') --same-polarity \
 	    --sdc syn/asb_unit.sdc -o $$d/netlist.v -F syn/pnr/$$u.f > $$d/synth.log 2>&1; \
 	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	    DESIGN_NAME=$$u SYNTH_NETLIST_FILES=$(CURDIR)/$$d/netlist.v \
