@@ -56,8 +56,11 @@ OPERATORS = [
     (r"!(?!=)", ""),
 ]
 
-CONTROL = re.compile(r"\b(if|case|valid|ready|state|cnt|count|busy|pend|stall|evt|en)\b|_valid|_ready|_cnt|_state")
-SKIP = re.compile(r"^\s*(//|assert|cover|assume|\$|`|import|localparam|parameter|typedef|module|endmodule|input|output)")
+CONTROL = re.compile(r"^\s*(end else |else )?(if|case)\b|valid|ready|state|cnt|count|busy|pend|stall|evt|\ben\b|active|"
+                     r"head|tail|full|empty|push|pop|sel|cut|abandon|live|lock|grant|req|ack|done|start|last")
+SKIP = re.compile(r"^\s*(//|assert|cover|assume|\$|`|import|localparam|parameter|typedef|module|endmodule|input|output|for\b)")
+# resets, lint sinks and assertion bodies are no product logic
+NOT_LOGIC = re.compile(r"rst_n|unused|\|->|\|=>|\$stable|\$past|disable iff")
 
 
 def candidates():
@@ -73,7 +76,7 @@ def candidates():
                         if ";" in text:
                             in_assert = False
                         continue
-                    if SKIP.match(text) or "<=" not in text and "=" not in text and "if" not in text:
+                    if SKIP.match(text) or NOT_LOGIC.search(text) or "<=" not in text and "=" not in text and "if" not in text:
                         continue
                     for old, new in OPERATORS:
                         if re.search(old, text.split("//")[0]):
@@ -90,13 +93,6 @@ def shuf(lines, count, seed):
                             input="\n".join(lines) + "\n", capture_output=True, text=True, check=True)
     os.unlink(source.name)
     return [line for line in result.stdout.splitlines() if line]
-
-
-def load():
-    if not TABLE.exists():
-        return []
-    with TABLE.open() as handle:
-        return list(csv.DictReader(handle))
 
 
 def save(rows):
@@ -117,18 +113,30 @@ def load_rows():
 def draw(args):
     rows = load_rows()
     taken = {(row["file"], row["line"]) for row in rows}
-    pool = [c for c in candidates() if (c[2], str(c[3])) not in taken and c[0] in args.units]
-    for kind, count in (("control", args.count // 2), ("data", args.count - args.count // 2)):
-        keys = ["%s:%d" % (c[2], c[3]) for c in pool if c[1] == kind]
-        for key in shuf(keys, count, args.seed):
-            unit, kind_, file, number, text, old, new, test = next(
+    pool = [c for c in candidates() if (c[2], str(c[3])) not in taken]
+    control_total = sum(1 for row in rows if row["kind"] == "control")
+    for unit in args.units:
+        # keep the table half control logic
+        control = 2 if 2 * control_total <= len(rows) else 1
+        plan = (("control", control), ("data", args.per_unit - control))
+        picked = []
+        for kind, count in plan:
+            keys = ["%s:%d" % (c[2], c[3]) for c in pool if c[0] == unit and c[1] == kind]
+            picked += shuf(keys, count, args.seed)
+        if len(picked) < args.per_unit:
+            keys = ["%s:%d" % (c[2], c[3]) for c in pool if c[0] == unit and
+                    "%s:%d" % (c[2], c[3]) not in picked]
+            picked += shuf(keys, args.per_unit - len(picked), args.seed)
+        for key in picked:
+            unit_, kind_, file, number, text, old, new, test = next(
                 c for c in pool if "%s:%d" % (c[2], c[3]) == key)
             mutated = re.sub(old, new, text.split("//")[0], count=1)
-            rows.append({"id": "M%02d" % (len(rows) + 1), "unit": unit, "kind": kind_, "file": file,
-                         "line": number, "old": text.strip(), "new": mutated.strip(), "test": test,
-                         "status": "drawn"})
+            rows.append({"id": "M%02d" % (len(rows) + 1), "unit": unit_, "kind": kind_,
+                         "file": file, "line": number, "old": text.strip(),
+                         "new": mutated.strip(), "test": test, "status": "drawn"})
+            control_total += kind_ == "control"
     save(rows)
-    print("table has %d rows" % len(rows))
+    print("table has %d rows, %d in control logic" % (len(rows), control_total))
 
 
 def run(args):
@@ -170,7 +178,7 @@ def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     p_draw = sub.add_parser("draw")
-    p_draw.add_argument("--count", type=int, default=30)
+    p_draw.add_argument("--per-unit", type=int, default=3)
     p_draw.add_argument("--seed", type=int, default=2026)
     p_draw.add_argument("--units", nargs="*", default=list(UNITS))
     p_run = sub.add_parser("run")
