@@ -55,8 +55,9 @@ pnr: tools-check
 	  d=$(BUILD_DIR)/pnr/$$u; mkdir -p $$d; \
 	  $(GATESYN) --top $$u $(foreach l,$(ASAP7_WC) $(ASAP7_MACRO),--lib $(l)) \
 	    --threads $(THREADS) $(foreach d,$(DONT_USE),--dont-use '$(d)') --same-polarity \
-	    --sdc syn/asb_unit.sdc -o $$d/netlist.v -F syn/pnr/$$u.f > $$d/synth.log 2>&1; \
+	    --sdc syn/asb_unit.sdc -o $$d/netlist.v -f syn/pnr/$$u.f > $$d/synth.log 2>&1; \
 	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
-	    DESIGN_NAME=$$u SYNTH_NETLIST_FILES=$(CURDIR)/$$d/netlist.v \
-	    OPENROAD_EXE=$$(command -v $(LAYPNR)) WORK_HOME=$(CURDIR)/$$d > $$d/flow.log 2>&1; \
+	    DESIGN_NAME=$$u SYNTH_NETLIST_FILES=$(CURDIR)/$$d/netlist.v NUM_CORES=$(THREADS) \
+	    OPENROAD_EXE=$$(command -v $(LAYPNR)) WORK_HOME=$(CURDIR)/$$d > $$d/flow.log 2>&1 \
+	    || { tail -n 40 $$d/flow.log; exit 1; }; \
 	done
