@@ -1,0 +1,10 @@
+// =============================================================================
+// asb_csr.f : sources of asb_csr for layout
+// =============================================================================
+
+rtl/asb_pkg.sv
+rtl/lib/asb_sync.sv
+rtl/asb_csr_apb.sv
+rtl/asb_csr_cnt.sv
+rtl/asb_csr_hist.sv
+rtl/asb_csr.sv

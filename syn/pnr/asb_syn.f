@@ -1,0 +1,13 @@
+// =============================================================================
+// asb_syn.f : sources of asb_syn for layout, one channel
+// =============================================================================
+
+-GNUM_CH=1
+
+rtl/asb_pkg.sv
+rtl/asb_syn_pkg.sv
+rtl/asb_syn_calc.sv
+rtl/asb_syn_emit.sv
+rtl/asb_syn_bank.sv
+rtl/asb_syn_store.sv
+rtl/asb_syn.sv
