@@ -4,7 +4,6 @@
 
 import os
 import random
-from pathlib import Path
 
 import cocotb
 import numpy as np
@@ -12,10 +11,11 @@ import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
+import asb_paths
 import chase_model as model
 
-ROOT = Path(__file__).resolve().parents[3]
-BUILD = ROOT / "build" / "chase"
+BUILD = asb_paths.build_dir("chase")
+COVERAGE = ["--coverage-line", "--coverage-user"] if os.environ.get("ASB_COVERAGE") == "1" else []
 
 N = model.N
 K = model.K
@@ -220,12 +220,12 @@ def build_chase(chase_en):
     build_dir = BUILD / ("soft" if chase_en else "hard")
     runner = get_runner("verilator")
     runner.build(
-        sources=[ROOT / "rtl" / name for name in SOURCES],
+        sources=[asb_paths.rtl_dir() / name for name in SOURCES],
         hdl_toplevel="asb_chase",
         build_dir=build_dir,
         parameters={"CHASE_EN": chase_en},
         build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "-O2",
-                    "-CFLAGS", "-O1"],
+                    "-CFLAGS", "-O1"] + COVERAGE,
     )
     return runner, build_dir
 
@@ -239,6 +239,7 @@ def test_chase(chase_en):
         testcase="chase_exact",
         build_dir=build_dir,
         test_dir=build_dir,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}",
+                  f"+verilator+coverage+file+{build_dir / 'coverage_exact.dat'}"],
         extra_env={"ASB_CHASE_EN": str(chase_en)},
     )

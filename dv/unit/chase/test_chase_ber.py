@@ -154,5 +154,6 @@ def test_chase_ber():
         build_dir=build_dir,
         test_dir=build_dir,
         results_xml=None,
+        plusargs=[f"+verilator+coverage+file+{build_dir / 'coverage_ber.dat'}"],
     )
     print(Path(REPORT).read_text())

@@ -668,18 +668,20 @@ def test_csr():
     from cocotb_tools.check_results import get_results
     from cocotb_tools.runner import get_runner
 
-    root = Path(__file__).resolve().parents[3]
-    sources = [root / f for f in ("rtl/asb_pkg.sv", "rtl/lib/asb_sync.sv", "rtl/asb_csr_apb.sv",
-                                  "rtl/asb_csr_cnt.sv", "rtl/asb_csr_hist.sv", "rtl/asb_csr.sv")]
+    import asb_paths
+
+    sources = [asb_paths.rtl_dir() / f for f in ("asb_pkg.sv", "lib/asb_sync.sv", "asb_csr_apb.sv",
+                                                 "asb_csr_cnt.sv", "asb_csr_hist.sv", "asb_csr.sv")]
+    cover = ["--coverage-line", "--coverage-user"] if os.environ.get("ASB_COVERAGE") == "1" else []
     sys.path.insert(0, str(Path(__file__).resolve().parent))
     for name, (params, pclk) in BUILDS.items():
-        build_dir = root / "build/csr" / name
+        build_dir = asb_paths.build_dir("csr") / name
         runner = get_runner("verilator")
         runner.build(
             sources=sources,
             hdl_toplevel="asb_csr",
             parameters=params,
-            build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"],
+            build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"] + cover,
             build_dir=build_dir,
             timescale=("1ns", "1ps"),
         )
@@ -692,7 +694,8 @@ def test_csr():
             build_dir=build_dir,
             results_xml=str(build_dir / "results.xml"),
             extra_env=env,
-            plusargs=["+verilator+rand+reset+2", "+verilator+seed+11"],
+            plusargs=["+verilator+rand+reset+2", "+verilator+seed+11",
+                      f"+verilator+coverage+file+{build_dir / 'coverage_csr.dat'}"],
         )
         total, failed = get_results(build_dir / "results.xml")
         assert total > 0 and failed == 0, f"{failed} of {total} CSR tests failed in build {name}"

@@ -2,16 +2,18 @@
 # test_demap.py : demapper unit test against the LLR formula
 # =============================================================================
 
+import os
 import random
-from pathlib import Path
 
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-ROOT = Path(__file__).resolve().parents[3]
-BUILD = ROOT / "build" / "demap"
+from asb_paths import build_dir, rtl_dir
+
+BUILD = build_dir("demap")
+COVERAGE = ["--coverage-line", "--coverage-user"] if os.environ.get("ASB_COVERAGE") == "1" else []
 
 SYMS = 160
 AXES = 4
@@ -166,16 +168,17 @@ def test_demap():
 
     runner = get_runner("verilator")
     runner.build(
-        sources=[ROOT / "rtl" / "asb_pkg.sv", ROOT / "rtl" / "asb_demap.sv"],
+        sources=[rtl_dir() / "asb_pkg.sv", rtl_dir() / "asb_demap.sv"],
         hdl_toplevel="asb_demap",
         build_dir=BUILD,
         build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique",
-                    "-O2"],
+                    "-O2"] + COVERAGE,
     )
     runner.test(
         hdl_toplevel="asb_demap",
         test_module="test_demap",
         build_dir=BUILD,
         test_dir=BUILD,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED % 1000}"],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED % 1000}",
+                  f"+verilator+coverage+file+{BUILD / 'coverage_demap.dat'}"],
     )

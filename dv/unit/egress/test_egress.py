@@ -574,26 +574,29 @@ def test_egress():
     from cocotb_tools.check_results import get_results
     from cocotb_tools.runner import get_runner
 
-    root = Path(__file__).resolve().parents[3]
+    import asb_paths
+
+    rtl = asb_paths.rtl_dir()
     sources = [
-        root / "rtl/asb_pkg.sv",
-        root / "rtl/lib/asb_ram_1r1w.sv",
-        root / "rtl/sim/fakeregfile_64x64.sv",
-        root / "rtl/asb_egress_row.sv",
-        root / "rtl/asb_egress_popcnt.sv",
-        root / "rtl/asb_egress_align.sv",
-        root / "rtl/asb_egress_fifo.sv",
-        root / "rtl/asb_egress.sv",
+        rtl / "asb_pkg.sv",
+        rtl / "lib/asb_ram_1r1w.sv",
+        rtl / "sim/fakeregfile_64x64.sv",
+        rtl / "asb_egress_row.sv",
+        rtl / "asb_egress_popcnt.sv",
+        rtl / "asb_egress_align.sv",
+        rtl / "asb_egress_fifo.sv",
+        rtl / "asb_egress.sv",
     ]
+    cover = ["--coverage-line", "--coverage-user"] if os.environ.get("ASB_COVERAGE") == "1" else []
     for num_ch in (4, 1):
-        build_dir = root / "build/egress" / f"ch{num_ch}"
+        build_dir = asb_paths.build_dir("egress") / f"ch{num_ch}"
         runner = get_runner("verilator")
         runner.build(
             sources=sources,
             hdl_toplevel="asb_egress",
             parameters={"NUM_CH": num_ch},
             build_args=["--assert", "-Wno-fatal", "-O2", "--x-assign", "unique",
-                        "--x-initial", "unique"],
+                        "--x-initial", "unique"] + cover,
             build_dir=build_dir,
             timescale=("1ns", "1ps"),
             waves=False,
@@ -606,7 +609,8 @@ def test_egress():
             build_dir=build_dir,
             results_xml=str(build_dir / "results.xml"),
             extra_env={"ASB_NUM_CH": str(num_ch)},
-            plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
+            plusargs=["+verilator+rand+reset+2", "+verilator+seed+7",
+                      f"+verilator+coverage+file+{build_dir / 'coverage_egress.dat'}"],
         )
         total, failed = get_results(build_dir / "results.xml")
         assert total > 0 and failed == 0, f"{failed} of {total} egress tests failed, NUM_CH={num_ch}"

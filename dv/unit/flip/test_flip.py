@@ -594,30 +594,33 @@ def test_flip():
     from cocotb_tools.check_results import get_results
     from cocotb_tools.runner import get_runner
 
-    root = Path(__file__).resolve().parents[3]
+    import asb_paths
+
+    rtl = asb_paths.rtl_dir()
     sources = [
-        root / "rtl/asb_pkg.sv",
-        root / "rtl/asb_flip_pkg.sv",
-        root / "rtl/lib/asb_ram_1r1w.sv",
-        root / "rtl/sim/fakeregfile_64x64.sv",
-        root / "rtl/asb_flip_sel.sv",
-        root / "rtl/asb_flip_form.sv",
-        root / "rtl/asb_flip_syn_bank.sv",
-        root / "rtl/asb_flip_tog_bank.sv",
-        root / "rtl/asb_flip_merge.sv",
-        root / "rtl/asb_flip.sv",
+        rtl / "asb_pkg.sv",
+        rtl / "asb_flip_pkg.sv",
+        rtl / "lib/asb_ram_1r1w.sv",
+        rtl / "sim/fakeregfile_64x64.sv",
+        rtl / "asb_flip_sel.sv",
+        rtl / "asb_flip_form.sv",
+        rtl / "asb_flip_syn_bank.sv",
+        rtl / "asb_flip_tog_bank.sv",
+        rtl / "asb_flip_merge.sv",
+        rtl / "asb_flip.sv",
     ]
+    cover = ["--coverage-line", "--coverage-user"] if os.environ.get("ASB_COVERAGE") == "1" else []
     sys.path.insert(0, str(Path(__file__).resolve().parent))
     for num_ch in (4, 1):
-        build_dir = root / "build/flip" / f"ch{num_ch}"
+        build_dir = asb_paths.build_dir("flip") / f"ch{num_ch}"
         runner = get_runner("verilator")
         runner.build(
             sources=sources,
             hdl_toplevel="asb_flip",
             parameters={"NUM_CH": num_ch},
             build_args=["--assert", "-Wno-fatal", "-O2", "--x-assign", "unique",
-                        "--x-initial", "unique", "-j", "0",
-                        "-CFLAGS", "-O1"],
+                        "--x-initial", "unique", "-j", "4",
+                        "-CFLAGS", "-O1"] + cover,
             build_dir=build_dir,
             timescale=("1ns", "1ps"),
             waves=False,
@@ -636,7 +639,8 @@ def test_flip():
                 build_dir=build_dir,
                 results_xml=str(xml),
                 extra_env={"ASB_NUM_CH": str(num_ch)},
-                plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"] + plus,
+                plusargs=["+verilator+rand+reset+2", "+verilator+seed+7",
+                          f"+verilator+coverage+file+{build_dir / f'coverage_{name}.dat'}"] + plus,
             )
             total, failed = get_results(xml)
             assert total > 0 and failed == 0, \

@@ -425,22 +425,25 @@ def test_sched():
     from cocotb_tools.check_results import get_results
     from cocotb_tools.runner import get_runner
 
-    root = Path(__file__).resolve().parents[3]
+    import asb_paths
+
+    rtl = asb_paths.rtl_dir()
     sources = [
-        root / "rtl/asb_pkg.sv",
-        root / "rtl/asb_sched_prog.sv",
-        root / "rtl/asb_sched.sv",
+        rtl / "asb_pkg.sv",
+        rtl / "asb_sched_prog.sv",
+        rtl / "asb_sched.sv",
     ]
+    cover = ["--coverage-line", "--coverage-user"] if os.environ.get("ASB_COVERAGE") == "1" else []
     sys.path.insert(0, str(Path(__file__).resolve().parent))
     for num_ch, sched_en in ((4, 1), (1, 0)):
-        build_dir = root / "build/sched" / f"ch{num_ch}"
+        build_dir = asb_paths.build_dir("sched") / f"ch{num_ch}"
         runner = get_runner("verilator")
         runner.build(
             sources=sources,
             hdl_toplevel="asb_sched",
             parameters={"NUM_CH": num_ch, "SCHED_EN": sched_en},
             build_args=["--assert", "-Wno-fatal", "-O2", "--x-assign", "unique",
-                        "--x-initial", "unique", "-j", "0"],
+                        "--x-initial", "unique", "-j", "4"] + cover,
             build_dir=build_dir,
             timescale=("1ns", "1ps"),
             waves=False,
@@ -453,7 +456,8 @@ def test_sched():
             build_dir=build_dir,
             results_xml=str(xml),
             extra_env={"ASB_NUM_CH": str(num_ch)},
-            plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
+            plusargs=["+verilator+rand+reset+2", "+verilator+seed+7",
+                      f"+verilator+coverage+file+{build_dir / 'coverage_sched.dat'}"],
         )
         total, failed = get_results(xml)
         assert total > 0 and failed == 0, f"{failed} of {total} scheduler tests failed, NUM_CH={num_ch}"

@@ -55,12 +55,12 @@ def build(num_ch: int, build_dir: Path) -> None:
         "-Wno-fatal", "-Wno-lint", "-Wno-style",
         "--timescale", "1ns/1ps",
         f"-GNUM_CH={num_ch}",
-    ] + (["--coverage-line", "--coverage-toggle"] if os.environ.get("COVERAGE") else []) + [
+    ] + (["--coverage-line", "--coverage-user"] if os.environ.get("ASB_COVERAGE") == "1" else []) + [
         "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator",
         str(HERE / "tb_tx.vlt"), main_cpp,
     ] + [str(asb_paths.rtl_dir() / f) for f in RTL] + [str(HERE / "tb_tx.sv")]
     subprocess.run(cmd, check=True, stdout=subprocess.DEVNULL)
-    jobs = str(os.cpu_count() or 2)
+    jobs = str(min(4, os.cpu_count() or 2))
     subprocess.run(["make", "-s", "-j", jobs, "-C", str(build_dir), "-f", "Vtop.mk",
                     "OPT_FAST=-O1", "OPT_SLOW=-O0"], check=True, stdout=subprocess.DEVNULL)
 
@@ -85,7 +85,8 @@ def run(num_ch: int, build_dir: Path, tests: str, seed: int) -> int:
     if tests:
         env["COCOTB_TEST_FILTER"] = "|".join(f"\\.{t}$" for t in tests.split(","))
     # random initial state of every register, control state is reset
-    subprocess.run([str(build_dir / "tb_tx"), "+verilator+rand+reset+2", f"+verilator+seed+{seed + 1}"],
+    subprocess.run([str(build_dir / "tb_tx"), "+verilator+rand+reset+2", f"+verilator+seed+{seed + 1}",
+                    f"+verilator+coverage+file+{build_dir / 'coverage_tx.dat'}"],
                    cwd=build_dir, env=env, check=False)
     if not results.exists():
         print("no results file")
