@@ -1,0 +1,304 @@
+.. ============================================================================
+.. syn.rst : arrival syndrome unit
+.. ============================================================================
+
+##################
+asb_syn
+##################
+
+1 Design
+========
+
+``asb_syn`` assembles the 1,190 information bits of each channel cycle into
+staircase rows, sends every row to the block memory, adds the arrival
+syndromes of each row to the syndrome store and announces the block events
+of each channel. It also holds the syndrome store itself, which the
+scheduler reads, the flip path clears and updates, and whose nonzero flags
+drive both.
+
+The unit is a fixed pipeline with no stall. Every valid input cycle is a tick
+of the channel named by its tag and passes through every stage, whether or
+not it emits rows.
+
+.. table:: Modules
+
+   =====================  ==============================================================
+   Module                 Work
+   =====================  ==============================================================
+   ``asb_syn_emit``       input register, channel state, row group double buffers,
+                          row emission, position syndrome lookup
+   ``asb_syn_calc``       row syndromes over two stages, column terms
+   ``asb_syn_store``      bank instances, issue read, nonzero flags
+   ``asb_syn_bank``       one channel and one bank: seven group slots and the
+                          accumulator entries of that bank
+   ``asb_syn_pkg``        tick record, constant tables (computed at elaboration)
+   =====================  ==============================================================
+
+The pipeline stages are listed below, counted from the cycle ``n`` in which a
+tick is presented at ``i_valid``.
+
+.. table:: Pipeline
+
+   =====  ==========  ===========================================================
+   Stage  Cycle       Work
+   =====  ==========  ===========================================================
+   S0     ``n``       input register; info bits permuted into group order
+   S1     ``n + 1``   channel state, buffer write, row schedule, block event
+   S2     ``n + 2``   row select from the buffer, P(r) lookup
+   S3     ``n + 3``   ``o_arr_*`` valid; partial row syndromes; accumulator terms
+   S4     ``n + 4``   final row syndromes; store update at the end of the cycle
+   \-     ``n + 5``   store, ``o_nz`` and channel state outputs show the tick
+   =====  ==========  ===========================================================
+
+2 Row assembly
+==============
+
+Cycle ``c = sf_pos % 3`` of row group ``g`` writes its 1,190 bits into the
+group buffer at positions ``30 j + 10 c + l`` (bit ``j`` of word ``l``). Each
+channel has two buffers, selected by the parity of the group count since the
+restart, because rows of group ``g`` are still being emitted during the first
+two cycles of group ``g + 1``. A row of the group is a fixed slice of the
+buffer: information columns ``480 p`` to ``480 p + 479`` and parity columns
+``3360 + 30 p`` to ``3360 + 30 p + 29`` for row ``p`` of the group.
+
+The row schedule follows the emission rule of the specification. A count of
+rows pending, the next row of the arriving block and the arriving block index
+are kept per channel. Every group is emitted within three ticks, so the
+pending count is zero whenever a group completes, which an assertion checks.
+The pattern of rows per tick depends on where the block boundary falls in the
+group.
+
+.. table:: Rows per tick in the ticks of cycles 2, 0 and 1 of a group
+
+   ===============================  ====================
+   First row of a new block at      Rows per tick
+   ===============================  ====================
+   no boundary, or position 3 or 6  3, 3, 1
+   position 5                       3, 2, 2
+   position 4                       3, 1, 3
+   position 2                       2, 3, 2
+   position 1                       1, 3, 3
+   ===============================  ====================
+
+The tick after a block event always emits row 0 of the next block.
+
+3 Chain states
+==============
+
+A channel is in one of three states. It is live from a restart until a tick
+arrives whose tag is not live or carries another epoch, or until its receive
+soft reset. A live cycle at ``sf_pos`` 0 whose epoch differs from the chain's
+epoch, or that finds no live chain, restarts the chain: the schedule and the
+buffers start again at group 0, the rows of the old chain still pending are
+dropped, and the store and accumulator of the channel are wiped in stage S4.
+
+.. table:: Ticks by state
+
+   ==========  =============================  ========  ========  =====================
+   State       Rows                           Write     Read      ``deliver``
+   ==========  =============================  ========  ========  =====================
+   live        by the schedule                yes       yes       arriving block 9 on
+   drain       by the schedule, until row     no        yes       yes
+               509 of the block in delivery
+   idle        none                           no        no        \-
+   ==========  =============================  ========  ========  =====================
+
+A live chain that ends while its exiting block is being delivered (arriving
+block ``B(9)`` or later) drains: the schedule runs on with the flywheel
+``sf_pos`` and reads the rest of that block, and the state becomes idle after
+its row 509. A chain that ends earlier goes idle at once. A receive soft
+reset makes the channel idle at once and holds ``o_nblk`` at 0.
+
+Every tick drives ``o_arr_tick`` and ``o_arr_ch``. The read tag ``o_arr_tag``
+names the block slot, ``deliver``, ``uncorr`` and the chain's epoch, and is
+the same for every row of the tick. Blocks read during the arrival of
+``B(0)`` to ``B(8)`` are stale or are ``B(0)`` and ``B(1)``, so they carry
+``deliver`` clear.
+
+4 Arrival syndromes
+===================
+
+For every written row ``r`` the unit adds the row's own syndrome, the sum of
+``P(510 + k)`` over its set columns ``k``, to codeword ``r`` of the finishing
+group (slot ``a``). Each syndrome bit is a fixed parity of the row, split into
+six parities of 85 bits in S3 and summed in S4. The rows of a tick are
+consecutive, so their codewords fall in three different banks.
+
+The column terms go to the accumulator: ``P(r)`` is added to codeword ``c``
+for every set column ``c``. S3 broadcasts the three rows (masked by their
+write flag) and their three ``P(r)`` values, and each bank forms the terms of
+its own codewords. ``P(r)`` comes from a table of 510 entries.
+
+The tick that emits row 509 of a live chain's arriving block makes a block
+event. In S1 the uncorrectable flag of the exiting block is taken as the OR
+of the nonzero flags of slots ``a + 1`` (FROZEN) and ``a + 2`` (G1), as the
+store stood in cycle ``n - 1``. The flag holds for every row read until the
+next event. In S4 the FROZEN slot is loaded with the accumulator, including
+the terms of the event tick, the accumulator restarts from zero and ``a``
+advances in ``o_arr_blk``, all at one clock edge.
+
+5 Syndrome store
+================
+
+The store holds per channel seven group slots of 510 codewords of 30 bits and
+the accumulator, in flops with a synchronous reset. It is built from one
+``asb_syn_bank`` per channel and bank. Bank ``b`` holds codewords ``b + 48 hi``
+with ``hi`` from 0 to 10 (banks 0 to 29) or 0 to 9 (banks 30 to 47), for all
+seven slots and the accumulator. A reduced build for layout can take one
+channel and a few bank instances.
+
+Several operations can reach one codeword at one clock edge. Their outcome is
+given below, in order of precedence.
+
+.. table:: Operations at one edge
+
+   ================================  ===========================================================
+   Operations                        Outcome
+   ================================  ===========================================================
+   restart wipe with anything        every slot and the accumulator of the channel become zero
+   block event load with anything    the FROZEN slot takes the accumulator; clears, updates
+                                     and arrivals into that slot at the same edge are dropped
+   own clear with update or arrival  clear, then XOR of the update and the arrival syndrome
+   update with arrival               both are XORed
+   ================================  ===========================================================
+
+An update or a clear into a slot loaded at that edge belongs to the slot's old
+occupant, because ``o_arr_blk`` changes at the same edge.
+
+The issue read returns, one cycle later, the values that lane ``l`` found in
+codeword ``l + 48 hi(l)`` of the issued channel and slot in the issue cycle,
+before that cycle's own clears and updates. ``o_rd_valid``, ``o_rd_iss``,
+``o_rd_lane_valid`` and ``o_rd_lane_hi`` are the issue registered. The
+content of lanes that are not valid is undefined.
+
+``o_nz[ch][slot][c]`` is the OR of codeword ``c``, taken from the store
+registers, so an operation applied at an edge shows in the next cycle.
+
+6 Channel state outputs
+=======================
+
+The outputs below are registers updated when a tick of the channel reaches
+the store, at the edge that applies its syndromes, so they step with the
+store contents.
+
+.. table:: Channel state outputs
+
+   =================  ===================================================================
+   Output             Value
+   =================  ===================================================================
+   ``o_evt``          one-cycle pulse in the cycle after the edge that loads the FROZEN
+                      slot; live chains only
+   ``o_arr_blk``      arriving block index ``a``, the finishing group slot
+   ``o_sf_cnt``       superframe count, zero at the restart, advancing when ``a`` wraps
+                      from 6 to 0
+   ``o_epoch``        epoch of the channel's latest tick (it changes at a loss of frame,
+                      so old operations are seen as stale from then on)
+   ``o_nblk``         complete blocks since the restart, saturating at 7; 0 when idle,
+                      in drain and during a receive soft reset
+   ``o_evt_ticks``    ticks of the channel from the last tick shown up to and including
+                      the tick that completes the arriving block
+   ``o_nz``           nonzero flag of every codeword
+   =================  ===================================================================
+
+``o_evt_ticks`` is 219 after the restart tick and counts down by one per
+tick. After each event it is loaded with the length of the next block in
+ticks, which is 218 for blocks 0, 3 and 6 and 219 for the others. Block 6
+completes at ``sf_pos`` 1 of the next superframe. ``o_arr_blk``,
+``o_sf_cnt`` and ``o_evt_ticks`` follow the flywheel count while the channel
+is idle or draining and have no meaning before its first restart.
+
+7 Latencies
+===========
+
+The fixed latencies of the unit are listed below.
+
+.. table:: Latencies
+
+   ============================================  =====================================
+   From                                          To
+   ============================================  =====================================
+   tick at ``i_valid`` in cycle ``n``            ``o_arr_*`` in cycle ``n + 3``
+   tick in cycle ``n``                           store, ``o_nz``, ``o_evt`` and channel
+                                                 state in cycle ``n + 5``
+   store state in cycle ``n - 1``                uncorrectable flag of an event tick
+                                                 presented in cycle ``n``
+   issue in cycle ``m``                          ``o_rd_*`` in cycle ``m + 1``
+   clear or update in cycle ``m``                store and ``o_nz`` in cycle ``m + 1``
+   ``i_rx_rst`` in cycle ``m``                   ``o_nblk`` 0 in cycle ``m + 1``; the
+                                                 tick in S1 in cycle ``m`` is already idle
+   ============================================  =====================================
+
+With ``asb_blk_mem`` the last rows of a block are written at the end of the
+cycle in which ``o_evt`` is high.
+
+8 Assertions
+============
+
+The unit checks the following in simulation.
+
+.. table:: Assertions
+
+   ===========================  ====================================================
+   Assertion                    Property
+   ===========================  ====================================================
+   ``a_group_drained``          a group completes with no row of the previous one
+                                left
+   ``a_channel_range``          ticks name a channel of the build
+   ``a_restart_at_sf_start``    a restart is at ``sf_pos`` 0
+   ``a_event_count``            a live chain completes a block exactly when its
+                                tick count runs out
+   ``a_arr_bank_unique``        the rows of a tick fall in distinct banks
+   ``a_arr_rows_lead``          valid rows of a tick fill lanes from 0
+   ``a_arr_rows_in_block``      row indices stay below 510
+   ``a_iss_ch``, ``a_clr_ch``   issue and clears name a channel and slot of the
+                                build
+   ``a_load_slot``              the loaded slot exists
+   ===========================  ====================================================
+
+9 Verification
+==============
+
+``dv/unit/syn/test_syn.py`` tests ``asb_syn`` and ``asb_blk_mem`` together in
+the harness ``dv/unit/syn/tb_syn.sv``, which registers every input once. The
+model in the test is written from the specification: it fills its own group
+buffers from the interleaver rule, keeps the completed rows in a queue and
+emits them by the emission rule, computes syndromes from its own GF(2^10)
+tables and keeps the store, the accumulator and both memories. It drives
+random own clears (with whole-slot sweeps), crossing updates (with clears and
+updates on one codeword in one cycle), issue reads and toggle
+read-modify-writes, and compares every output in every cycle.
+
+Each block event of the model also checks the settled group against its
+definition, ``[B(j-1) transposed | B(j)]`` computed from the rows written,
+less the operations driven into the slot. After every event of the design the
+test reads the settled slot back through the issue port.
+
+.. table:: Unit tests
+
+   ===================  =================================================================
+   Test                 Covers
+   ===================  =================================================================
+   ``test_syn_ch1``     one channel, ticks in 9 of 10 cycles: ten blocks, delivered
+                        readout with toggles, loss of frame in mid-block with a drain,
+                        restart at a new marker reading stale blocks, ``B(0)`` and
+                        ``B(1)`` undelivered, ``B(9)`` delivered, receive soft reset
+   ``test_syn_ch4``     four channels with random interleaving (weights 6, 2, 2, 2):
+                        channel 0 to delivery, restarts and a loss of frame on channel 1,
+                        a receive soft reset on channel 2 while the others run, store
+                        and memory isolation between channels
+   ===================  =================================================================
+
+Both tests check the uncorrectable flag set and clear (the test clears the
+FROZEN and G1 slots before some events), the event timing and
+``o_evt_ticks``, and back-to-back read-modify-writes to one row. Both start
+from a random state of every register and array, and use seed 7 unless
+``SYN_SEED`` names another.
+
+The test is run with ``python -m pytest dv/unit/syn`` from the repository
+root. It builds with the Verilator-compatible compiler named by
+``ASB_VERILATE`` (default ``verilator``), with the extra options in
+``VERILATOR_ARGS`` (``--coverage`` for a coverage run). The tools folder
+names the team simulator's compiler, with which both builds and runs take
+about one minute in all. With Verilator the single-channel test takes about
+two and a half minutes and the four-channel test about four, most of it C++
+compilation.

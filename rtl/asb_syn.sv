@@ -1,0 +1,255 @@
+// =============================================================================
+// asb_syn.sv : row assembly, arrival syndromes and syndrome store
+// =============================================================================
+
+module asb_syn
+  import asb_pkg::*;
+  import asb_syn_pkg::*;
+#(
+  parameter int NUM_CH = MAX_CH
+) (
+  input  logic                                            i_clk,
+  input  logic                                            i_rst_n,
+
+  // Chase output
+  input  logic                                            i_valid,
+  input  logic [INFO_BITS-1:0]                            i_info,
+  input  rx_tag_t                                         i_tag,
+  input  logic [NUM_CH-1:0]                               i_rx_rst,
+
+  // row operations towards the memories
+  output logic                                            o_arr_tick,
+  output ch_t                                             o_arr_ch,
+  output logic [SLOT_W-1:0]                               o_arr_slot,
+  output logic [MAX_ROWS_TICK-1:0]                        o_arr_row_valid,
+  output logic [MAX_ROWS_TICK-1:0][ROW_W-1:0]             o_arr_row,
+  output logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0]          o_arr_data,
+  output logic [MAX_ROWS_TICK-1:0]                        o_arr_wr,
+  output logic [MAX_ROWS_TICK-1:0]                        o_arr_rd,
+  output rd_tag_t                                         o_arr_tag,
+
+  // channel state
+  output logic [NUM_CH-1:0]                               o_evt,
+  output logic [NUM_CH-1:0][SLOT_W-1:0]                   o_arr_blk,
+  output logic [NUM_CH-1:0][1:0]                          o_sf_cnt,
+  output epoch_t [NUM_CH-1:0]                             o_epoch,
+  output logic [NUM_CH-1:0][2:0]                          o_nblk,
+  output logic [NUM_CH-1:0][EVT_TICKS_W-1:0]              o_evt_ticks,
+  output logic [NUM_CH-1:0][WIN_SLOTS-1:0][BLK_ROWS-1:0]  o_nz,
+
+  // issue read
+  input  logic                                            i_iss_valid,
+  input  iss_t                                            i_iss,
+  input  logic [BANKS-1:0]                                i_iss_lane_valid,
+  input  logic [BANKS-1:0][CW_HI_W-1:0]                   i_iss_lane_hi,
+  output logic                                            o_rd_valid,
+  output iss_t                                            o_rd_iss,
+  output logic [BANKS-1:0]                                o_rd_lane_valid,
+  output logic [BANKS-1:0][CW_HI_W-1:0]                   o_rd_lane_hi,
+  output logic [BANKS-1:0][SYN_W-1:0]                     o_rd_syn,
+
+  // own clears
+  input  logic [BANKS-1:0]                                i_clr_valid,
+  input  ch_t                                             i_clr_ch,
+  input  logic [SLOT_W-1:0]                               i_clr_slot,
+  input  logic [BANKS-1:0][CW_HI_W-1:0]                   i_clr_hi,
+
+  // crossing updates
+  input  logic [BANKS-1:0]                                i_upd_valid,
+  input  ch_t  [BANKS-1:0]                                i_upd_ch,
+  input  logic [BANKS-1:0][SLOT_W-1:0]                    i_upd_slot,
+  input  logic [BANKS-1:0][CW_HI_W-1:0]                   i_upd_hi,
+  input  logic [BANKS-1:0][SYN_W-1:0]                     i_upd_val
+);
+
+  // ---------------------------------------------------------------------------
+  // Row emission
+  // ---------------------------------------------------------------------------
+  syn_tick_t                                   em_tick;
+  logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0]      em_rows;
+  logic [MAX_ROWS_TICK-1:0][SYN_W-1:0]         em_pos;
+  logic [NUM_CH-1:0][WIN_SLOTS-1:0]            nzany;
+
+  asb_syn_emit #(
+    .NUM_CH (NUM_CH)
+  ) u_emit (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_valid  (i_valid),
+    .i_info   (i_info),
+    .i_tag    (i_tag),
+    .i_rx_rst (i_rx_rst),
+    .i_nzany  (nzany),
+    .o_tick   (em_tick),
+    .o_rows   (em_rows),
+    .o_pos    (em_pos)
+  );
+
+  always_comb begin
+    o_arr_tick      = em_tick.valid;
+    o_arr_ch        = em_tick.ch;
+    o_arr_slot      = em_tick.slot;
+    o_arr_row_valid = em_tick.row_valid;
+    o_arr_row       = em_tick.row;
+    o_arr_data      = em_rows;
+    o_arr_wr        = em_tick.row_valid & {MAX_ROWS_TICK{em_tick.wr}};
+    o_arr_rd        = em_tick.row_valid & {MAX_ROWS_TICK{em_tick.rd}};
+    o_arr_tag       = em_tick.tag;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Arrival syndromes
+  // ---------------------------------------------------------------------------
+  logic                                        acc_valid;
+  ch_t                                         acc_ch;
+  logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0]      acc_rows;
+  logic [MAX_ROWS_TICK-1:0][SYN_W-1:0]         acc_pos;
+  /* verilator lint_off UNUSEDSIGNAL */
+  syn_tick_t                                   sy_tick;                 // rows and tag are spent by now
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [MAX_ROWS_TICK-1:0][SYN_W-1:0]         sy_syn;
+
+  asb_syn_calc u_calc (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_tick      (em_tick),
+    .i_rows      (em_rows),
+    .i_pos       (em_pos),
+    .o_acc_valid (acc_valid),
+    .o_acc_ch    (acc_ch),
+    .o_acc_rows  (acc_rows),
+    .o_acc_pos   (acc_pos),
+    .o_tick      (sy_tick),
+    .o_syn       (sy_syn)
+  );
+
+  // row syndromes to their banks, at most one per bank
+  logic [BANKS-1:0]                            arr_valid;
+  logic [BANKS-1:0][CW_HI_W-1:0]               arr_hi;
+  logic [BANKS-1:0][SYN_W-1:0]                 arr_val;
+  logic                                        load_valid;
+  logic [SLOT_W-1:0]                           load_slot;
+  logic [NUM_CH-1:0]                           wipe;
+  logic [NUM_CH-1:0]                           acc_clr;
+
+  always_comb begin
+    arr_valid = '0;
+    arr_hi    = '0;
+    arr_val   = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      for (int k = 0; k < MAX_ROWS_TICK; k++) begin
+        if (sy_tick.valid && sy_tick.wr && sy_tick.row_valid[k] && (sy_tick.bank[k] == CW_BANK_W'(b))) begin
+          arr_valid[b] = 1'b1;
+          arr_hi[b]    = sy_tick.hi[k];
+          arr_val[b]   = sy_syn[k];
+        end
+      end
+    end
+
+    load_valid = sy_tick.valid && sy_tick.evt;
+    load_slot  = slot_add(sy_tick.slot, SLOT_W'(1));
+    for (int c = 0; c < NUM_CH; c++) begin
+      wipe[c]    = sy_tick.valid && sy_tick.wipe && (sy_tick.ch == ch_t'(c));
+      acc_clr[c] = wipe[c] || (load_valid && (sy_tick.ch == ch_t'(c)));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Syndrome store
+  // ---------------------------------------------------------------------------
+  asb_syn_store #(
+    .NUM_CH (NUM_CH)
+  ) u_store (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_arr_valid      (arr_valid),
+    .i_arr_ch         (sy_tick.ch),
+    .i_arr_slot       (sy_tick.slot),
+    .i_arr_hi         (arr_hi),
+    .i_arr_val        (arr_val),
+    .i_load_valid     (load_valid),
+    .i_load_ch        (sy_tick.ch),
+    .i_load_slot      (load_slot),
+    .i_wipe           (wipe),
+    .i_acc_valid      (acc_valid),
+    .i_acc_ch         (acc_ch),
+    .i_acc_rows       (acc_rows),
+    .i_acc_pos        (acc_pos),
+    .i_acc_clr        (acc_clr),
+    .i_iss_valid      (i_iss_valid),
+    .i_iss            (i_iss),
+    .i_iss_lane_valid (i_iss_lane_valid),
+    .i_iss_lane_hi    (i_iss_lane_hi),
+    .o_rd_valid       (o_rd_valid),
+    .o_rd_iss         (o_rd_iss),
+    .o_rd_lane_valid  (o_rd_lane_valid),
+    .o_rd_lane_hi     (o_rd_lane_hi),
+    .o_rd_syn         (o_rd_syn),
+    .i_clr_valid      (i_clr_valid),
+    .i_clr_ch         (i_clr_ch),
+    .i_clr_slot       (i_clr_slot),
+    .i_clr_hi         (i_clr_hi),
+    .i_upd_valid      (i_upd_valid),
+    .i_upd_ch         (i_upd_ch),
+    .i_upd_slot       (i_upd_slot),
+    .i_upd_hi         (i_upd_hi),
+    .i_upd_val        (i_upd_val),
+    .o_nz             (o_nz),
+    .o_nzany          (nzany)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Channel state, in step with the store
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_evt       <= '0;
+      o_arr_blk   <= '0;
+      o_sf_cnt    <= '0;
+      o_epoch     <= '0;
+      o_nblk      <= '0;
+      o_evt_ticks <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        o_evt[c] <= sy_tick.valid && sy_tick.evt && (sy_tick.ch == ch_t'(c));
+        if (sy_tick.valid && (sy_tick.ch == ch_t'(c))) begin
+          o_arr_blk[c]   <= sy_tick.arr_blk;
+          o_sf_cnt[c]    <= sy_tick.sf_cnt;
+          o_epoch[c]     <= sy_tick.epoch;
+          o_nblk[c]      <= sy_tick.nblk;
+          o_evt_ticks[c] <= sy_tick.evt_ticks;
+        end
+        if (i_rx_rst[c]) o_nblk[c] <= '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic [MAX_ROWS_TICK-1:0][BANKS-1:0] lane_bank_hit;
+
+  always_comb begin
+    for (int k = 0; k < MAX_ROWS_TICK; k++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        lane_bank_hit[k][b] = sy_tick.valid && sy_tick.wr && sy_tick.row_valid[k]
+                              && (sy_tick.bank[k] == CW_BANK_W'(b));
+      end
+    end
+  end
+
+  // the rows of one tick are consecutive, so they fall in distinct banks
+  a_arr_bank_unique : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((lane_bank_hit[0] & lane_bank_hit[1]) | (lane_bank_hit[0] & lane_bank_hit[2])
+     | (lane_bank_hit[1] & lane_bank_hit[2])) == '0);
+
+  a_arr_rows_lead : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_arr_tick |-> (o_arr_row_valid == 3'b000) || (o_arr_row_valid == 3'b001)
+                   || (o_arr_row_valid == 3'b011) || (o_arr_row_valid == 3'b111));
+
+  a_arr_rows_in_block : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_arr_tick && o_arr_row_valid[MAX_ROWS_TICK-1] |-> (o_arr_row[MAX_ROWS_TICK-1] < ROW_W'(BLK_ROWS)));
+`endif
+
+endmodule

@@ -1,0 +1,117 @@
+// =============================================================================
+// asb_syn_bank.sv : syndrome store bank of one channel
+// =============================================================================
+
+module asb_syn_bank
+  import asb_pkg::*;
+#(
+  parameter int ENTRIES = 11
+) (
+  input  logic                              i_clk,
+  input  logic                              i_rst_n,
+
+  // restart and block event
+  input  logic                              i_wipe,
+  input  logic                              i_load,
+  input  logic [SLOT_W-1:0]                 i_load_slot,
+
+  // accumulator terms: P(r) of each emitted row whose column is set
+  input  logic                                     i_acc_add,
+  input  logic                                     i_acc_clr,
+  input  logic [ENTRIES-1:0][MAX_ROWS_TICK-1:0]    i_acc_bits,
+  input  logic [MAX_ROWS_TICK-1:0][SYN_W-1:0]      i_acc_pos,
+
+  // entry operations
+  input  logic                              i_clr,
+  input  logic [SLOT_W-1:0]                 i_clr_slot,
+  input  logic [CW_HI_W-1:0]                i_clr_hi,
+  input  logic                              i_upd,
+  input  logic [SLOT_W-1:0]                 i_upd_slot,
+  input  logic [CW_HI_W-1:0]                i_upd_hi,
+  input  logic [SYN_W-1:0]                  i_upd_val,
+  input  logic                              i_arr,
+  input  logic [SLOT_W-1:0]                 i_arr_slot,
+  input  logic [CW_HI_W-1:0]                i_arr_hi,
+  input  logic [SYN_W-1:0]                  i_arr_val,
+
+  // read and flags
+  input  logic                              i_rd,
+  input  logic [SLOT_W-1:0]                 i_rd_slot,
+  input  logic [CW_HI_W-1:0]                i_rd_hi,
+  output logic [SYN_W-1:0]                  o_rd_syn,
+  output logic [WIN_SLOTS-1:0][ENTRIES-1:0] o_nz,
+  output logic [WIN_SLOTS-1:0]              o_nzany_r
+);
+
+  logic [SYN_W-1:0] syn_r   [WIN_SLOTS][ENTRIES];
+  logic [SYN_W-1:0] syn_nxt [WIN_SLOTS][ENTRIES];
+  logic [SYN_W-1:0] acc_r   [ENTRIES];
+
+  // ---------------------------------------------------------------------------
+  // Group slots: clear, then XOR; a wipe or a load replaces the entry
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int s = 0; s < WIN_SLOTS; s++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        syn_nxt[s][e] = syn_r[s][e];
+        if (i_clr && (i_clr_slot == SLOT_W'(s)) && (i_clr_hi == CW_HI_W'(e))) syn_nxt[s][e] = '0;
+        if (i_upd && (i_upd_slot == SLOT_W'(s)) && (i_upd_hi == CW_HI_W'(e))) syn_nxt[s][e] ^= i_upd_val;
+        if (i_arr && (i_arr_slot == SLOT_W'(s)) && (i_arr_hi == CW_HI_W'(e))) syn_nxt[s][e] ^= i_arr_val;
+        if (i_load && (i_load_slot == SLOT_W'(s))) syn_nxt[s][e] = acc_r[e];
+        if (i_wipe) syn_nxt[s][e] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < WIN_SLOTS; s++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        syn_r[s][e] <= i_rst_n ? syn_nxt[s][e] : '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Accumulator
+  // ---------------------------------------------------------------------------
+  logic [SYN_W-1:0] acc_term [ENTRIES];
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      acc_term[e] = '0;
+      for (int k = 0; k < MAX_ROWS_TICK; k++) begin
+        acc_term[e] ^= i_acc_pos[k] & {SYN_W{i_acc_add && i_acc_bits[e][k]}};
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (!i_rst_n) begin
+        acc_r[e] <= '0;
+      end else begin
+        acc_r[e] <= (i_acc_clr ? '0 : acc_r[e]) ^ acc_term[e];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read and flags
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    o_rd_syn = '0;
+    for (int s = 0; s < WIN_SLOTS; s++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        o_nz[s][e] = |syn_r[s][e];
+        if (i_rd && (i_rd_slot == SLOT_W'(s)) && (i_rd_hi == CW_HI_W'(e))) o_rd_syn = syn_r[s][e];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < WIN_SLOTS; s++) begin
+      o_nzany_r[s] <= i_rst_n && (|o_nz[s]);
+    end
+  end
+
+endmodule

@@ -1,0 +1,332 @@
+// =============================================================================
+// asb_syn_emit.sv : row group assembly and row emission
+// =============================================================================
+
+module asb_syn_emit
+  import asb_pkg::*;
+  import asb_syn_pkg::*;
+#(
+  parameter int NUM_CH = MAX_CH
+) (
+  input  logic                                     i_clk,
+  input  logic                                     i_rst_n,
+
+  // Chase output
+  input  logic                                     i_valid,
+  input  logic [INFO_BITS-1:0]                     i_info,
+  input  rx_tag_t                                  i_tag,
+  input  logic [NUM_CH-1:0]                        i_rx_rst,
+
+  // slot nonzero flags for the uncorrectable flag
+  input  logic [NUM_CH-1:0][WIN_SLOTS-1:0]         i_nzany,
+
+  // emitted rows, one tick per cycle
+  output syn_tick_t                                o_tick,
+  output logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0]   o_rows,
+  output logic [MAX_ROWS_TICK-1:0][SYN_W-1:0]      o_pos
+);
+
+  localparam int CHI_W     = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
+  localparam int INFO_ROWS = GRP_ROWS * ROW_INFO;        // 3360
+  localparam int BUFS      = 2;
+
+  typedef logic [CHI_W-1:0] chi_t;
+
+  // channel numbers beyond NUM_CH never arrive
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic chi_t ch_index(ch_t ch);
+    ch_index = (NUM_CH > 1) ? chi_t'(ch) : '0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Input register, info bits in group order (bit 10 j + l is bit j of word l)
+  // ---------------------------------------------------------------------------
+  logic                  in_valid_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  rx_tag_t               in_tag_r;                                      // calendar slot unused
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [INFO_BITS-1:0]  in_info_r;
+  logic [INFO_BITS-1:0]  info_grp;
+
+  always_comb begin
+    for (int j = 0; j < HAM_K; j++) begin
+      for (int l = 0; l < HAM_WORDS; l++) begin
+        info_grp[HAM_WORDS*j + l] = i_info[HAM_K*l + j];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+    end else begin
+      in_valid_r <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    in_tag_r  <= i_tag;
+    in_info_r <= info_grp;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Channel state
+  // ---------------------------------------------------------------------------
+  logic [NUM_CH-1:0]                       chain_r;
+  logic [NUM_CH-1:0]                       drain_r;
+  epoch_t [NUM_CH-1:0]                     cepoch_r;
+  logic [NUM_CH-1:0][1:0]                  cyc_r;
+  logic [NUM_CH-1:0]                       gpar_r;
+  logic [NUM_CH-1:0][PEND_W-1:0]           pend_r;
+  logic [NUM_CH-1:0][ROW_W-1:0]            rnxt_r;
+  logic [NUM_CH-1:0][SLOT_W-1:0]           arr_r;
+  logic [NUM_CH-1:0][1:0]                  sfc_r;
+  logic [NUM_CH-1:0][ARR_CNT_W-1:0]        narr_r;
+  logic [NUM_CH-1:0][EVT_TICKS_W-1:0]      evtc_r;
+  logic [NUM_CH-1:0]                       uncorr_r;
+
+  // ---------------------------------------------------------------------------
+  // Tick decision
+  // ---------------------------------------------------------------------------
+  chi_t                              chi;
+  logic                              rst_ch;
+  logic                              restart;
+  logic                              cont;
+  logic                              drain_tick;
+  logic                              live_tick;
+  logic [1:0]                        cyc;
+  logic                              gpar;
+  logic [PEND_W:0]                   pend_in;
+  logic [ROW_W-1:0]                  rcur;
+  logic [SLOT_W-1:0]                 acur;
+  logic [SLOT_W-1:0]                 anxt;
+  logic [ROW_W:0]                    left;
+  logic [1:0]                        nrows;
+  logic                              ends;
+  logic [ROW_POS_W-1:0]              gpos;
+  logic                              bsel;
+  logic                              deliver;
+  logic [1:0]                        sfc_nxt;
+  logic [ARR_CNT_W-1:0]              narr_nxt;
+  logic [EVT_TICKS_W-1:0]            evtc_nxt;
+  logic                              uncorr_nxt;
+  syn_tick_t                         t1;
+
+  always_comb begin
+    chi        = ch_index(in_tag_r.ch);
+    rst_ch     = i_rx_rst[chi];
+    restart    = in_valid_r && in_tag_r.live && (in_tag_r.sf_pos == '0) && !rst_ch
+                 && (!chain_r[chi] || (in_tag_r.epoch != cepoch_r[chi]));
+    cont       = in_valid_r && !restart && chain_r[chi] && in_tag_r.live
+                 && (in_tag_r.epoch == cepoch_r[chi]) && !rst_ch;
+    drain_tick = in_valid_r && !restart && !cont && !rst_ch
+                 && (drain_r[chi] || (chain_r[chi] && (narr_r[chi] >= ARR_CNT_W'(DELIVER_FROM))));
+    live_tick  = restart || cont;
+
+    // schedule, a function of the channel cycle count alone
+    cyc     = restart ? 2'd0 : cyc_r[chi];
+    gpar    = restart ? 1'b0 : gpar_r[chi];
+    pend_in = {1'b0, (restart ? PEND_W'(0) : pend_r[chi])} + ((cyc == 2'd2) ? (PEND_W+1)'(GRP_ROWS) : '0);
+    rcur    = restart ? '0 : rnxt_r[chi];
+    acur    = restart ? '0 : arr_r[chi];
+    left    = (ROW_W+1)'(BLK_ROWS) - {1'b0, rcur};
+    nrows   = 2'(MAX_ROWS_TICK);
+    if (pend_in < (PEND_W+1)'(nrows)) nrows = 2'(pend_in);
+    if (left < (ROW_W+1)'(nrows)) nrows = 2'(left);
+    ends    = (nrows != 2'd0) && (left == (ROW_W+1)'(nrows));
+    gpos    = ROW_POS_W'((PEND_W+1)'(GRP_ROWS) - pend_in);
+    bsel    = (cyc == 2'd2) ? gpar : !gpar;
+    anxt    = ends ? slot_add(acur, SLOT_W'(1)) : acur;
+    deliver = drain_tick || (live_tick && (narr_r[chi] >= ARR_CNT_W'(DELIVER_FROM)));
+
+    sfc_nxt = restart ? 2'd0 : ((ends && (acur == SLOT_W'(WIN_SLOTS - 1))) ? sfc_r[chi] + 2'd1 : sfc_r[chi]);
+
+    narr_nxt = restart ? '0 : narr_r[chi];
+    if (ends && live_tick && (narr_nxt != '1)) narr_nxt = narr_nxt + 1'b1;
+
+    if (restart) evtc_nxt = EVT_TICKS_W'(FIRST_TICKS);
+    else if (ends) evtc_nxt = BLK_TICKS[anxt];
+    else evtc_nxt = evtc_r[chi] - 1'b1;
+
+    // the exiting block's row codewords are in FROZEN, its column codewords in G1
+    uncorr_nxt = uncorr_r[chi];
+    if (ends && live_tick) begin
+      uncorr_nxt = 1'b0;
+      for (int s = 0; s < WIN_SLOTS; s++) begin
+        if ((SLOT_W'(s) == slot_sub(acur, SLOT_W'(ROLE_FROZEN)))
+            || (SLOT_W'(s) == slot_sub(acur, SLOT_W'(ROLE_G1)))) begin
+          uncorr_nxt |= i_nzany[chi][s];
+        end
+      end
+    end
+
+    // tick record
+    t1               = '0;
+    t1.valid         = in_valid_r;
+    t1.ch            = in_tag_r.ch;
+    t1.slot          = acur;
+    for (int k = 0; k < MAX_ROWS_TICK; k++) begin
+      t1.row_valid[k] = (k < int'(nrows)) && (live_tick || drain_tick);
+      t1.row[k]       = rcur + ROW_W'(k);
+      t1.hi[k]        = div48(t1.row[k]);
+      t1.bank[k]      = CW_BANK_W'(t1.row[k] - ROW_W'(t1.hi[k]) * ROW_W'(BANKS));
+    end
+    t1.wr            = live_tick;
+    t1.rd            = live_tick || drain_tick;
+    t1.tag.blk       = acur;
+    t1.tag.deliver   = deliver;
+    t1.tag.uncorr    = uncorr_r[chi];
+    t1.tag.epoch     = restart ? in_tag_r.epoch : cepoch_r[chi];
+    t1.evt           = ends && live_tick;
+    t1.wipe          = restart;
+    t1.live          = live_tick;
+    t1.arr_blk       = anxt;
+    t1.sf_cnt        = sfc_nxt;
+    t1.nblk          = live_tick ? ((narr_nxt > ARR_CNT_W'(7)) ? 3'd7 : 3'(narr_nxt)) : 3'd0;
+    t1.epoch         = in_tag_r.epoch;
+    t1.evt_ticks     = evtc_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chain_r  <= '0;
+      drain_r  <= '0;
+      cepoch_r <= '0;
+      cyc_r    <= '0;
+      gpar_r   <= '0;
+      pend_r   <= '0;
+      rnxt_r   <= '0;
+      arr_r    <= '0;
+      sfc_r    <= '0;
+      narr_r   <= '0;
+      evtc_r   <= '0;
+      uncorr_r <= '0;
+    end else begin
+      if (in_valid_r) begin
+        chain_r[chi]  <= live_tick;
+        drain_r[chi]  <= drain_tick && !ends;
+        cepoch_r[chi] <= restart ? in_tag_r.epoch : cepoch_r[chi];
+        cyc_r[chi]    <= (cyc == 2'd2) ? 2'd0 : cyc + 2'd1;
+        gpar_r[chi]   <= (cyc == 2'd2) ? !gpar : gpar;
+        pend_r[chi]   <= PEND_W'(pend_in - (PEND_W+1)'(nrows));
+        rnxt_r[chi]   <= ends ? '0 : rcur + ROW_W'(nrows);
+        arr_r[chi]    <= anxt;
+        sfc_r[chi]    <= sfc_nxt;
+        narr_r[chi]   <= narr_nxt;
+        evtc_r[chi]   <= evtc_nxt;
+        uncorr_r[chi] <= uncorr_nxt;
+      end
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (i_rx_rst[c]) begin
+          chain_r[c] <= 1'b0;
+          drain_r[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Row group double buffers
+  // ---------------------------------------------------------------------------
+  logic [NUM_CH-1:0][BUFS-1:0][GRP_BITS-1:0] grp_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int b = 0; b < BUFS; b++) begin
+        for (int y = 0; y < GRP_TICKS; y++) begin
+          if (in_valid_r && (chi == chi_t'(c)) && (gpar == 1'(b)) && (cyc == 2'(y))) begin
+            for (int j = 0; j < HAM_K; j++) begin
+              grp_r[c][b][GRP_TICKS*HAM_WORDS*j + HAM_WORDS*y +: HAM_WORDS] <= in_info_r[HAM_WORDS*j +: HAM_WORDS];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Row select
+  // ---------------------------------------------------------------------------
+  syn_tick_t                                        t2_r;
+  logic [NUM_CH-1:0][BUFS-1:0]                      src2_r;
+  logic [MAX_ROWS_TICK-1:0][GRP_ROWS-1:0]           lane2_r;
+
+  always_ff @(posedge i_clk) begin
+    t2_r <= t1;
+    if (!i_rst_n) t2_r.valid <= 1'b0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    src2_r <= '0;
+    src2_r[chi][bsel] <= 1'b1;
+    for (int k = 0; k < MAX_ROWS_TICK; k++) begin
+      lane2_r[k] <= '0;
+      for (int p = 0; p < GRP_ROWS; p++) begin
+        lane2_r[k][p] <= (int'(gpos) + k == p);
+      end
+    end
+  end
+
+  logic [GRP_BITS-1:0]                       src;
+  logic [GRP_ROWS-1:0][ROW_BITS-1:0]         grp_rows;
+  logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0]    lane_rows;
+  logic [MAX_ROWS_TICK-1:0][SYN_W-1:0]       lane_pos;
+
+  always_comb begin
+    src = '0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int b = 0; b < BUFS; b++) begin
+        src |= grp_r[c][b] & {GRP_BITS{src2_r[c][b]}};
+      end
+    end
+    for (int p = 0; p < GRP_ROWS; p++) begin
+      grp_rows[p] = {src[INFO_ROWS + ROW_PAR*p +: ROW_PAR], src[ROW_INFO*p +: ROW_INFO]};
+    end
+    for (int k = 0; k < MAX_ROWS_TICK; k++) begin
+      lane_rows[k] = '0;
+      for (int p = 0; p < GRP_ROWS; p++) begin
+        lane_rows[k] |= grp_rows[p] & {ROW_BITS{lane2_r[k][p]}};
+      end
+      lane_pos[k] = (t2_r.row[k] < ROW_W'(BLK_ROWS)) ? COL_POS[t2_r.row[k]] : '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Emitted rows
+  // ---------------------------------------------------------------------------
+  syn_tick_t                                 t3_r;
+  logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0]    rows3_r;
+  logic [MAX_ROWS_TICK-1:0][SYN_W-1:0]       pos3_r;
+
+  always_ff @(posedge i_clk) begin
+    t3_r    <= t2_r;
+    rows3_r <= lane_rows;
+    pos3_r  <= lane_pos;
+    if (!i_rst_n) t3_r.valid <= 1'b0;
+  end
+
+  assign o_tick = t3_r;
+  assign o_rows = rows3_r;
+  assign o_pos  = pos3_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // a row group starts with every row of the previous one emitted
+  a_group_drained : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    in_valid_r && (cyc == 2'd2) |-> (pend_in == (PEND_W+1)'(GRP_ROWS)));
+
+  a_channel_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    in_valid_r |-> (int'(in_tag_r.ch) < NUM_CH));
+
+  a_restart_at_sf_start : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    restart |-> (in_tag_r.sf_pos == '0));
+
+  // the event of a live chain arrives exactly when the tick count runs out
+  a_event_count : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    in_valid_r && cont && ends |-> (evtc_r[chi] == EVT_TICKS_W'(1)));
+`endif
+
+endmodule

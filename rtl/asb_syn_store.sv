@@ -1,0 +1,207 @@
+// =============================================================================
+// asb_syn_store.sv : group syndrome store and column accumulator
+// =============================================================================
+
+module asb_syn_store
+  import asb_pkg::*;
+  import asb_syn_pkg::*;
+#(
+  parameter int NUM_CH = MAX_CH
+) (
+  input  logic                                            i_clk,
+  input  logic                                            i_rst_n,
+
+  // arrival row syndromes into the finishing group, one per bank
+  input  logic [BANKS-1:0]                                i_arr_valid,
+  input  ch_t                                             i_arr_ch,
+  input  logic [SLOT_W-1:0]                               i_arr_slot,
+  input  logic [BANKS-1:0][CW_HI_W-1:0]                   i_arr_hi,
+  input  logic [BANKS-1:0][SYN_W-1:0]                     i_arr_val,
+
+  // block event and restart
+  input  logic                                            i_load_valid,
+  input  ch_t                                             i_load_ch,
+  input  logic [SLOT_W-1:0]                               i_load_slot,
+  input  logic [NUM_CH-1:0]                               i_wipe,
+
+  // accumulator
+  input  logic                                            i_acc_valid,
+  input  ch_t                                             i_acc_ch,
+  input  logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0]          i_acc_rows,
+  input  logic [MAX_ROWS_TICK-1:0][SYN_W-1:0]             i_acc_pos,
+  input  logic [NUM_CH-1:0]                               i_acc_clr,
+
+  // issue read
+  input  logic                                            i_iss_valid,
+  input  iss_t                                            i_iss,
+  input  logic [BANKS-1:0]                                i_iss_lane_valid,
+  input  logic [BANKS-1:0][CW_HI_W-1:0]                   i_iss_lane_hi,
+  output logic                                            o_rd_valid,
+  output iss_t                                            o_rd_iss,
+  output logic [BANKS-1:0]                                o_rd_lane_valid,
+  output logic [BANKS-1:0][CW_HI_W-1:0]                   o_rd_lane_hi,
+  output logic [BANKS-1:0][SYN_W-1:0]                     o_rd_syn,
+
+  // own clears
+  input  logic [BANKS-1:0]                                i_clr_valid,
+  input  ch_t                                             i_clr_ch,
+  input  logic [SLOT_W-1:0]                               i_clr_slot,
+  input  logic [BANKS-1:0][CW_HI_W-1:0]                   i_clr_hi,
+
+  // crossing updates
+  input  logic [BANKS-1:0]                                i_upd_valid,
+  input  ch_t  [BANKS-1:0]                                i_upd_ch,
+  input  logic [BANKS-1:0][SLOT_W-1:0]                    i_upd_slot,
+  input  logic [BANKS-1:0][CW_HI_W-1:0]                   i_upd_hi,
+  input  logic [BANKS-1:0][SYN_W-1:0]                     i_upd_val,
+
+  // flags
+  output logic [NUM_CH-1:0][WIN_SLOTS-1:0][BLK_ROWS-1:0]  o_nz,
+  output logic [NUM_CH-1:0][WIN_SLOTS-1:0]                o_nzany
+);
+
+  // entries of bank b: codewords b + 48 hi below 510
+  function automatic int bank_entries(int b);
+    bank_entries = (BLK_ROWS - b + BANKS - 1) / BANKS;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One bank instance per channel and bank, holding every group slot
+  // ---------------------------------------------------------------------------
+  localparam int ENT = BANK_ENTRIES;
+
+  logic [BANKS-1:0][SYN_W-1:0]             bank_rd    [NUM_CH];
+  logic [BANKS-1:0][WIN_SLOTS-1:0]         bank_nzany [NUM_CH];
+  logic [WIN_SLOTS-1:0][ENT-1:0]           bank_nz    [NUM_CH][BANKS];
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_ch
+    logic ch_arr;
+    logic ch_load;
+    logic ch_acc;
+    logic ch_clr;
+    logic ch_rd;
+
+    assign ch_arr  = (i_arr_ch == ch_t'(c));
+    assign ch_load = i_load_valid && (i_load_ch == ch_t'(c));
+    assign ch_acc  = i_acc_valid && (i_acc_ch == ch_t'(c));
+    assign ch_clr  = (i_clr_ch == ch_t'(c));
+    assign ch_rd   = (i_iss.ch == ch_t'(c));
+
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank
+      localparam int NE = bank_entries(b);
+
+      logic [NE-1:0][MAX_ROWS_TICK-1:0] acc_bits;
+      logic [WIN_SLOTS-1:0][NE-1:0]     nz;
+
+      for (genvar e = 0; e < NE; e++) begin : g_acc
+        for (genvar k = 0; k < MAX_ROWS_TICK; k++) begin : g_row
+          assign acc_bits[e][k] = i_acc_rows[k][b + BANKS * e];
+        end
+      end
+
+      asb_syn_bank #(
+        .ENTRIES (NE)
+      ) u_bank (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_wipe      (i_wipe[c]),
+        .i_load      (ch_load),
+        .i_load_slot (i_load_slot),
+        .i_acc_add   (ch_acc),
+        .i_acc_clr   (i_acc_clr[c]),
+        .i_acc_bits  (acc_bits),
+        .i_acc_pos   (i_acc_pos),
+        .i_clr       (i_clr_valid[b] && ch_clr),
+        .i_clr_slot  (i_clr_slot),
+        .i_clr_hi    (i_clr_hi[b]),
+        .i_upd       (i_upd_valid[b] && (i_upd_ch[b] == ch_t'(c))),
+        .i_upd_slot  (i_upd_slot[b]),
+        .i_upd_hi    (i_upd_hi[b]),
+        .i_upd_val   (i_upd_val[b]),
+        .i_arr       (i_arr_valid[b] && ch_arr),
+        .i_arr_slot  (i_arr_slot),
+        .i_arr_hi    (i_arr_hi[b]),
+        .i_arr_val   (i_arr_val[b]),
+        .i_rd        (ch_rd),
+        .i_rd_slot   (i_iss.slot),
+        .i_rd_hi     (i_iss_lane_hi[b]),
+        .o_rd_syn    (bank_rd[c][b]),
+        .o_nz        (nz),
+        .o_nzany_r   (bank_nzany[c][b])
+      );
+
+      for (genvar s = 0; s < WIN_SLOTS; s++) begin : g_slot
+        assign bank_nz[c][b][s] = ENT'(nz[s]);
+      end
+    end
+  end
+
+  // codeword order
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int s = 0; s < WIN_SLOTS; s++) begin
+        o_nz[c][s] = '0;
+        for (int b = 0; b < BANKS; b++) begin
+          for (int e = 0; e < ENT; e++) begin
+            if (b + BANKS * e < BLK_ROWS) o_nz[c][s][b + BANKS * e] = bank_nz[c][b][s][e];
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue read, registered
+  // ---------------------------------------------------------------------------
+  logic [BANKS-1:0][SYN_W-1:0] rd_syn;
+
+  always_comb begin
+    rd_syn = '0;
+    for (int c = 0; c < NUM_CH; c++) rd_syn |= bank_rd[c];
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_rd_valid      <= i_iss_valid;
+    o_rd_iss        <= i_iss;
+    o_rd_lane_valid <= i_iss_valid ? i_iss_lane_valid : '0;
+    o_rd_lane_hi    <= i_iss_lane_hi;
+    o_rd_syn        <= rd_syn;
+    if (!i_rst_n) begin
+      o_rd_valid      <= 1'b0;
+      o_rd_lane_valid <= '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot nonzero flags, two register stages behind the store
+  // ---------------------------------------------------------------------------
+  logic [NUM_CH-1:0][WIN_SLOTS-1:0] nzany;
+
+  always_comb begin
+    nzany = '0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int b = 0; b < BANKS; b++) nzany[c] |= bank_nzany[c][b];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_nzany <= '0;
+    end else begin
+      o_nzany <= nzany;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_iss_ch : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_iss_valid |-> (int'(i_iss.ch) < NUM_CH) && (int'(i_iss.slot) < WIN_SLOTS));
+  a_clr_ch : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (|i_clr_valid) |-> (int'(i_clr_ch) < NUM_CH) && (int'(i_clr_slot) < WIN_SLOTS));
+  a_load_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_load_valid |-> (int'(i_load_slot) < WIN_SLOTS));
+`endif
+
+endmodule
