@@ -51,5 +51,5 @@ test-long: venv
 clean:
 	rm -rf $(BUILD_DIR)
 
-include dv/coverage/coverage.mk
+include dv/linecov/coverage.mk
 include tools/tools.mk

@@ -6,7 +6,7 @@ COVER_UNITS  ?= demap chase egress csr flip sched tx
 COVER_MIN    := 90
 COVER_DIR    := $(BUILD_DIR)/coverage
 COVER_RUNS   := $(addprefix coverage-,$(COVER_UNITS))
-COVER_REPORT  = $(VPY) dv/coverage/report.py --units "$(COVER_UNITS)" --min $(COVER_MIN) \
+COVER_REPORT  = $(VPY) dv/linecov/report.py --units "$(COVER_UNITS)" --min $(COVER_MIN) \
                   --build $(COVER_DIR)
 
 .PHONY: coverage coverage-report $(COVER_RUNS)
