@@ -140,7 +140,7 @@ below by offset.
    ======  ==================  ==========================================================
    0x00    PREFEC_LO           bits changed by the inner decoder, low 32 bits
    0x04    PREFEC_HI           same, high 16 bits
-   0x08    CORR_LO             bits toggled by the outer decoder in delivered rows, low
+   0x08    CORR_LO             ones of the toggle rows read out, all 510 columns, low
    0x0C    CORR_HI             same, high 16 bits
    0x10    UNCORR              delivered blocks with TUSER
    0x14    SLOT_USED           pool cycles that issued for the channel

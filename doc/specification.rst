@@ -251,8 +251,8 @@ favours a 0 bit. The hard decision of an LLR is 1 when it is negative.
 4.2 Frame alignment
 -------------------
 
-The aligner works on the hard decisions of the LLRs. While no channel is
-locked, it compares the marker with the 64 hard decisions starting at each
+The aligner works on the hard decisions of the LLRs. While every channel
+is in HUNT, it compares the marker with the 64 hard decisions starting at each
 of the 160 symbol offsets of every cycle, including offsets whose 24
 symbols of marker and descriptor run into the next cycle. A candidate
 matches when at most ``SYNC.THR`` of the 64 bits differ and its descriptor
@@ -261,8 +261,8 @@ first match (lowest offset) fixes the rotation, and its cycle becomes the
 first slot of the named channel. In 1x400G the phase of the calendar is not
 checked.
 
-Once any channel is locked the rotation and the calendar phase are held,
-and each channel that is not locked checks for its marker only at symbol 0
+Once any channel leaves HUNT the rotation and the calendar phase are held,
+and each channel that is in HUNT checks for its marker only at symbol 0
 of its own cycles.
 
 Each channel has its own lock machine.
@@ -393,7 +393,8 @@ for that channel:
 
 A decode is accepted when the decoder finds one to three errors at
 distinct bit indices below 1,020 and the number of roots equals the degree
-of the locator. Otherwise it is a failure and nothing changes. An accepted
+of the locator. A single error (``S3 = S1^3``) is accepted only when also
+``S5 = S1^5``. Otherwise it is a failure and nothing changes. An accepted
 decode of G1 is rejected when one of its bits below index 510 crosses into
 a FROZEN codeword whose syndrome was zero when the group decode started.
 The same rule holds for G2 against G1. A rejected decode changes nothing.
@@ -483,15 +484,18 @@ the last). Each channel has a staging buffer, and its beats are launched
 only at its own ticks, at most one per tick, so that its latency depends on
 its own block events alone. A shared output FIFO of at least 64 beats
 absorbs back-pressure. When it would overflow, the rest of that packet is
-dropped, the packet is closed by a beat with TLAST and TUSER set, and the
-drop is counted.
+dropped, the packet is closed by a beat with TLAST and TUSER set, TKEEP
+clear and zero data, and the drop is counted. A packet none of whose beats has entered the FIFO when it
+meets a full FIFO is dropped whole, with no beat, and counted the same way.
+The client then finds the missing block in ``EGR_DROP``, not in the stream.
 
 6 Transmit path
 ===============
 
 The transmit path takes one client stream whose TDEST selects the channel.
 Null bytes are dropped and TLAST is ignored, so each channel's input is a
-byte stream. Each channel has a buffer of a few beats. TREADY follows the
+byte stream. Byte ``i`` of TDATA carries client bits ``8i`` to ``8i+7``,
+low bit first, and the egress packs them the same way. Each channel has a buffer of a few beats. TREADY follows the
 space of the addressed channel, and a sideband shows the space of every
 channel. When the framer builds a row and fewer bytes are buffered than the
 row takes (60, or 56 in an overhead row), the whole row gets zero client
@@ -517,9 +521,10 @@ mapper produce 160 symbols per accepted cycle.
    Core reset                   Datapath, calendars and registers return to their defaults.
                                 An APB access during it ends with PSLVERR and no effect.
    APB reset alone              The access in flight is abandoned. The core keeps running.
-   Receive soft reset           The channel goes to HUNT, its epoch advances, its open packet
-                                is closed at once by a beat with TLAST and TUSER and the rest of
-                                its block is discarded. Other channels are unaffected.
+   Receive soft reset           The channel goes to HUNT and its epoch advances. Its open
+                                packet is closed at once by a closing beat (TLAST and TUSER
+                                set, TKEEP clear, zero data) and the rest of its block is
+                                discarded. Other channels are unaffected.
    Transmit soft reset          The channel's buffer and framer clear. Its beats are discarded.
    Loss of frame                The block in delivery finishes, the window is discarded and the
                                 channel restarts at its next lock.
