@@ -356,28 +356,74 @@ module asb_egress
   logic                                              close_sel_v;
   chi_t                                              close_sel;
 
-  assign ch         = chi_t'(s5_ctl_r.ch);
-  assign tick       = s5_ctl_r.tick;
-  assign flush_tick = tick && (s5_ctl_r.rst || i_rx_rst[ch]);
+  // state of the tick's channel
+  logic                                              rst_cur;
+  logic                                              act_cur;
+  logic                                              uncorr_cur;
+  logic  [SEQ_W-1:0]                                 wseq_cur;
+  logic  [SEQ_W-1:0]                                 lseq_cur;
+  logic                                              open_cur;
+  logic                                              cut_cur;
+  logic                                              close_cur;
+  logic  [STG_SLOTS-1:0]                             stg_last_cur;
+  logic  [STG_SLOTS-1:0][1:0]                        stg_keep_cur;
+  logic  [STG_SLOTS-1:0]                             stg_user_cur;
+  word_t [STG_SLOTS-1:0][BEAT_WORDS-1:0]             stg_cur;
+
+  assign ch   = (NUM_CH == 1) ? '0 : chi_t'(s5_ctl_r.ch);
+  assign tick = s5_ctl_r.tick;
+
+  always_comb begin
+    rst_cur      = 1'b0;
+    act_cur      = 1'b0;
+    uncorr_cur   = 1'b0;
+    wseq_cur     = '0;
+    lseq_cur     = '0;
+    open_cur     = 1'b0;
+    cut_cur      = 1'b0;
+    close_cur    = 1'b0;
+    stg_last_cur = '0;
+    stg_keep_cur = '0;
+    stg_user_cur = '0;
+    stg_cur      = '0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (ch == chi_t'(c)) begin
+        rst_cur      = i_rx_rst[c];
+        act_cur      = act_r[c];
+        uncorr_cur   = uncorr_r[c];
+        wseq_cur     = wseq_r[c];
+        lseq_cur     = lseq_r[c];
+        open_cur     = open_r[c];
+        cut_cur      = cut_r[c];
+        close_cur    = close_r[c];
+        stg_last_cur = stg_last_r[c];
+        stg_keep_cur = stg_keep_r[c];
+        stg_user_cur = stg_user_r[c];
+        stg_cur      = stg_r[c];
+      end
+    end
+  end
+
+  assign flush_tick = tick && (s5_ctl_r.rst || rst_cur);
 
   // block bookkeeping of the tick's channel
   assign start      = s5_ctl_r.rows && s5_ctl_r.first;
-  assign act_now    = start ? s5_ctl_r.deliver : act_r[ch];
+  assign act_now    = start ? s5_ctl_r.deliver : act_cur;
   assign accept     = tick && !flush_tick && s5_ctl_r.rows && act_now;
-  assign uncorr_now = start ? s5_ctl_r.uncorr : uncorr_r[ch];
-  assign wseq_after = accept ? s5_ctl_r.cc[SEQ_W-1:0] : wseq_r[ch];
+  assign uncorr_now = start ? s5_ctl_r.uncorr : uncorr_cur;
+  assign wseq_after = accept ? s5_ctl_r.cc[SEQ_W-1:0] : wseq_cur;
 
   // head beat of the channel, merged with this tick's words
-  assign ready      = tick && !flush_tick && (wseq_after != lseq_r[ch]);
-  assign head       = lseq_r[ch][1:0];
+  assign ready      = tick && !flush_tick && (wseq_after != lseq_cur);
+  assign head       = lseq_cur[1:0];
   assign head_touch = accept && (s5_slot_wmask[head] != '0);
-  assign head_last  = head_touch ? s5_slot_last[head] : stg_last_r[ch][head];
-  assign head_keep  = head_touch ? s5_slot_keep[head] : stg_keep_r[ch][head];
-  assign head_user  = head_touch ? uncorr_now : stg_user_r[ch][head];
+  assign head_last  = head_touch ? s5_slot_last[head] : stg_last_cur[head];
+  assign head_keep  = head_touch ? s5_slot_keep[head] : stg_keep_cur[head];
+  assign head_user  = head_touch ? uncorr_now : stg_user_cur[head];
 
   always_comb begin
     for (int w = 0; w < BEAT_WORDS; w++) begin
-      head_data[w] = (accept && s5_slot_wmask[head][w]) ? s5_slot_data[head][w] : stg_r[ch][head][w];
+      head_data[w] = (accept && s5_slot_wmask[head][w]) ? s5_slot_data[head][w] : stg_cur[head][w];
     end
   end
 
@@ -419,13 +465,13 @@ module asb_egress
 
     // launch of the head beat
     if (ready) begin
-      if (close_r[ch]) begin
+      if (close_cur) begin
         // the closing beat of the reset packet goes first and the launch waits
         push          = 1'b1;
         close_nxt[ch] = 1'b0;
       end else begin
-        lseq_nxt[ch] = lseq_r[ch] + SEQ_W'(1);
-        if (cut_r[ch]) begin
+        lseq_nxt[ch] = lseq_cur + SEQ_W'(1);
+        if (cut_cur) begin
           cut_nxt[ch] = !head_last;
         end else if (used_r < USED_W'(DATA_LIMIT)) begin
           push          = 1'b1;
@@ -436,7 +482,7 @@ module asb_egress
           open_nxt[ch]  = !head_last;
         end else begin
           drop[ch]      = 1'b1;
-          push          = open_r[ch];
+          push          = open_cur;
           open_nxt[ch]  = 1'b0;
           cut_nxt[ch]   = !head_last;
         end
@@ -580,7 +626,7 @@ module asb_egress
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   logic [SEQ_W-1:0] backlog;
-  assign backlog = wseq_after - lseq_r[ch];
+  assign backlog = wseq_after - lseq_cur;
 
   property p_rows_prefix;
     @(posedge i_clk) disable iff (!i_rst_n)
@@ -615,7 +661,7 @@ module asb_egress
   // every block starts at its row 0 once the last one has ended
   property p_block_order;
     @(posedge i_clk) disable iff (!i_rst_n)
-      (accept && start) |-> !act_r[ch];
+      (accept && start) |-> !act_cur;
   endproperty
   a_block_order: assert property (p_block_order);
 

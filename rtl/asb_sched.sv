@@ -96,39 +96,57 @@ module asb_sched
   logic [CHX_W-1:0]              ptr_r;
   logic [NUM_CH-1:0][2:0]        deficit_r;
   ch_t                           owner;
+  logic [NUM_CH-1:0]             owner_oh;
   logic                          owner_ok;
   logic [NUM_CH-1:0]             borrow_ok;
   logic [NUM_CH-1:0]             credit;
+  logic [NUM_CH-1:0]             borrow_rot;
+  logic [NUM_CH-1:0]             credit_rot;
   logic                          refill;
   logic                          lend;
   logic [CHX_W-1:0]              lend_ch;
+  logic [NUM_CH-1:0]             lend_oh;
+  logic [2:0]                    lend_deficit;
   logic                          any_grant;
   logic [CHX_W-1:0]              gch;
 
-  always_comb begin
-    owner    = SCHED_EN ? slot_owner(i_map, cal_r) : '0;
-    owner_ok = (int'(owner) < NUM_CH) && can[CHX_W'(owner)];
+  // candidates rotated so that bit k is channel ptr_r + k
+  function automatic logic [NUM_CH-1:0] rotate(logic [NUM_CH-1:0] v, logic [CHX_W-1:0] by);
+    rotate = NUM_CH'({v, v} >> by);
+  endfunction
 
+  always_comb begin
+    owner = SCHED_EN ? slot_owner(i_map, cal_r) : '0;
     for (int c = 0; c < NUM_CH; c++) begin
-      borrow_ok[c] = SCHED_EN && can[c] && (ch_t'(c) != owner);
+      owner_oh[c]  = (owner == ch_t'(c));
+      borrow_ok[c] = SCHED_EN && can[c] && !owner_oh[c];
       credit[c]    = borrow_ok[c] && (deficit_r[c] != '0);
     end
-    refill = (credit == '0);
+    owner_ok   = |(owner_oh & can);
+    refill     = (credit == '0);
+    borrow_rot = rotate(borrow_ok, ptr_r);
+    credit_rot = rotate(credit, ptr_r);
 
     lend    = 1'b0;
     lend_ch = '0;
     if (!owner_ok) begin
       for (int k = NUM_CH - 1; k >= 0; k--) begin
-        if (refill ? borrow_ok[(int'(ptr_r) + k) % NUM_CH] : credit[(int'(ptr_r) + k) % NUM_CH]) begin
+        if (refill ? borrow_rot[k] : credit_rot[k]) begin
           lend    = 1'b1;
           lend_ch = CHX_W'((int'(ptr_r) + k) % NUM_CH);
         end
       end
     end
 
+    lend_deficit = '0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      lend_oh[c] = lend && (lend_ch == CHX_W'(c));
+      if (lend_oh[c]) lend_deficit = refill ? ch_weight(i_map, ch_t'(c)) : deficit_r[c];
+    end
+
     any_grant = owner_ok || lend;
     gch       = owner_ok ? CHX_W'(owner) : lend_ch;
-    grant     = NUM_CH'(any_grant) << gch;
+    grant     = owner_ok ? owner_oh : lend_oh;
   end
 
   always_ff @(posedge i_clk) begin
@@ -139,14 +157,12 @@ module asb_sched
     end else begin
       cal_r <= cal_r + 1'b1;
       if (lend) begin
-        logic [2:0] d;
         for (int c = 0; c < NUM_CH; c++) begin
-          if (refill) deficit_r[c] <= borrow_ok[c] ? ch_weight(i_map, ch_t'(c)) : '0;
+          if (lend_oh[c])  deficit_r[c] <= lend_deficit - 1'b1;
+          else if (refill) deficit_r[c] <= borrow_ok[c] ? ch_weight(i_map, ch_t'(c)) : '0;
         end
-        d = refill ? ch_weight(i_map, ch_t'(lend_ch)) : deficit_r[lend_ch];
-        deficit_r[lend_ch] <= d - 1'b1;
-        if (d == 3'd1) ptr_r <= (int'(lend_ch) == NUM_CH - 1) ? '0 : lend_ch + 1'b1;
-        else           ptr_r <= lend_ch;
+        if (lend_deficit == 3'd1) ptr_r <= (int'(lend_ch) == NUM_CH - 1) ? '0 : lend_ch + 1'b1;
+        else                      ptr_r <= lend_ch;
       end
     end
   end
@@ -154,6 +170,36 @@ module asb_sched
   // ---------------------------------------------------------------------------
   // Issue register
   // ---------------------------------------------------------------------------
+  logic [POOL_LANES-1:0]              sel_valid;
+  logic [POOL_LANES-1:0][CW_HI_W-1:0] sel_hi;
+  logic [SLOT_W-1:0]                  sel_slot;
+  role_e                              sel_role;
+  epoch_t                             sel_epoch;
+  logic [1:0]                         sel_sf_cnt;
+  logic [SLOT_W-1:0]                  sel_arr_blk;
+
+  // the grant is one-hot, so its channel is selected by an AND-OR
+  always_comb begin
+    sel_valid   = '0;
+    sel_hi      = '0;
+    sel_slot    = '0;
+    sel_role    = role_e'(0);
+    sel_epoch   = '0;
+    sel_sf_cnt  = '0;
+    sel_arr_blk = '0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (grant[c]) begin
+        sel_valid   |= cand_valid[c];
+        sel_hi      |= cand_hi[c];
+        sel_slot    |= cand_slot[c];
+        sel_role     = role_e'(sel_role | cand_role[c]);
+        sel_epoch   |= i_epoch[c];
+        sel_sf_cnt  |= i_sf_cnt[c];
+        sel_arr_blk |= i_arr_blk[c];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_iss_valid      <= 1'b0;
@@ -163,9 +209,9 @@ module asb_sched
       o_borrowed       <= '0;
     end else begin
       o_iss_valid      <= any_grant;
-      o_iss_lane_valid <= any_grant ? cand_valid[gch] : '0;
+      o_iss_lane_valid <= sel_valid;
       o_used           <= grant;
-      o_lent           <= (lend && (int'(owner) < NUM_CH)) ? (NUM_CH'(1) << CHX_W'(owner)) : '0;
+      o_lent           <= lend ? owner_oh : '0;
       o_borrowed       <= lend ? grant : '0;
     end
   end
@@ -173,12 +219,12 @@ module asb_sched
   always_ff @(posedge i_clk) begin
     if (any_grant) begin
       o_iss.ch      <= ch_t'(gch);
-      o_iss.slot    <= cand_slot[gch];
-      o_iss.role    <= cand_role[gch];
-      o_iss.epoch   <= i_epoch[gch];
-      o_iss.sf_cnt  <= i_sf_cnt[gch];
-      o_iss.arr_blk <= i_arr_blk[gch];
-      o_iss_lane_hi <= cand_hi[gch];
+      o_iss.slot    <= sel_slot;
+      o_iss.role    <= sel_role;
+      o_iss.epoch   <= sel_epoch;
+      o_iss.sf_cnt  <= sel_sf_cnt;
+      o_iss.arr_blk <= sel_arr_blk;
+      o_iss_lane_hi <= sel_hi;
     end
   end
 
@@ -191,7 +237,7 @@ module asb_sched
 
   // the owner is never passed over when it can issue
   a_owner : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    owner_ok |-> grant[CHX_W'(owner)]);
+    owner_ok |-> ((grant & owner_oh) != '0));
 
   // lending goes only to a channel with work that passes its own rule
   a_lend : assert property (@(posedge i_clk) disable iff (!i_rst_n)

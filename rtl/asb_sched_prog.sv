@@ -72,30 +72,44 @@ module asb_sched_prog
   // ---------------------------------------------------------------------------
   // Group roles: slot, decodability, issue rule, work
   // ---------------------------------------------------------------------------
-  logic [WIN_SLOTS-1:0]    busy_eff;
-  logic [GROUPS_DEC:1]     decodable;
-  logic [GROUPS_DEC:1]     rule;
-  logic [GROUPS_DEC:1]     nonempty;
-  logic [GROUPS_DEC:1]     skip;
-  logic                    deadline;
+  localparam int SLOT_N = 1 << SLOT_W;
+  localparam int ROLE_N = 1 << $bits(role_e);
+
+  // Slot and role vectors are widened to every value of their index. Slot 7
+  // never occurs; it reads as busy, pending and empty, so it can never start a decode.
+  logic [SLOT_N-1:0]               busy_eff;
+  logic [SLOT_N-1:0]               pend_pad;
+  logic [SLOT_N-1:0][BLK_ROWS-1:0] nz_pad;
+  logic [ROLE_N-1:0]               decodable;
+  logic [ROLE_N-1:0]               rule;
+  logic [ROLE_N-1:0]               nonempty;
+  logic [ROLE_N-1:0]               skip;
+  logic                            deadline;
+
+  assign pend_pad = {{(SLOT_N-WIN_SLOTS){1'b1}}, i_pend};
+  assign nz_pad   = (SLOT_N*BLK_ROWS)'(i_nz);
 
   always_comb begin
-    busy_eff = i_busy;
+    busy_eff = {{(SLOT_N-WIN_SLOTS){1'b1}}, i_busy};
     if (i_fwd_valid) busy_eff[i_fwd_slot] = 1'b1;
-    deadline = (i_evt_ticks < 8'(TAIL_DEADLINE));
+    deadline  = (i_evt_ticks < 8'(TAIL_DEADLINE));
+    decodable = '0;
+    rule      = '0;
+    nonempty  = '0;
+    skip      = '1;
     for (int r = 1; r <= GROUPS_DEC; r++) begin
       logic [SLOT_W-1:0] s;
       logic              snap_ok;
       s = slot_sub(i_arr_blk, SLOT_W'(r));
       unique case (r)
-        int'(ROLE_G1): snap_ok = !i_pend[slot_sub(i_arr_blk, SLOT_W'(ROLE_FROZEN))];
-        int'(ROLE_G2): snap_ok = !i_pend[slot_sub(i_arr_blk, SLOT_W'(ROLE_G1))];
+        int'(ROLE_G1): snap_ok = !pend_pad[slot_sub(i_arr_blk, SLOT_W'(ROLE_FROZEN))];
+        int'(ROLE_G2): snap_ok = !pend_pad[slot_sub(i_arr_blk, SLOT_W'(ROLE_G1))];
         default:       snap_ok = 1'b1;
       endcase
       decodable[r] = (i_nblk >= 3'(r + 1));
       rule[r]      = !busy_eff[s] && !busy_eff[slot_add(s, SLOT_W'(1))]
-                     && !busy_eff[slot_sub(s, SLOT_W'(1))] && !i_pend[s] && snap_ok;
-      nonempty[r]  = |i_nz[s];
+                     && !busy_eff[slot_sub(s, SLOT_W'(1))] && !pend_pad[s] && snap_ok;
+      nonempty[r]  = |nz_pad[s];
       skip[r]      = !decodable[r] || (rule[r] && !nonempty[r])
                      || ((r == int'(ROLE_G1)) && deadline);
     end
@@ -141,7 +155,7 @@ module asb_sched_prog
   assign start_slot = slot_sub(i_arr_blk, SLOT_W'(stop_role));
 
   always_comb begin
-    src   = active_r ? work_r : i_nz[start_slot];
+    src   = active_r ? work_r : nz_pad[start_slot];
     taken = '0;
     for (int l = 0; l < POOL_LANES; l++) begin
       o_lane_valid[l] = 1'b0;
@@ -207,8 +221,8 @@ module asb_sched_prog
         role_r   <= stop_role;
         work_r   <= left;
         active_r <= (left != '0);
-        if (stop_role == ROLE_G1) snap_zero_r <= ~i_nz[slot_sub(i_arr_blk, SLOT_W'(ROLE_FROZEN))];
-        if (stop_role == ROLE_G2) snap_zero_r <= ~i_nz[slot_sub(i_arr_blk, SLOT_W'(ROLE_G1))];
+        if (stop_role == ROLE_G1) snap_zero_r <= ~nz_pad[slot_sub(i_arr_blk, SLOT_W'(ROLE_FROZEN))];
+        if (stop_role == ROLE_G2) snap_zero_r <= ~nz_pad[slot_sub(i_arr_blk, SLOT_W'(ROLE_G1))];
       end else if (i_en) begin
         visit_r <= stop;
       end

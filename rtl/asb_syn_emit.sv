@@ -26,18 +26,8 @@ module asb_syn_emit
   output logic [MAX_ROWS_TICK-1:0][SYN_W-1:0]      o_pos
 );
 
-  localparam int CHI_W     = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
   localparam int INFO_ROWS = GRP_ROWS * ROW_INFO;        // 3360
   localparam int BUFS      = 2;
-
-  typedef logic [CHI_W-1:0] chi_t;
-
-  // channel numbers beyond NUM_CH never arrive
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic chi_t ch_index(ch_t ch);
-    ch_index = (NUM_CH > 1) ? chi_t'(ch) : '0;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Input register, info bits in group order (bit 10 j + l is bit j of word l)
@@ -89,8 +79,21 @@ module asb_syn_emit
   // ---------------------------------------------------------------------------
   // Tick decision
   // ---------------------------------------------------------------------------
-  chi_t                              chi;
+  logic [NUM_CH-1:0]                 chsel;
   logic                              rst_ch;
+  logic                              chain_cur;
+  logic                              drain_cur;
+  epoch_t                            cepoch_cur;
+  logic [1:0]                        cyc_cur;
+  logic                              gpar_cur;
+  logic [PEND_W-1:0]                 pend_cur;
+  logic [ROW_W-1:0]                  rnxt_cur;
+  logic [SLOT_W-1:0]                 arr_cur;
+  logic [1:0]                        sfc_cur;
+  logic [ARR_CNT_W-1:0]              narr_cur;
+  logic [EVT_TICKS_W-1:0]            evtc_cur;
+  logic                              uncorr_cur;
+  logic [WIN_SLOTS-1:0]              nzany_cur;
   logic                              restart;
   logic                              cont;
   logic                              drain_tick;
@@ -113,23 +116,58 @@ module asb_syn_emit
   logic                              uncorr_nxt;
   syn_tick_t                         t1;
 
+  // state of the tick's channel; channel numbers beyond NUM_CH never arrive
   always_comb begin
-    chi        = ch_index(in_tag_r.ch);
-    rst_ch     = i_rx_rst[chi];
+    rst_ch     = 1'b0;
+    chain_cur  = 1'b0;
+    drain_cur  = 1'b0;
+    cepoch_cur = '0;
+    cyc_cur    = '0;
+    gpar_cur   = 1'b0;
+    pend_cur   = '0;
+    rnxt_cur   = '0;
+    arr_cur    = '0;
+    sfc_cur    = '0;
+    narr_cur   = '0;
+    evtc_cur   = '0;
+    uncorr_cur = 1'b0;
+    nzany_cur  = '0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      chsel[c] = (NUM_CH == 1) || (in_tag_r.ch == ch_t'(c));
+      if (chsel[c]) begin
+        rst_ch     = i_rx_rst[c];
+        chain_cur  = chain_r[c];
+        drain_cur  = drain_r[c];
+        cepoch_cur = cepoch_r[c];
+        cyc_cur    = cyc_r[c];
+        gpar_cur   = gpar_r[c];
+        pend_cur   = pend_r[c];
+        rnxt_cur   = rnxt_r[c];
+        arr_cur    = arr_r[c];
+        sfc_cur    = sfc_r[c];
+        narr_cur   = narr_r[c];
+        evtc_cur   = evtc_r[c];
+        uncorr_cur = uncorr_r[c];
+        nzany_cur  = i_nzany[c];
+      end
+    end
+  end
+
+  always_comb begin
     restart    = in_valid_r && in_tag_r.live && (in_tag_r.sf_pos == '0) && !rst_ch
-                 && (!chain_r[chi] || (in_tag_r.epoch != cepoch_r[chi]));
-    cont       = in_valid_r && !restart && chain_r[chi] && in_tag_r.live
-                 && (in_tag_r.epoch == cepoch_r[chi]) && !rst_ch;
+                 && (!chain_cur || (in_tag_r.epoch != cepoch_cur));
+    cont       = in_valid_r && !restart && chain_cur && in_tag_r.live
+                 && (in_tag_r.epoch == cepoch_cur) && !rst_ch;
     drain_tick = in_valid_r && !restart && !cont && !rst_ch
-                 && (drain_r[chi] || (chain_r[chi] && (narr_r[chi] >= ARR_CNT_W'(DELIVER_FROM))));
+                 && (drain_cur || (chain_cur && (narr_cur >= ARR_CNT_W'(DELIVER_FROM))));
     live_tick  = restart || cont;
 
     // schedule, a function of the channel cycle count alone
-    cyc     = restart ? 2'd0 : cyc_r[chi];
-    gpar    = restart ? 1'b0 : gpar_r[chi];
-    pend_in = {1'b0, (restart ? PEND_W'(0) : pend_r[chi])} + ((cyc == 2'd2) ? (PEND_W+1)'(GRP_ROWS) : '0);
-    rcur    = restart ? '0 : rnxt_r[chi];
-    acur    = restart ? '0 : arr_r[chi];
+    cyc     = restart ? 2'd0 : cyc_cur;
+    gpar    = restart ? 1'b0 : gpar_cur;
+    pend_in = {1'b0, (restart ? PEND_W'(0) : pend_cur)} + ((cyc == 2'd2) ? (PEND_W+1)'(GRP_ROWS) : '0);
+    rcur    = restart ? '0 : rnxt_cur;
+    acur    = restart ? '0 : arr_cur;
     left    = (ROW_W+1)'(BLK_ROWS) - {1'b0, rcur};
     nrows   = 2'(MAX_ROWS_TICK);
     if (pend_in < (PEND_W+1)'(nrows)) nrows = 2'(pend_in);
@@ -138,25 +176,25 @@ module asb_syn_emit
     gpos    = ROW_POS_W'((PEND_W+1)'(GRP_ROWS) - pend_in);
     bsel    = (cyc == 2'd2) ? gpar : !gpar;
     anxt    = ends ? slot_add(acur, SLOT_W'(1)) : acur;
-    deliver = drain_tick || (live_tick && (narr_r[chi] >= ARR_CNT_W'(DELIVER_FROM)));
+    deliver = drain_tick || (live_tick && (narr_cur >= ARR_CNT_W'(DELIVER_FROM)));
 
-    sfc_nxt = restart ? 2'd0 : ((ends && (acur == SLOT_W'(WIN_SLOTS - 1))) ? sfc_r[chi] + 2'd1 : sfc_r[chi]);
+    sfc_nxt = restart ? 2'd0 : ((ends && (acur == SLOT_W'(WIN_SLOTS - 1))) ? sfc_cur + 2'd1 : sfc_cur);
 
-    narr_nxt = restart ? '0 : narr_r[chi];
+    narr_nxt = restart ? '0 : narr_cur;
     if (ends && live_tick && (narr_nxt != '1)) narr_nxt = narr_nxt + 1'b1;
 
     if (restart) evtc_nxt = EVT_TICKS_W'(FIRST_TICKS);
     else if (ends) evtc_nxt = BLK_TICKS[anxt];
-    else evtc_nxt = evtc_r[chi] - 1'b1;
+    else evtc_nxt = evtc_cur - 1'b1;
 
     // the exiting block's row codewords are in FROZEN, its column codewords in G1
-    uncorr_nxt = uncorr_r[chi];
+    uncorr_nxt = uncorr_cur;
     if (ends && live_tick) begin
       uncorr_nxt = 1'b0;
       for (int s = 0; s < WIN_SLOTS; s++) begin
         if ((SLOT_W'(s) == slot_sub(acur, SLOT_W'(ROLE_FROZEN)))
             || (SLOT_W'(s) == slot_sub(acur, SLOT_W'(ROLE_G1)))) begin
-          uncorr_nxt |= i_nzany[chi][s];
+          uncorr_nxt |= nzany_cur[s];
         end
       end
     end
@@ -176,8 +214,8 @@ module asb_syn_emit
     t1.rd            = live_tick || drain_tick;
     t1.tag.blk       = acur;
     t1.tag.deliver   = deliver;
-    t1.tag.uncorr    = uncorr_r[chi];
-    t1.tag.epoch     = restart ? in_tag_r.epoch : cepoch_r[chi];
+    t1.tag.uncorr    = uncorr_cur;
+    t1.tag.epoch     = restart ? in_tag_r.epoch : cepoch_cur;
     t1.evt           = ends && live_tick;
     t1.wipe          = restart;
     t1.live          = live_tick;
@@ -203,21 +241,21 @@ module asb_syn_emit
       evtc_r   <= '0;
       uncorr_r <= '0;
     end else begin
-      if (in_valid_r) begin
-        chain_r[chi]  <= live_tick;
-        drain_r[chi]  <= drain_tick && !ends;
-        cepoch_r[chi] <= restart ? in_tag_r.epoch : cepoch_r[chi];
-        cyc_r[chi]    <= (cyc == 2'd2) ? 2'd0 : cyc + 2'd1;
-        gpar_r[chi]   <= (cyc == 2'd2) ? !gpar : gpar;
-        pend_r[chi]   <= PEND_W'(pend_in - (PEND_W+1)'(nrows));
-        rnxt_r[chi]   <= ends ? '0 : rcur + ROW_W'(nrows);
-        arr_r[chi]    <= anxt;
-        sfc_r[chi]    <= sfc_nxt;
-        narr_r[chi]   <= narr_nxt;
-        evtc_r[chi]   <= evtc_nxt;
-        uncorr_r[chi] <= uncorr_nxt;
-      end
       for (int c = 0; c < NUM_CH; c++) begin
+        if (in_valid_r && chsel[c]) begin
+          chain_r[c]  <= live_tick;
+          drain_r[c]  <= drain_tick && !ends;
+          cepoch_r[c] <= restart ? in_tag_r.epoch : cepoch_cur;
+          cyc_r[c]    <= (cyc == 2'd2) ? 2'd0 : cyc + 2'd1;
+          gpar_r[c]   <= (cyc == 2'd2) ? !gpar : gpar;
+          pend_r[c]   <= PEND_W'(pend_in - (PEND_W+1)'(nrows));
+          rnxt_r[c]   <= ends ? '0 : rcur + ROW_W'(nrows);
+          arr_r[c]    <= anxt;
+          sfc_r[c]    <= sfc_nxt;
+          narr_r[c]   <= narr_nxt;
+          evtc_r[c]   <= evtc_nxt;
+          uncorr_r[c] <= uncorr_nxt;
+        end
         if (i_rx_rst[c]) begin
           chain_r[c] <= 1'b0;
           drain_r[c] <= 1'b0;
@@ -235,7 +273,7 @@ module asb_syn_emit
     for (int c = 0; c < NUM_CH; c++) begin
       for (int b = 0; b < BUFS; b++) begin
         for (int y = 0; y < GRP_TICKS; y++) begin
-          if (in_valid_r && (chi == chi_t'(c)) && (gpar == 1'(b)) && (cyc == 2'(y))) begin
+          if (in_valid_r && chsel[c] && (gpar == 1'(b)) && (cyc == 2'(y))) begin
             for (int j = 0; j < HAM_K; j++) begin
               grp_r[c][b][GRP_TICKS*HAM_WORDS*j + HAM_WORDS*y +: HAM_WORDS] <= in_info_r[HAM_WORDS*j +: HAM_WORDS];
             end
@@ -258,8 +296,9 @@ module asb_syn_emit
   end
 
   always_ff @(posedge i_clk) begin
-    src2_r <= '0;
-    src2_r[chi][bsel] <= 1'b1;
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int b = 0; b < BUFS; b++) src2_r[c][b] <= chsel[c] && (bsel == 1'(b));
+    end
     for (int k = 0; k < MAX_ROWS_TICK; k++) begin
       lane2_r[k] <= '0;
       for (int p = 0; p < GRP_ROWS; p++) begin
@@ -326,7 +365,7 @@ module asb_syn_emit
 
   // the event of a live chain arrives exactly when the tick count runs out
   a_event_count : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    in_valid_r && cont && ends |-> (evtc_r[chi] == EVT_TICKS_W'(1)));
+    in_valid_r && cont && ends |-> (evtc_cur == EVT_TICKS_W'(1)));
 `endif
 
 endmodule

@@ -38,7 +38,6 @@ module asb_ram_1r1w #(
     logic [ROWS-1:0][COLS*TILE_W-1:0] tile_rdata;
     logic [RSEL_W-1:0]                wsel;
     logic [RSEL_W-1:0]                rsel;
-    logic [RSEL_W-1:0]                rsel_r;
 
     assign wdata_pad = (COLS*TILE_W)'(i_wdata);
     assign wsel      = RSEL_W'(i_waddr / TILE_D);
@@ -60,17 +59,28 @@ module asb_ram_1r1w #(
       end
     end
 
-    always_ff @(posedge i_clk) begin
-      if (i_re) rsel_r <= rsel;
-    end
-
     // padding bits of the last tile column are never read
     /* verilator lint_off UNUSEDSIGNAL */
     logic [COLS*TILE_W-1:0] rdata_sel;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign rdata_sel = tile_rdata[rsel_r];
-    assign o_rdata   = rdata_sel[WIDTH-1:0];
+    // read row select
+    if (ROWS == 1) begin : g_one_row
+      assign rdata_sel = tile_rdata[0];
+    end else begin : g_rows
+      logic [RSEL_W-1:0]                     rsel_r;
+      logic [2**RSEL_W-1:0][COLS*TILE_W-1:0] rdata_pad;
+
+      always_ff @(posedge i_clk) begin
+        if (i_re) rsel_r <= rsel;
+      end
+
+      // the select register spans a power of two, so the rows past ROWS read as zero
+      assign rdata_pad = (2**RSEL_W*COLS*TILE_W)'(tile_rdata);
+      assign rdata_sel = rdata_pad[rsel_r];
+    end
+
+    assign o_rdata = rdata_sel[WIDTH-1:0];
 
   end
 

@@ -38,7 +38,6 @@ module asb_ram_sp #(
     logic [ROWS-1:0][COLS*TILE_W-1:0] tile_rdata;
     logic [COLS*TILE_W-1:0]           wdata_pad;
     logic [RSEL_W-1:0]                rsel;
-    logic [RSEL_W-1:0]                rsel_r;
     logic [TAW-1:0]                   taddr;
 
     assign wdata_pad = (COLS*TILE_W)'(i_wdata);
@@ -69,17 +68,28 @@ module asb_ram_sp #(
       end
     end
 
-    always_ff @(posedge i_clk) begin
-      if (i_en && !i_we) rsel_r <= rsel;
-    end
-
     // padding bits of the last tile column are never read
     /* verilator lint_off UNUSEDSIGNAL */
     logic [COLS*TILE_W-1:0] rdata_sel;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign rdata_sel = tile_rdata[rsel_r];
-    assign o_rdata   = rdata_sel[WIDTH-1:0];
+    // read row select
+    if (ROWS == 1) begin : g_one_row
+      assign rdata_sel = tile_rdata[0];
+    end else begin : g_rows
+      logic [RSEL_W-1:0]                     rsel_r;
+      logic [2**RSEL_W-1:0][COLS*TILE_W-1:0] rdata_pad;
+
+      always_ff @(posedge i_clk) begin
+        if (i_en && !i_we) rsel_r <= rsel;
+      end
+
+      // the select register spans a power of two, so the rows past ROWS read as zero
+      assign rdata_pad = (2**RSEL_W*COLS*TILE_W)'(tile_rdata);
+      assign rdata_sel = rdata_pad[rsel_r];
+    end
+
+    assign o_rdata = rdata_sel[WIDTH-1:0];
 
   end
 
