@@ -168,6 +168,10 @@ module asb_tx_enc
     s3_valid |-> s3_lane_valid[0]);
   a_group_fit: assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_active)
     s3_valid |-> ((4'(s3_grp_off) + 4'(s3_chunk)) <= 4'd7));
+
+  // the remainder slices have no reset, so their chunk is checked here
+  a_chunk: assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_active)
+    en |-> (s3_chunk != 2'd0));
 `endif
 
   if (LANES > 1) begin : g_a_prefix

@@ -61,12 +61,4 @@ module asb_tx_rem
     for (int l = 0; l < LANES; l++) o_head[l] = prev_r[l];
   end
 
-  // ---------------------------------------------------------------------------
-  // Assertions
-  // ---------------------------------------------------------------------------
-`ifndef SYNTHESIS
-  a_chunk: assert property (@(posedge i_clk)
-    i_en |-> (i_chunk != 2'd0));
-`endif
-
 endmodule
