@@ -556,3 +556,122 @@ mapper produce 160 symbols per accepted cycle.
    Map write while a channel is active          refused, status bit
    APB access to an unmapped address            PSLVERR
    ===========================================  ===============================================
+
+9 Latency
+=========
+
+Every stage on the receive data path has a fixed latency and no ready input,
+so the latency of a channel depends only on its rate and on the index of the
+block in the superframe, never on the data or on another channel. The
+figures count clock cycles. A stage whose input is presented in cycle ``a``
+and whose output is presented in cycle ``b`` has a latency of ``b - a``. The
+source column says how each figure was obtained: read from the RTL (RTL),
+checked cycle by cycle by the unit testbench (unit), or measured in a
+simulation of the top level in which TREADY stays high (top). The top-level
+figures were taken from the default build.
+
+9.1 Stages
+----------
+
+The latency of each stage is given below.
+
+.. table:: Stage latency
+
+   ==========================  ==============================  ==============================  ======  ==================
+   Stage                       From                            To                              Cycles  Source
+   ==========================  ==============================  ==============================  ======  ==================
+   Demapper                    symbols at the receive input    LLRs                            2       unit, top
+   Frame alignment and         first input cycle of an         tagged aligned cycle            7       unit, top
+   rotation                    aligned cycle
+   Chase decoder               aligned cycle                   information bits                9       unit, top
+   Hard-decision decoder       aligned cycle                   information bits                2       unit
+   (build without Chase)
+   Arrival                     tick at ``asb_syn``             rows of the tick at the         3       RTL, unit, top
+                                                               memories
+   Syndrome store              tick at ``asb_syn``             syndromes, nonzero flags and    5       unit, top
+                                                               block event
+   Block memory                arrival tick                    rows read out to the egress     3       RTL, top
+   Syndrome read               issue register                  syndromes at the pool           1       unit, top
+   Pool                        syndromes                       results                         4       unit, top
+   Flip path, clear            decode issue                    own clear seen by the issue     8       top
+                                                               rule
+   Flip path, update           decode issue                    crossing update seen by the     10      top
+                                                               issue rule
+   Egress                      launching tick                  beat at the output              9       top
+   Egress                      block event                     first beat of the exiting       12-22   top
+                                                               block (section 9.3)
+   Transmit ingress            beat taken                      bytes in the channel buffer     5       RTL
+   Transmit framer and         row chunk built                 rows in a row group slot        3       RTL
+   encoder
+   Transmit line               line cycle built                ``o_tx_valid``                  3       RTL
+   ==========================  ==============================  ==============================  ======  ==================
+
+The aligned cycle is presented with the input cycle that completes its
+rotation, so the frame aligner takes six cycles from that second input
+cycle. Rows are emitted from the tick of the third cycle of their row group
+on, so the first rows of a group reach the memories two ticks of the channel
+after its first cycle, plus the three cycles of arrival. The transmit path
+builds rows and line cycles only when the calendar asks for them, so the
+time a client byte waits in the channel buffer depends on the buffer level
+and is not a fixed figure.
+
+9.2 Decode loop
+---------------
+
+The loop latency L runs from the issue of a codeword until its own clear
+and its crossing updates are seen by the issue rule. The steps of the loop
+are given below for an issue decided in cycle ``t`` and a syndrome bank
+whose queue is empty.
+
+.. table:: Decode loop
+
+   ==========  ===================================================================
+   Cycle       Step
+   ==========  ===================================================================
+   ``t``       issue rule and grant in the scheduler
+   ``t + 1``   issue register, syndrome store read
+   ``t + 2``   syndromes at the pool input
+   ``t + 6``   pool results at the flip path, stale check
+   ``t + 7``   own clears applied at the end of the cycle, busy flag cleared
+   ``t + 8``   own clears seen by the issue rule
+   ``t + 9``   crossing updates applied at the end of the cycle, pending flag
+               cleared
+   ``t + 10``  crossing updates seen by the issue rule
+   ==========  ===================================================================
+
+L is therefore 10 cycles, within the limit of 13. A top-level simulation
+at a line BER of about 6e-3 showed these cycles for the isolated issues
+that were examined. An update that waits in a busy bank queue is seen later
+by its time in the queue.
+
+9.3 End to end
+--------------
+
+The end-to-end latency of a block runs from the first input cycle of the
+row group that holds row 0 of the block to the cycle in which the first
+beat of its packet is transferred. Rows and beats do not align, so the
+figure depends on the block index in the superframe. It repeats in every
+superframe and is the same for every channel of one rate, whatever the map.
+The table below gives the figures measured at the top level for the four
+maps on a noiseless line, where ``Bk`` is the block of index ``k`` in the
+superframe. The last column is the block event to first beat figure of
+section 9.1 for the exiting block.
+
+.. table:: End-to-end latency by channel rate
+
+   ======  ======================================  =====  =====  =====  =====  =====  =====  =====  ==============
+   Rate    Channels                                B0     B1     B2     B3     B4     B5     B6     Event to beat
+   ======  ======================================  =====  =====  =====  =====  =====  =====  =====  ==============
+   400G    channel 0 of 1x400G                     1,566  1,569  1,568  1,568  1,567  1,567  1,567  12 (13 for B1)
+   200G    channels 0 and 1 of 2x200G, channel 0   3,099  3,105  3,103  3,103  3,101  3,101  3,101  14 (16 for B1)
+           of 1x200G+2x100G
+   100G    channels 1 and 2 of 1x200G+2x100G,      6,165  6,177  6,173  6,173  6,169  6,169  6,169  18 (22 for B1)
+           channels 0 to 3 of 4x100G
+   ======  ======================================  =====  =====  =====  =====  =====  =====  =====  ==============
+
+The window accounts for most of the figure. A block leaves at the event of
+the block six places later, so about seven block times (1,530, 3,060 and
+6,120 cycles at 400G, 200G and 100G) pass between its first row group and
+its first beat, and the stages and the row phase add 36 to 57 cycles.
+Without Chase only the inner decoder changes, so the figures are expected to
+be seven cycles shorter. The reduced builds were not measured.
