@@ -10,6 +10,8 @@ VPY         := $(VENV)/bin/python
 BUILD_DIR   := build
 TOP_BLOCKS  ?= 12
 LONG_BLOCKS ?= 300
+JOBS        ?= $(shell nproc)
+TEST_ARGS   ?=
 
 export PYTHONPATH := $(CURDIR)/dv/model:$(CURDIR)/dv
 export PIP_CACHE_DIR := $(CURDIR)/$(BUILD_DIR)/pip-cache
@@ -17,7 +19,7 @@ export PIP_CACHE_DIR := $(CURDIR)/$(BUILD_DIR)/pip-cache
 .PHONY: ci lint test elab coverage formal mutants synth pnr test-long venv clean
 
 # per-landing checks
-ci: lint test elab
+ci: lint test elab mutants
 
 venv: $(VENV)/.stamp
 
@@ -28,28 +30,43 @@ $(VENV)/.stamp: dv/requirements.txt
 	touch $@
 
 # -----------------------------------------------------------------------------
-# Lint: Verilator and slang on every shipped build
+# Lint: Verilator and slang on every shipped build, the builds in parallel
 # -----------------------------------------------------------------------------
+LINT_RUNS := $(addprefix lint-,$(BUILDS))
+
+.PHONY: $(LINT_RUNS)
+
 lint:
-	@set -e; for b in $(BUILDS); do \
-	  echo "lint $$b: verilator"; \
-	  verilator --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt \
-	    -F rtl/asb_sim_models.f -F rtl/asb_$$b.f; \
-	  echo "lint $$b: slang"; \
-	  slang --quiet --top $(TOP) -F rtl/asb_sim_models.f -F rtl/asb_$$b.f; \
-	done
+	@$(MAKE) --no-print-directory --output-sync=target -j $(JOBS) $(LINT_RUNS)
+
+$(LINT_RUNS): lint-%:
+	@echo "lint $*: verilator"
+	@verilator --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt \
+	  -F rtl/asb_sim_models.f -F rtl/asb_$*.f
+	@echo "lint $*: slang"
+	@slang --quiet --top $(TOP) -F rtl/asb_sim_models.f -F rtl/asb_$*.f
 
 # -----------------------------------------------------------------------------
 # Tests: unit, model and top level
 # -----------------------------------------------------------------------------
+# Tests of one file stay in one worker, because several share a build folder.
 test: venv
-	ASB_TOP_BLOCKS=$(TOP_BLOCKS) $(VPY) -m pytest -q -p no:cacheprovider dv
+	ASB_TOP_BLOCKS=$(TOP_BLOCKS) $(VPY) -m pytest -q -p no:cacheprovider -n $(JOBS) --dist loadfile $(TEST_ARGS) dv
 
 test-long: venv
-	ASB_TOP_BLOCKS=$(LONG_BLOCKS) ASB_LONG=1 $(VPY) -m pytest -q -p no:cacheprovider dv/top
+	ASB_TOP_BLOCKS=$(LONG_BLOCKS) ASB_LONG=1 $(VPY) -m pytest -q -p no:cacheprovider dv/top dv/model/tests
+
+# -----------------------------------------------------------------------------
+# Fault injection: drawn one-line faults, each on its own copy of rtl/
+# -----------------------------------------------------------------------------
+MUTANT_UNITS ?= demap chase frm_rx bch_pool syn sched egress csr tx
+
+mutants: venv
+	$(VPY) scripts/mutants.py run --jobs $(JOBS) --units $(MUTANT_UNITS)
 
 clean:
 	rm -rf $(BUILD_DIR)
 
 include dv/linecov/coverage.mk
+include tools/sim.mk
 include tools/tools.mk

@@ -1,13 +1,17 @@
 # =============================================================================
-# asb_paths.py : source and build folders for the testbenches
+# asb_paths.py : source and build folders, build locks and results
 # =============================================================================
 """Folders of the RTL and of the simulator builds.
 
 ASB_RTL_DIR points the testbenches at a copy of rtl/ (the fault-injection
 runs use it), and ASB_BUILD_TAG keeps the builds of such a copy apart.
+ASB_COVERAGE=1 asks for an instrumented build.
 """
 
+import fcntl
 import os
+import xml.etree.ElementTree as ET
+from contextlib import contextmanager
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -21,3 +25,50 @@ def build_dir(name: str) -> Path:
     tag = os.environ.get("ASB_BUILD_TAG")
     base = ROOT / "build"
     return base / tag / name if tag else base / name
+
+
+def coverage_args() -> list:
+    return ["--coverage-line", "--coverage-user"] if os.environ.get("ASB_COVERAGE") == "1" else []
+
+
+# -----------------------------------------------------------------------------
+# Build locks
+# -----------------------------------------------------------------------------
+# Tests that share a build folder hold its lock from the build to the end of
+# the run, so that parallel workers never rebuild a model another one is using.
+@contextmanager
+def build_lock(folder: Path):
+    folder = Path(folder)
+    folder.parent.mkdir(parents=True, exist_ok=True)
+    with open(folder.parent / f".{folder.name}.lock", "w") as handle:
+        fcntl.flock(handle, fcntl.LOCK_EX)
+        try:
+            yield folder
+        finally:
+            fcntl.flock(handle, fcntl.LOCK_UN)
+
+
+# -----------------------------------------------------------------------------
+# Results
+# -----------------------------------------------------------------------------
+# The simulator can exit 0 after a failed cocotb test, so every runner reads
+# the results file. A missing file, or one in which no test passed, fails.
+def read_results(path: Path) -> tuple:
+    path = Path(path)
+    if not path.is_file():
+        raise AssertionError(f"no results file {path}")
+    passed = failed = skipped = 0
+    for case in ET.parse(path).getroot().iter("testcase"):
+        if case.find("failure") is not None or case.find("error") is not None:
+            failed += 1
+        elif case.find("skipped") is not None:
+            skipped += 1
+        else:
+            passed += 1
+    return passed, failed, skipped
+
+
+def check_results(path: Path, label: str) -> None:
+    passed, failed, skipped = read_results(path)
+    assert failed == 0 and passed > 0, \
+        f"{label}: {passed} passed, {failed} failed, {skipped} skipped, see {path}"

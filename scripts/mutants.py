@@ -6,8 +6,11 @@
 
 draw: picks lines with shuf from the unit sources, half of them control
 logic, and appends rows to the table. Rows already in the table stay.
-run:  applies each active row to a copy of rtl/ and runs its test there.
-A fault is killed when the test fails; a copy that does not build is no kill.
+check: tells which rows no longer match their lines, and where the text went.
+run:  applies each row to its own copy of rtl/ and runs the row's test there,
+in parallel jobs, after checking that every row's old text is on its line.
+A fault is killed when the test fails. A copy that does not build is no kill,
+and a survivor fails the run unless its status is "waived: <reason>".
 """
 
 import argparse
@@ -15,14 +18,18 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
+import time
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "status"]
+MAX_WAIVED = 2
 
 # unit, its sources and the test that must catch a fault in them
 UNITS = {
@@ -103,10 +110,10 @@ def save(rows):
         writer.writerows(rows)
 
 
-def load_rows():
-    if not TABLE.exists():
+def load_rows(table=TABLE):
+    if not table.exists():
         return []
-    text = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
+    text = [line for line in table.read_text().splitlines() if not line.startswith("#")]
     return list(csv.DictReader(text))
 
 
@@ -139,39 +146,191 @@ def draw(args):
     print("table has %d rows, %d in control logic" % (len(rows), control_total))
 
 
-def run(args):
-    rows = load_rows()
-    killed = survived = 0
+# -----------------------------------------------------------------------------
+# Run
+# -----------------------------------------------------------------------------
+def line_errors(row):
+    """Reasons a row can't be applied as written, empty when it can."""
+    path = ROOT / row["file"]
+    if not path.is_file():
+        return ["file is gone"]
+    lines = path.read_text().splitlines()
+    number = int(row["line"])
+    errors = []
+    if not 1 <= number <= len(lines):
+        errors.append("line %d is past the end of the file" % number)
+    elif lines[number - 1].strip() != row["old"]:
+        errors.append("line %d reads %r" % (number, lines[number - 1].strip()))
+    if row["new"] == row["old"]:
+        errors.append("new text equals old text")
+    return errors
+
+
+def waiver(row):
+    """The reason of a waived row, None for an active one."""
+    status = row["status"].strip()
+    if not status.startswith("waived"):
+        return None
+    return status[len("waived"):].lstrip(" :").strip()
+
+
+def check_table(rows, selected):
+    problems = []
+    waived = [row for row in rows if waiver(row) is not None]
+    if len(waived) > MAX_WAIVED:
+        problems.append("%d rows are waived, at most %d may be" % (len(waived), MAX_WAIVED))
+    for row in waived:
+        if not waiver(row):
+            problems.append("%s: waived without a reason" % row["id"])
+    for row in selected:
+        if row["test"] != UNITS[row["unit"]][1]:
+            problems.append("%s: test %s is not the test of unit %s" % (row["id"], row["test"], row["unit"]))
+        for error in line_errors(row):
+            problems.append("%s %s:%s: %s" % (row["id"], row["file"], row["line"], error))
+    return problems
+
+
+def check(args):
+    """Say for each row of the given units whether its old text is still on
+    its line, and where else the exact text now stands."""
+    rows = [row for row in load_rows(Path(args.table)) if row["unit"] in args.units]
+    moved = 0
     for row in rows:
-        if args.ids and row["id"] not in args.ids:
+        errors = line_errors(row)
+        if not errors:
             continue
-        if row["unit"] not in args.units:
-            continue
-        work = ROOT / "build" / "mutants" / row["id"]
-        shutil.rmtree(work, ignore_errors=True)
-        shutil.copytree(ROOT / "rtl", work / "rtl")
-        target = work / row["file"]
-        lines = target.read_text().splitlines()
-        index = int(row["line"]) - 1
-        if lines[index].strip() != row["old"]:
-            print("%s: line changed, row must leave the table" % row["id"])
-            continue
-        indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-        lines[index] = indent + row["new"]
-        target.write_text("\n".join(lines) + "\n")
-        env = dict(os.environ, ASB_RTL_DIR=str(work / "rtl"), ASB_BUILD_TAG="mutant_" + row["id"])
-        result = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
-                                 row["test"]], cwd=ROOT, env=env, capture_output=True, text=True)
-        log = work / "test.log"
-        log.write_text(result.stdout + result.stderr)
-        if result.returncode == 0:
-            survived += 1
-            print("%s %s: SURVIVED" % (row["id"], row["file"]))
-        else:
-            killed += 1
-            print("%s %s: killed" % (row["id"], row["file"]))
-    print("mutants: %d passed, %d failed" % (killed, survived))
-    return 1 if survived else 0
+        moved += 1
+        path = ROOT / row["file"]
+        lines = path.read_text().splitlines() if path.is_file() else []
+        found = [str(number) for number, text in enumerate(lines, 1) if text.strip() == row["old"]]
+        where = "now on line %s" % ", ".join(found) if found else "text is gone"
+        print("%s %s:%s: %s, %s" % (row["id"], row["file"], row["line"], "; ".join(errors), where))
+    print("mutants: %d of %d rows match their lines" % (len(rows) - moved, len(rows)))
+    return 1 if moved else 0
+
+
+def run_test(test, env, work, timeout):
+    """Run one unit test, return (verdict, seconds). Verdicts: pass, fail,
+    build, timeout and error (pytest could not run the test)."""
+    failures = work / "failures.txt"
+    failures.unlink(missing_ok=True)
+    env = dict(env, ASB_FAILURE_LOG=str(failures))
+    started = time.monotonic()
+    with open(work / "test.log", "w") as log:
+        process = subprocess.Popen([sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
+                                    test], cwd=ROOT, env=env, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timeout", time.monotonic() - started
+    seconds = time.monotonic() - started
+    if code == 0:
+        return "pass", seconds
+    # the first failure decides: a failed build is no kill, and a failure
+    # outside the test body (collection, fixtures) is no verdict
+    first = failures.read_text().split()[:2] if failures.exists() else []
+    if code != 1 or len(first) < 2 or first[1] != "call":
+        return "error", seconds
+    return ("build" if first[0] == "build" else "fail"), seconds
+
+
+def prepare(work):
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+
+
+def run_baseline(unit, timeout):
+    work = ROOT / "build" / "mutants" / ("base_" + unit)
+    prepare(work)
+    env = dict(os.environ, ASB_RTL_DIR=str(work / "rtl"), ASB_BUILD_TAG="mutants/base_" + unit)
+    return run_test(UNITS[unit][1], env, work, timeout)
+
+
+def run_mutant(row, timeout):
+    work = ROOT / "build" / "mutants" / row["id"]
+    prepare(work)
+    target = work / row["file"]
+    lines = target.read_text().splitlines()
+    index = int(row["line"]) - 1
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    target.write_text("\n".join(lines) + "\n")
+    env = dict(os.environ, ASB_RTL_DIR=str(work / "rtl"), ASB_BUILD_TAG="mutants/" + row["id"])
+    verdict, seconds = run_test(row["test"], env, work, timeout)
+    if verdict == "fail":
+        # keep the log only, the builds of a killed fault are large
+        for item in work.iterdir():
+            if item.is_dir():
+                shutil.rmtree(item, ignore_errors=True)
+    return verdict, seconds
+
+
+# verdict of a fault: (word printed, counts as a kill)
+OUTCOMES = {
+    "fail": ("killed", True),
+    "timeout": ("killed by time-out", True),
+    "pass": ("SURVIVED", False),
+    "build": ("DOES NOT BUILD, no kill, row must leave the table", False),
+    "error": ("NO VERDICT, the test did not run", False),
+}
+
+
+def run(args):
+    sys.stdout.reconfigure(line_buffering=True)
+    rows = load_rows(Path(args.table))
+    unknown = sorted(set(args.units) - set(UNITS))
+    if unknown:
+        print("mutants: unknown units %s" % " ".join(unknown))
+        return 2
+    selected = [row for row in rows if row["unit"] in args.units and (not args.ids or row["id"] in args.ids)]
+    if not selected:
+        print("mutants: no rows selected")
+        return 2
+    problems = check_table(rows, selected)
+    if problems:
+        for problem in problems:
+            print("mutants: table error: " + problem)
+        print("mutants: table does not match the RTL, nothing was run")
+        return 2
+
+    # units start in the order they are given, so a slow one can be put first
+    started = time.monotonic()
+    units = [unit for unit in dict.fromkeys(args.units) if any(row["unit"] == unit for row in selected)]
+    selected.sort(key=lambda row: units.index(row["unit"]))
+    print("mutants: %d rows of %s, %d jobs" % (len(selected), " ".join(units), args.jobs))
+    with ThreadPoolExecutor(args.jobs) as pool:
+        # every unit test must pass on the unchanged RTL, or a kill means nothing
+        baselines = {unit: pool.submit(run_baseline, unit, args.timeout) for unit in units}
+        jobs = {row["id"]: pool.submit(run_mutant, row, args.timeout) for row in selected}
+
+        broken = set()
+        for unit in units:
+            verdict, seconds = baselines[unit].result()
+            print("base %-9s %-7s %6.0f s" % (unit, verdict, seconds))
+            if verdict != "pass":
+                broken.add(unit)
+
+        killed = []
+        failed = []
+        for row in selected:
+            verdict, seconds = jobs[row["id"]].result()
+            word, kill = OUTCOMES[verdict]
+            if row["unit"] in broken:
+                word, kill = "NO VERDICT, unit test fails without the fault", False
+            elif verdict == "pass" and waiver(row):
+                word, kill = "survived, waived: " + waiver(row), True
+            print("%s %-9s %-28s %6.0f s  %s" % (row["id"], row["unit"], "%s:%s" % (row["file"], row["line"]),
+                                                 seconds, word))
+            (killed if kill else failed).append(row["id"])
+
+    print("mutants: %.0f s wall time, logs in build/mutants" % (time.monotonic() - started))
+    if failed:
+        print("mutants: not killed: " + " ".join(failed))
+    print("mutants: %d passed, %d failed" % (len(killed), len(failed)))
+    return 1 if failed else 0
 
 
 def main():
@@ -184,10 +343,18 @@ def main():
     p_run = sub.add_parser("run")
     p_run.add_argument("ids", nargs="*")
     p_run.add_argument("--units", nargs="*", default=list(UNITS))
+    p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    p_run.add_argument("--timeout", type=float, default=1800, help="seconds for one test run")
+    p_run.add_argument("--table", default=str(TABLE), help="another table, for trying the script")
+    p_check = sub.add_parser("check")
+    p_check.add_argument("--units", nargs="*", default=list(UNITS))
+    p_check.add_argument("--table", default=str(TABLE), help="another table, for trying the script")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "check":
+        return check(args)
     return run(args)
 
 

@@ -4,7 +4,8 @@
 
 COVER_UNITS  ?= demap chase egress csr flip sched tx
 COVER_MIN    := 90
-COVER_DIR    := $(BUILD_DIR)/coverage
+COVER_TAG    ?= coverage
+COVER_DIR    := $(BUILD_DIR)/$(COVER_TAG)
 COVER_RUNS   := $(addprefix coverage-,$(COVER_UNITS))
 COVER_REPORT  = $(VPY) dv/linecov/report.py --units "$(COVER_UNITS)" --min $(COVER_MIN) \
                   --build $(COVER_DIR)
@@ -28,5 +29,5 @@ coverage-report: venv
 $(COVER_RUNS): coverage-%: venv
 	@mkdir -p $(COVER_DIR)/$*
 	@find $(COVER_DIR)/$* -name 'coverage*.dat' -delete
-	ASB_COVERAGE=1 ASB_BUILD_TAG=coverage ASB_TOP_BLOCKS=$(TOP_BLOCKS) \
+	ASB_COVERAGE=1 ASB_BUILD_TAG=$(COVER_TAG) ASB_TOP_BLOCKS=$(TOP_BLOCKS) \
 	  $(VPY) -m pytest -q -p no:cacheprovider $(if $(filter top,$*),dv/top,dv/unit/$*)

@@ -11,7 +11,7 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from asb_paths import build_dir, rtl_dir
+from asb_paths import build_dir, check_results, coverage_args, rtl_dir
 
 BUILD = build_dir("bch_pool")
 VECTORS = BUILD / "vectors.npz"
@@ -551,10 +551,14 @@ async def pool_decode(dut):
 _vector_job = []
 
 
+# Both lane counts write the same vectors, and each write is renamed into
+# place so that a parallel worker never reads a half-written file.
 def write_vectors():
     BUILD.mkdir(parents=True, exist_ok=True)
     syn, cats, outcome, positions = make_vectors(VECTOR_COUNT, SEED)
-    np.savez(VECTORS, syn=syn, cats=cats, outcome=outcome, positions=positions)
+    partial = VECTORS.with_name(f"vectors_{os.getpid()}.npz")
+    np.savez(partial, syn=syn, cats=cats, outcome=outcome, positions=positions)
+    os.replace(partial, VECTORS)
 
 
 def vector_job():
@@ -580,17 +584,19 @@ def run_pool(lanes, smoke):
         parameters={"LANES": lanes},
         build_dir=work,
         build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "-O2",
-                    "--hierarchical"],
+                    "--hierarchical"] + coverage_args(),
     )
     job.result()
-    runner.test(
+    results = runner.test(
         hdl_toplevel="asb_bch_pool",
         test_module="test_bch_pool",
         build_dir=work,
         test_dir=work,
         extra_env={"BCH_VECTORS": str(VECTORS), "BCH_SMOKE": str(int(smoke))},
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED % 1000}"],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED % 1000}",
+                  f"+verilator+coverage+file+{work / 'coverage_bch_pool.dat'}"],
     )
+    check_results(results, f"bch_pool LANES={lanes}")
 
 
 def test_bch_pool_8_lanes():

@@ -15,7 +15,7 @@ import asb_paths
 import chase_model as model
 
 BUILD = asb_paths.build_dir("chase")
-COVERAGE = ["--coverage-line", "--coverage-user"] if os.environ.get("ASB_COVERAGE") == "1" else []
+COVERAGE = asb_paths.coverage_args()
 
 N = model.N
 K = model.K
@@ -214,10 +214,15 @@ def test_model_array_matches_word_model():
 # -----------------------------------------------------------------------------
 # pytest entry, one simulator build per build option
 # -----------------------------------------------------------------------------
+# The Chase build is shared with the BER test, so both hold its lock.
+def chase_build_dir(chase_en):
+    return BUILD / ("soft" if chase_en else "hard")
+
+
 def build_chase(chase_en):
     from cocotb_tools.runner import get_runner
 
-    build_dir = BUILD / ("soft" if chase_en else "hard")
+    build_dir = chase_build_dir(chase_en)
     runner = get_runner("verilator")
     runner.build(
         sources=[asb_paths.rtl_dir() / name for name in SOURCES],
@@ -232,14 +237,16 @@ def build_chase(chase_en):
 
 @pytest.mark.parametrize("chase_en", [1, 0])
 def test_chase(chase_en):
-    runner, build_dir = build_chase(chase_en)
-    runner.test(
-        hdl_toplevel="asb_chase",
-        test_module="test_chase",
-        testcase="chase_exact",
-        build_dir=build_dir,
-        test_dir=build_dir,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}",
-                  f"+verilator+coverage+file+{build_dir / 'coverage_exact.dat'}"],
-        extra_env={"ASB_CHASE_EN": str(chase_en)},
-    )
+    with asb_paths.build_lock(chase_build_dir(chase_en)):
+        runner, build_dir = build_chase(chase_en)
+        results = runner.test(
+            hdl_toplevel="asb_chase",
+            test_module="test_chase",
+            testcase="chase_exact",
+            build_dir=build_dir,
+            test_dir=build_dir,
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}",
+                      f"+verilator+coverage+file+{build_dir / 'coverage_exact.dat'}"],
+            extra_env={"ASB_CHASE_EN": str(chase_en)},
+        )
+    asb_paths.check_results(results, f"chase CHASE_EN={chase_en}")

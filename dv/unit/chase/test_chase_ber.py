@@ -9,8 +9,9 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
+import asb_paths
 import chase_model as model
-from test_chase import BUILD, SEED, build_chase, pack_llrs
+from test_chase import BUILD, SEED, build_chase, chase_build_dir, pack_llrs
 
 N = model.N
 K = model.K
@@ -146,14 +147,16 @@ async def chase_ber(dut):
 # pytest entry, on the Chase build of test_chase
 # -----------------------------------------------------------------------------
 def test_chase_ber():
-    runner, build_dir = build_chase(1)
-    runner.test(
-        hdl_toplevel="asb_chase",
-        test_module="test_chase_ber",
-        testcase="chase_ber",
-        build_dir=build_dir,
-        test_dir=build_dir,
-        results_xml=None,
-        plusargs=[f"+verilator+coverage+file+{build_dir / 'coverage_ber.dat'}"],
-    )
+    with asb_paths.build_lock(chase_build_dir(1)):
+        runner, build_dir = build_chase(1)
+        results = runner.test(
+            hdl_toplevel="asb_chase",
+            test_module="test_chase_ber",
+            testcase="chase_ber",
+            build_dir=build_dir,
+            test_dir=build_dir,
+            results_xml=None,
+            plusargs=[f"+verilator+coverage+file+{build_dir / 'coverage_ber.dat'}"],
+        )
+    asb_paths.check_results(results, "chase BER")
     print(Path(REPORT).read_text())

@@ -4,9 +4,11 @@
 
 import os
 import random
+import sys
 from pathlib import Path
 
 import cocotb
+import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
@@ -662,43 +664,40 @@ BUILDS = {
 }
 
 
-def test_csr():
-    import sys
-
-    from cocotb_tools.check_results import get_results
+@pytest.mark.parametrize("name", list(BUILDS))
+def test_csr(name):
     from cocotb_tools.runner import get_runner
 
     import asb_paths
 
     sources = [asb_paths.rtl_dir() / f for f in ("asb_pkg.sv", "lib/asb_sync.sv", "asb_csr_apb.sv",
                                                  "asb_csr_cnt.sv", "asb_csr_hist.sv", "asb_csr.sv")]
-    cover = ["--coverage-line", "--coverage-user"] if os.environ.get("ASB_COVERAGE") == "1" else []
     sys.path.insert(0, str(Path(__file__).resolve().parent))
-    for name, (params, pclk) in BUILDS.items():
-        build_dir = asb_paths.build_dir("csr") / name
-        runner = get_runner("verilator")
-        runner.build(
-            sources=sources,
-            hdl_toplevel="asb_csr",
-            parameters=params,
-            build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"] + cover,
-            build_dir=build_dir,
-            timescale=("1ns", "1ps"),
-        )
-        env = {f"ASB_{k}": str(v) for k, v in params.items()}
-        env["ASB_PCLK_NS"] = str(pclk)
-        runner.test(
-            hdl_toplevel="asb_csr",
-            test_module="test_csr",
-            test_dir=build_dir,
-            build_dir=build_dir,
-            results_xml=str(build_dir / "results.xml"),
-            extra_env=env,
-            plusargs=["+verilator+rand+reset+2", "+verilator+seed+11",
-                      f"+verilator+coverage+file+{build_dir / 'coverage_csr.dat'}"],
-        )
-        total, failed = get_results(build_dir / "results.xml")
-        assert total > 0 and failed == 0, f"{failed} of {total} CSR tests failed in build {name}"
+    params, pclk = BUILDS[name]
+    build_dir = asb_paths.build_dir("csr") / name
+    runner = get_runner("verilator")
+    runner.build(
+        sources=sources,
+        hdl_toplevel="asb_csr",
+        parameters=params,
+        build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"]
+                   + asb_paths.coverage_args(),
+        build_dir=build_dir,
+        timescale=("1ns", "1ps"),
+    )
+    env = {f"ASB_{k}": str(v) for k, v in params.items()}
+    env["ASB_PCLK_NS"] = str(pclk)
+    runner.test(
+        hdl_toplevel="asb_csr",
+        test_module="test_csr",
+        test_dir=build_dir,
+        build_dir=build_dir,
+        results_xml=str(build_dir / "results.xml"),
+        extra_env=env,
+        plusargs=["+verilator+rand+reset+2", "+verilator+seed+11",
+                  f"+verilator+coverage+file+{build_dir / 'coverage_csr.dat'}"],
+    )
+    asb_paths.check_results(build_dir / "results.xml", f"csr build {name}")
 
 
 def test_regs_header():

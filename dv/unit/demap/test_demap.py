@@ -2,7 +2,6 @@
 # test_demap.py : demapper unit test against the LLR formula
 # =============================================================================
 
-import os
 import random
 
 import cocotb
@@ -10,10 +9,10 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from asb_paths import build_dir, rtl_dir
+from asb_paths import build_dir, check_results, coverage_args, rtl_dir
 
 BUILD = build_dir("demap")
-COVERAGE = ["--coverage-line", "--coverage-user"] if os.environ.get("ASB_COVERAGE") == "1" else []
+COVERAGE = coverage_args()
 
 SYMS = 160
 AXES = 4
@@ -174,7 +173,7 @@ def test_demap():
         build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique",
                     "-O2"] + COVERAGE,
     )
-    runner.test(
+    results = runner.test(
         hdl_toplevel="asb_demap",
         test_module="test_demap",
         build_dir=BUILD,
@@ -182,3 +181,4 @@ def test_demap():
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED % 1000}",
                   f"+verilator+coverage+file+{BUILD / 'coverage_demap.dat'}"],
     )
+    check_results(results, "demap")

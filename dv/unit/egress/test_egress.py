@@ -8,6 +8,7 @@ import sys
 from pathlib import Path
 
 import cocotb
+import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 from cocotb.utils import get_sim_time
@@ -570,8 +571,8 @@ async def test_core_reset(dut):
 # -----------------------------------------------------------------------------
 # Runner
 # -----------------------------------------------------------------------------
-def test_egress():
-    from cocotb_tools.check_results import get_results
+@pytest.mark.parametrize("num_ch", [4, 1])
+def test_egress(num_ch):
     from cocotb_tools.runner import get_runner
 
     import asb_paths
@@ -587,31 +588,27 @@ def test_egress():
         rtl / "asb_egress_fifo.sv",
         rtl / "asb_egress.sv",
     ]
-    cover = ["--coverage-line", "--coverage-user"] if os.environ.get("ASB_COVERAGE") == "1" else []
-    for num_ch in (4, 1):
-        build_dir = asb_paths.build_dir("egress") / f"ch{num_ch}"
-        runner = get_runner("verilator")
-        runner.build(
-            sources=sources,
-            hdl_toplevel="asb_egress",
-            parameters={"NUM_CH": num_ch},
-            build_args=["--assert", "-Wno-fatal", "-O2", "--x-assign", "unique",
-                        "--x-initial", "unique"] + cover,
-            build_dir=build_dir,
-            timescale=("1ns", "1ps"),
-            waves=False,
-        )
-        sys.path.insert(0, str(Path(__file__).resolve().parent))
-        runner.test(
-            hdl_toplevel="asb_egress",
-            test_module="test_egress",
-            test_dir=build_dir,
-            build_dir=build_dir,
-            results_xml=str(build_dir / "results.xml"),
-            extra_env={"ASB_NUM_CH": str(num_ch)},
-            plusargs=["+verilator+rand+reset+2", "+verilator+seed+7",
-                      f"+verilator+coverage+file+{build_dir / 'coverage_egress.dat'}"],
-        )
-        total, failed = get_results(build_dir / "results.xml")
-        assert total > 0 and failed == 0, f"{failed} of {total} egress tests failed, NUM_CH={num_ch}"
-
+    build_dir = asb_paths.build_dir("egress") / f"ch{num_ch}"
+    runner = get_runner("verilator")
+    runner.build(
+        sources=sources,
+        hdl_toplevel="asb_egress",
+        parameters={"NUM_CH": num_ch},
+        build_args=["--assert", "-Wno-fatal", "-O2", "--x-assign", "unique",
+                    "--x-initial", "unique"] + asb_paths.coverage_args(),
+        build_dir=build_dir,
+        timescale=("1ns", "1ps"),
+        waves=False,
+    )
+    sys.path.insert(0, str(Path(__file__).resolve().parent))
+    runner.test(
+        hdl_toplevel="asb_egress",
+        test_module="test_egress",
+        test_dir=build_dir,
+        build_dir=build_dir,
+        results_xml=str(build_dir / "results.xml"),
+        extra_env={"ASB_NUM_CH": str(num_ch)},
+        plusargs=["+verilator+rand+reset+2", "+verilator+seed+7",
+                  f"+verilator+coverage+file+{build_dir / 'coverage_egress.dat'}"],
+    )
+    asb_paths.check_results(build_dir / "results.xml", f"egress NUM_CH={num_ch}")

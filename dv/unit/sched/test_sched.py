@@ -8,6 +8,7 @@ import sys
 from pathlib import Path
 
 import cocotb
+import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
@@ -421,8 +422,8 @@ async def test_fairness_2x200(dut):
 # -----------------------------------------------------------------------------
 # Runner
 # -----------------------------------------------------------------------------
-def test_sched():
-    from cocotb_tools.check_results import get_results
+@pytest.mark.parametrize("num_ch, sched_en", [(4, 1), (1, 0)])
+def test_sched(num_ch, sched_en):
     from cocotb_tools.runner import get_runner
 
     import asb_paths
@@ -433,31 +434,28 @@ def test_sched():
         rtl / "asb_sched_prog.sv",
         rtl / "asb_sched.sv",
     ]
-    cover = ["--coverage-line", "--coverage-user"] if os.environ.get("ASB_COVERAGE") == "1" else []
     sys.path.insert(0, str(Path(__file__).resolve().parent))
-    for num_ch, sched_en in ((4, 1), (1, 0)):
-        build_dir = asb_paths.build_dir("sched") / f"ch{num_ch}"
-        runner = get_runner("verilator")
-        runner.build(
-            sources=sources,
-            hdl_toplevel="asb_sched",
-            parameters={"NUM_CH": num_ch, "SCHED_EN": sched_en},
-            build_args=["--assert", "-Wno-fatal", "-O2", "--x-assign", "unique",
-                        "--x-initial", "unique", "-j", "4"] + cover,
-            build_dir=build_dir,
-            timescale=("1ns", "1ps"),
-            waves=False,
-        )
-        xml = build_dir / "results.xml"
-        runner.test(
-            hdl_toplevel="asb_sched",
-            test_module="test_sched",
-            test_dir=build_dir,
-            build_dir=build_dir,
-            results_xml=str(xml),
-            extra_env={"ASB_NUM_CH": str(num_ch)},
-            plusargs=["+verilator+rand+reset+2", "+verilator+seed+7",
-                      f"+verilator+coverage+file+{build_dir / 'coverage_sched.dat'}"],
-        )
-        total, failed = get_results(xml)
-        assert total > 0 and failed == 0, f"{failed} of {total} scheduler tests failed, NUM_CH={num_ch}"
+    build_dir = asb_paths.build_dir("sched") / f"ch{num_ch}"
+    runner = get_runner("verilator")
+    runner.build(
+        sources=sources,
+        hdl_toplevel="asb_sched",
+        parameters={"NUM_CH": num_ch, "SCHED_EN": sched_en},
+        build_args=["--assert", "-Wno-fatal", "-O2", "--x-assign", "unique",
+                    "--x-initial", "unique", "-j", "4"] + asb_paths.coverage_args(),
+        build_dir=build_dir,
+        timescale=("1ns", "1ps"),
+        waves=False,
+    )
+    xml = build_dir / "results.xml"
+    runner.test(
+        hdl_toplevel="asb_sched",
+        test_module="test_sched",
+        test_dir=build_dir,
+        build_dir=build_dir,
+        results_xml=str(xml),
+        extra_env={"ASB_NUM_CH": str(num_ch)},
+        plusargs=["+verilator+rand+reset+2", "+verilator+seed+7",
+                  f"+verilator+coverage+file+{build_dir / 'coverage_sched.dat'}"],
+    )
+    asb_paths.check_results(xml, f"scheduler NUM_CH={num_ch}")

@@ -943,11 +943,11 @@ def _run(num_ch):
     """Build with a Verilator-compatible compiler and run the cocotb test.
 
     ASB_VERILATE names the compiler command (default verilator), and
-    VERILATOR_ARGS adds options, such as --coverage.
+    VERILATOR_ARGS adds options, such as --trace.
     """
     import cocotb_tools.config as cfg
     import find_libpython
-    from asb_paths import build_dir, rtl_dir
+    from asb_paths import build_dir, coverage_args, rtl_dir
 
     compiler = shlex.split(os.environ.get("ASB_VERILATE", "verilator"))
     tag = "_".join(Path(word).name for word in compiler)
@@ -976,13 +976,14 @@ def _run(num_ch):
             "-LDFLAGS", f"-Wl,-rpath,{cfg.libs_dir} -L{cfg.libs_dir} -lcocotbvpi_verilator",
             str(cfg.share_dir / "lib" / "verilator" / "verilator.cpp"),
         ]
-        cmd += shlex.split(os.environ.get("VERILATOR_ARGS", ""))
+        cmd += coverage_args() + shlex.split(os.environ.get("VERILATOR_ARGS", ""))
         cmd += [str(rtl_dir() / f) for f in SOURCES] + [str(HERE / "tb_syn.sv")]
         subprocess.run(cmd, check=True, stdout=log, stderr=subprocess.STDOUT)
-        subprocess.run(["make", "-j", str(os.cpu_count() or 2), "-C", str(work), "-f", "Vtop.mk",
+        subprocess.run(["make", "-j", str(min(4, os.cpu_count() or 2)), "-C", str(work), "-f", "Vtop.mk",
                         "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"],
                        check=True, stdout=log, stderr=subprocess.STDOUT)
-        run = [str(work / "tb_syn"), "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+        run = [str(work / "tb_syn"), "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
+               f"+verilator+coverage+file+{work / 'coverage_syn.dat'}"]
         proc = subprocess.run(run, cwd=work, env=env, stdout=log, stderr=subprocess.STDOUT)
     results = work / "results.xml"
     assert results.exists(), f"no results file, see {log_path}"

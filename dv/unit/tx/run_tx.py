@@ -39,25 +39,33 @@ RTL = [
 ]
 
 
+# Only the testbench top is made public, because full visibility costs an
+# order of magnitude in simulation speed. This is done in a control file, since
+# not every Verilator-compatible compiler takes --public-depth.
+PUBLIC_TOP = """`verilator_config
+public_flat_rw -module "tb_tx" -var "*"
+"""
+
+
 def build(num_ch: int, build_dir: Path) -> None:
     build_dir.mkdir(parents=True, exist_ok=True)
+    public = build_dir / "public_top.vlt"
+    public.write_text(PUBLIC_TOP)
     libs = str(cfg.libs_dir)
     main_cpp = str(cfg.share_dir / "lib" / "verilator" / "verilator.cpp")
     cmd = [
         "verilator", "-cc", "--exe", "-Mdir", str(build_dir),
         "--top-module", "tb_tx", "--prefix", "Vtop", "-o", "tb_tx",
-        # ports of the testbench top only: full visibility costs an order of
-        # magnitude in simulation speed
-        "--vpi", "--public-depth", "1",
+        "--vpi",
         "--assert", "--x-assign", "unique", "--x-initial", "unique",
         # loops stay loops and large modules stay apart, for compile time
         "--output-split-cfuncs", "3000", "--unroll-count", "8",
         "-Wno-fatal", "-Wno-lint", "-Wno-style",
         "--timescale", "1ns/1ps",
         f"-GNUM_CH={num_ch}",
-    ] + (["--coverage-line", "--coverage-user"] if os.environ.get("ASB_COVERAGE") == "1" else []) + [
+    ] + asb_paths.coverage_args() + [
         "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator",
-        str(HERE / "tb_tx.vlt"), main_cpp,
+        str(public), str(HERE / "tb_tx.vlt"), main_cpp,
     ] + [str(asb_paths.rtl_dir() / f) for f in RTL] + [str(HERE / "tb_tx.sv")]
     subprocess.run(cmd, check=True, stdout=subprocess.DEVNULL)
     jobs = str(min(4, os.cpu_count() or 2))
