@@ -2,7 +2,7 @@
 # coverage.mk : line and branch coverage of the unit testbenches
 # =============================================================================
 
-COVER_UNITS  ?= demap chase egress csr flip sched tx
+COVER_UNITS  ?= demap chase frm_rx bch_pool syn egress csr flip sched tx
 COVER_MIN    := 90
 COVER_TAG    ?= coverage
 COVER_DIR    := $(BUILD_DIR)/$(COVER_TAG)
