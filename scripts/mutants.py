@@ -124,7 +124,8 @@ def draw(args):
     control_total = sum(1 for row in rows if row["kind"] == "control")
     for unit in args.units:
         # keep the table half control logic
-        control = 2 if 2 * control_total <= len(rows) else 1
+        target = (len(rows) + args.per_unit + 1) // 2
+        control = max(0, min(args.per_unit, target - control_total))
         plan = (("control", control), ("data", args.per_unit - control))
         picked = []
         for kind, count in plan:
@@ -138,7 +139,9 @@ def draw(args):
             unit_, kind_, file, number, text, old, new, test = next(
                 c for c in pool if "%s:%d" % (c[2], c[3]) == key)
             mutated = re.sub(old, new, text.split("//")[0], count=1)
-            rows.append({"id": "M%02d" % (len(rows) + 1), "unit": unit_, "kind": kind_,
+            # ids are never reused, also after a row has left the table
+            next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
+            rows.append({"id": "M%02d" % next_id, "unit": unit_, "kind": kind_,
                          "file": file, "line": number, "old": text.strip(),
                          "new": mutated.strip(), "test": test, "status": "drawn"})
             control_total += kind_ == "control"
