@@ -73,6 +73,7 @@ module asb_flip
   logic [1:0]           cal_r;
   epoch_t [NUM_CH-1:0]  epoch_r;
   logic [NUM_CH-1:0]    epoch_chg;
+  map_e                 map_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -82,6 +83,13 @@ module asb_flip
       cal_r   <= cal_r + 1'b1;
       epoch_r <= i_epoch;
     end
+  end
+
+  // The map is registered here because it fans out to every bank and to the
+  // address pins of the record RAM tiles. It is written only while every
+  // channel is held in reset, so the extra cycle is never seen.
+  always_ff @(posedge i_clk) begin
+    map_r <= i_map;
   end
 
   always_comb begin
@@ -193,7 +201,7 @@ module asb_flip
   ) u_merge (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
-    .i_map        (i_map),
+    .i_map        (map_r),
     .i_cal        (cal_r),
     .i_epoch      (i_epoch),
     .i_rec_valid  (arr_valid_r),
@@ -232,7 +240,7 @@ module asb_flip
     ) u_syn (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_map         (i_map),
+      .i_map         (map_r),
       .i_cal         (cal_r),
       .i_epoch       (i_epoch),
       .i_sf_cnt      (i_sf_cnt),
@@ -259,7 +267,7 @@ module asb_flip
     ) u_tog (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_map         (i_map),
+      .i_map         (map_r),
       .i_epoch       (i_epoch),
       .i_sf_cnt      (i_sf_cnt),
       .i_arr_blk     (i_arr_blk),
@@ -344,22 +352,27 @@ module asb_flip
   // Result space reservation: an issue takes a record until its result is
   // dropped or its record has been merged
   // ---------------------------------------------------------------------------
+  // The merge frees a record late in its cycle, so the free is registered and
+  // released one cycle later. The reservation stays one cycle conservative.
+  logic [NUM_CH-1:0]         rec_free_r;
   logic [NUM_CH-1:0][RS_W:0] resv_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      rec_free_r <= '0;
       resv_r     <= '0;
       o_share_ok <= '0;
       o_stall    <= '0;
     end else begin
+      rec_free_r <= rec_free;
       for (int c = 0; c < NUM_CH; c++) begin
         logic [RS_W:0] n;
         logic [RS_W:0] size;
-        size = (RS_W+1)'(part_size(i_map, c, NUM_CH, RS_DEPTH));
+        size = (RS_W+1)'(part_size(map_r, c, NUM_CH, RS_DEPTH));
         n = resv_r[c]
             + (RS_W+1)'(i_iss_valid && (CHX_W'(i_iss.ch) == CHX_W'(c)))
             - (RS_W+1)'(i_res_valid && (res_ch == CHX_W'(c)) && !rec_store)
-            - (RS_W+1)'(rec_free[c]);
+            - (RS_W+1)'(rec_free_r[c]);
         resv_r[c]     <= n;
         o_share_ok[c] <= ((RS_W+2)'(n) + (RS_W+2)'(2) <= (RS_W+2)'(size));
         o_stall[c]    <= (size != '0) && ((RS_W+2)'(n) + (RS_W+2)'(2) > (RS_W+2)'(size));
@@ -372,21 +385,25 @@ module asb_flip
   // so they are held in a backlog and reported 63 at a time.
   // ---------------------------------------------------------------------------
   logic [NUM_CH-1:0][STALE_W-1:0] stale_acc_r;
+  logic [NUM_CH-1:0]              rec_stale_r;
 
+  // record discards are known late in the merge cycle and counted one cycle later
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      rec_stale_r   <= '0;
       stale_acc_r   <= '0;
       o_stale       <= '0;
       o_tail_reject <= '0;
       o_dec_fail    <= '0;
     end else begin
+      rec_stale_r <= rec_stale;
       for (int c = 0; c < NUM_CH; c++) begin
         logic [STALE_W-1:0] add;
         logic [STALE_W-1:0] acc;
         logic [5:0]         rej;
         logic [5:0]         fail;
         add = STALE_W'(i_res_valid && (res_ch == CHX_W'(c)) && !res_live)
-              + STALE_W'(rec_stale[c]);
+              + STALE_W'(rec_stale_r[c]);
         for (int b = 0; b < BANKS; b++) begin
           add += STALE_W'(syn_stale[b][c]) + STALE_W'(tog_stale[b][c]);
         end
@@ -426,7 +443,7 @@ module asb_flip
 
     // the scheduler never issues past the share
     a_share : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      resv_r[c] <= (RS_W+1)'(part_size(i_map, c, NUM_CH, RS_DEPTH)));
+      resv_r[c] <= (RS_W+1)'(part_size(map_r, c, NUM_CH, RS_DEPTH)));
 
     // a recycled target slot is a design fault; epoch discards are expected
     a_gen_stale : assert property (@(posedge i_clk) disable iff (!i_rst_n || stale_ok)

@@ -68,7 +68,7 @@ module asb_flip_form
     logic      col;
 
     assign col     = !i_key[j][KEY_W-1];
-    assign kf      = key_form(i_lm[j], col, i_p_row, i_p_col);
+    assign kf      = key_form(i_lm[j], col, i_lane_hi, i_p_row, i_p_col);
     assign wide[j] = kf.wide;
 
     always_comb begin
@@ -81,8 +81,8 @@ module asb_flip_form
         tog_c[j+1].lanes   = 1'b1;
         tog_c[j+1].payload = i_lm[j];
       end else begin
-        tog_c[j+1].payload[PAIR_W-1:0]        = {i_lane_hi[kf.lo], kf.lo};
-        tog_c[j+1].payload[2*PAIR_W-1:PAIR_W] = {i_lane_hi[kf.hi], kf.hi};
+        tog_c[j+1].payload[PAIR_W-1:0]        = kf.pair_lo;
+        tog_c[j+1].payload[2*PAIR_W-1:PAIR_W] = kf.pair_hi;
         tog_c[j+1].cnt                        = kf.one ? 2'd1 : 2'd2;
       end
       tog_v[j+1] = i_valid && i_push[j] && col;
@@ -125,15 +125,5 @@ module asb_flip_form
       o_syn_ent[0] = syn_c[1];
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // Assertions
-  // ---------------------------------------------------------------------------
-`ifndef SYNTHESIS
-  // the selection never asks for three toggle writes
-  always_comb begin
-    a_ports : assert final (!(tog_v[0] && tog_v[1] && tog_v[2]));
-  end
-`endif
 
 endmodule

@@ -81,7 +81,10 @@ module asb_flip_merge
   // ---------------------------------------------------------------------------
   logic [NUM_CH-1:0][RS_W-1:0] rs_head_r;
   logic [NUM_CH-1:0][RS_W-1:0] rs_tail_r;
-  logic [NUM_CH-1:0][RS_W:0]   rs_cnt_r;
+  logic [NUM_CH-1:0][RS_W:0]   rs_cnt_r;                // rs_end_r not yet taken off
+  logic [NUM_CH-1:0]           rs_end_r;
+  logic [NUM_CH-1:0]           rs_any_r;                // one record or more
+  logic [NUM_CH-1:0]           rs_more_r;               // two records or more
 
   logic [RS_DEPTH-1:0]                 st_valid_r;
   logic [RS_DEPTH-1:0][SLOT_W-1:0]     st_slot_r;
@@ -134,9 +137,9 @@ module asb_flip_merge
   logic             work_new;
 
   always_comb begin
-    nxt_ok = nxt_valid_r && !cur_valid_r && (rs_cnt_r[nxt_ch_r] != '0)
+    nxt_ok = nxt_valid_r && !cur_valid_r && rs_any_r[nxt_ch_r]
              && (rs_head_r[nxt_ch_r] == nxt_rel_r);
-    arr_ok = i_rec_valid && !cur_valid_r && !nxt_ok && (rs_cnt_r[arr_ch] == '0);
+    arr_ok = i_rec_valid && !cur_valid_r && !nxt_ok && !rs_any_r[arr_ch];
     work_valid = cur_valid_r || nxt_ok || arr_ok;
     work_new   = !cur_valid_r;
     if (cur_valid_r) begin
@@ -146,7 +149,17 @@ module asb_flip_merge
     end else begin
       work = i_rec;
     end
-    m = CHX_W'(work.iss.ch);
+
+    // The channel is taken from flops, not from the record, because the
+    // prefetched record comes late out of the RAM and the channel steers the
+    // whole selection.
+    if (cur_valid_r) begin
+      m = CHX_W'(cur_r.iss.ch);
+    end else if (nxt_ok) begin
+      m = nxt_ch_r;
+    end else begin
+      m = arr_ch;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -218,6 +231,7 @@ module asb_flip_merge
   logic [BANKS-1:0][1:0][KEY_W-1:0]  sel_key;
   logic [BANKS-1:0][1:0][POOL_LANES-1:0] sel_lm;
   logic [BANKS-1:0][FLIPS-1:0]       sel_clr;
+  logic [BANKS-1:0]                  sel_drained;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_sel
     asb_flip_sel u_sel (
@@ -235,7 +249,8 @@ module asb_flip_merge
       .o_lm       (sel_lm[b]),
       .o_clr      (sel_clr[b]),
       .o_tog_rsv  (o_tog_rsv[b]),
-      .o_syn_rsv  (o_syn_rsv[b])
+      .o_syn_rsv  (o_syn_rsv[b]),
+      .o_drained  (sel_drained[b])
     );
   end
 
@@ -252,7 +267,7 @@ module asb_flip_merge
     for (int b = 0; b < BANKS; b++) clr |= sel_clr[b];
     pf_nxt   = pf & ~clr;
     pt_nxt   = pt & ~sel_tog;
-    done     = work_valid && (!live || ((pf_nxt == '0) && (pt_nxt == '0)));
+    done     = work_valid && (!live || ((&sel_drained) && (pt_nxt == '0)));
     progress = cv_alloc || (|sel_tog) || (|sel_push);
   end
 
@@ -261,6 +276,7 @@ module asb_flip_merge
   // ---------------------------------------------------------------------------
   logic [NUM_CH-1:0]           cand;
   logic [NUM_CH-1:0][RS_W-1:0] cand_rel;
+  logic [NUM_CH-1:0][RS_W-1:0] cand_idx;
   logic [CHX_W-1:0]            rr_r;
   logic [CHX_W-1:0]            pick;
   logic                        pick_lend;
@@ -269,12 +285,13 @@ module asb_flip_merge
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
       if (work_valid && (m == CHX_W'(c))) begin
-        cand[c]     = (rs_cnt_r[c] > (RS_W+1)'(1));
+        cand[c]     = rs_more_r[c];
         cand_rel[c] = rs_inc(rs_head_r[c], rs_size[c]);
       end else begin
-        cand[c]     = (rs_cnt_r[c] != '0);
+        cand[c]     = rs_any_r[c];
         cand_rel[c] = rs_head_r[c];
       end
+      cand_idx[c] = rs_base[c] + cand_rel[c];
     end
     owner     = slot_owner(i_map, i_cal);
     rd_en     = 1'b0;
@@ -285,14 +302,14 @@ module asb_flip_merge
       pick  = CHX_W'(owner);
     end else begin
       for (int k = NUM_CH - 1; k >= 0; k--) begin
-        if (cand[CHX_W'((int'(rr_r) + k) % NUM_CH)]) begin
+        if (cand[CHX_W'(ring_add(32'(rr_r), k, NUM_CH))]) begin
           rd_en     = 1'b1;
-          pick      = CHX_W'((int'(rr_r) + k) % NUM_CH);
+          pick      = CHX_W'(ring_add(32'(rr_r), k, NUM_CH));
           pick_lend = 1'b1;
         end
       end
     end
-    rd_idx = rs_base[pick] + cand_rel[pick];
+    rd_idx = cand_idx[pick];
   end
 
   // ---------------------------------------------------------------------------
@@ -307,6 +324,9 @@ module asb_flip_merge
       rs_head_r   <= '0;
       rs_tail_r   <= '0;
       rs_cnt_r    <= '0;
+      rs_end_r    <= '0;
+      rs_any_r    <= '0;
+      rs_more_r   <= '0;
       st_valid_r  <= '0;
       cur_valid_r <= 1'b0;
       nxt_valid_r <= 1'b0;
@@ -324,9 +344,18 @@ module asb_flip_merge
         rs_tail_r[arr_ch]   <= rs_inc(rs_tail_r[arr_ch], rs_size[arr_ch]);
         st_valid_r[arr_idx] <= 1'b1;
       end
+      // The end of a merge is known last in the cycle. It is taken off the
+      // count one cycle late and only selects between flags formed ahead.
       for (int c = 0; c < NUM_CH; c++) begin
-        rs_cnt_r[c] <= rs_cnt_r[c] + (RS_W+1)'(i_rec_valid && (arr_ch == CHX_W'(c)))
-                       - (RS_W+1)'(done && (m == CHX_W'(c)));
+        logic [RS_W:0] cnt_arr;
+        logic          end_c;
+        cnt_arr = rs_cnt_r[c] - (RS_W+1)'(rs_end_r[c])
+                  + (RS_W+1)'(i_rec_valid && (arr_ch == CHX_W'(c)));
+        end_c   = done && (m == CHX_W'(c));
+        rs_cnt_r[c]  <= cnt_arr;
+        rs_end_r[c]  <= end_c;
+        rs_any_r[c]  <= end_c ? (cnt_arr > (RS_W+1)'(1)) : (cnt_arr != '0);
+        rs_more_r[c] <= end_c ? (cnt_arr > (RS_W+1)'(2)) : (cnt_arr > (RS_W+1)'(1));
       end
 
       // merge progress of the work record
@@ -513,15 +542,31 @@ module asb_flip_merge
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic [NUM_CH-1:0][RS_W:0] rs_held;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) rs_held[c] = rs_cnt_r[c] - (RS_W+1)'(rs_end_r[c]);
+  end
+
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chk
     a_rs_cnt : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rs_cnt_r[c] <= rs_size[c]);
+      rs_held[c] <= rs_size[c]);
+    a_rs_flags : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (rs_any_r[c] == (rs_held[c] != '0)) && (rs_more_r[c] == (rs_held[c] > (RS_W+1)'(1))));
     a_cv_cnt : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cv_cnt_r[c] <= cv_size[c]);
   end
 
   a_rec_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rec_valid |-> (rs_cnt_r[arr_ch] < rs_size[arr_ch]));
+    i_rec_valid |-> (rs_held[arr_ch] < rs_size[arr_ch]));
+
+  // the per-bank drain flags agree with the cleared flip vector
+  a_drained : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    work_valid && live |-> ((&sel_drained) == (pf_nxt == '0)));
+
+  // a prefetched record belongs to the channel whose share it was read from
+  a_nxt_ch : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    nxt_ok |-> (CHX_W'(nxt_rec.iss.ch) == nxt_ch_r));
 
   // a pushed key always takes at least one flip with it
   a_progress : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -530,6 +575,13 @@ module asb_flip_merge
   // a lane mask entry always refers to the column vector of its record
   a_cv_asg : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (|e3_lanes_wr) |-> e3_had_cv_r);
+
+  // the selection never asks a bank for three toggle writes
+  for (genvar b = 0; b < BANKS; b++) begin : g_ports
+    a_ports : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      e3_valid_r |-> !(e3_tog_r[b] && e3_push_r[b][0] && !e3_key_r[b][0][KEY_W-1]
+                       && e3_push_r[b][1] && !e3_key_r[b][1][KEY_W-1]));
+  end
 `endif
 
 endmodule

@@ -97,6 +97,11 @@ package asb_flip_pkg;
     for (int c = 0; c < ch; c++) part_base += part_size(map, c, num_ch, depth);
   endfunction
 
+  // channel k places after start in a ring of num_ch channels, start below num_ch
+  function automatic int unsigned ring_add(int unsigned start, int unsigned k, int unsigned num_ch);
+    ring_add = (start + k >= num_ch) ? (start + k - num_ch) : (start + k);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Error position decode without a divider
   // ---------------------------------------------------------------------------
@@ -169,29 +174,40 @@ package asb_flip_pkg;
   // ---------------------------------------------------------------------------
   // Toggle mask of an entry: bit lane + 48 hi for each pair or masked lane
   // ---------------------------------------------------------------------------
-  localparam int MASK_W = ((ROW_BITS - 1) / POOL_LANES + 1) * POOL_LANES;
-
+  // Each mask bit compares its own lane and hi against the entry, so the mask
+  // is a decode of at most three pairs or one lane column, not a shift.
   function automatic logic [ROW_BITS-1:0] tog_mask(logic lanes, logic [1:0] cnt,
                                                    logic [POOL_LANES-1:0] payload,
                                                    logic [POOL_LANES-1:0][CW_HI_W-1:0] cv_hi);
     /* verilator no_inline_task */
-    logic [MASK_W-1:0] wide;
-    logic [MASK_W-1:0] one;
-    logic [PAIR_W-1:0] pair;
-    wide = '0;
-    if (lanes) begin
-      for (int l = 0; l < POOL_LANES; l++) begin
-        one   = MASK_W'(payload[l]) << l;
-        wide |= one << (POOL_LANES * int'(cv_hi[l]));
-      end
-    end else begin
-      for (int k = 0; k < BCH_T; k++) begin
-        pair  = payload[k*PAIR_W +: PAIR_W];
-        one   = MASK_W'(2'(k) < cnt) << pair[BANK_W-1:0];
-        wide |= one << (POOL_LANES * int'(pair[PAIR_W-1:BANK_W]));
+    logic [PAIR_W-1:0]              pair;
+    logic [BCH_T-1:0]               pair_on;
+    logic [BCH_T-1:0][BANK_W-1:0]   pair_lane;
+    logic [BCH_T-1:0][CW_HI_W-1:0]  pair_hi;
+    logic [BANK_W-1:0]              lane;
+    logic [CW_HI_W-1:0]             hi;
+
+    // sparse pairs
+    for (int k = 0; k < BCH_T; k++) begin
+      pair         = payload[k*PAIR_W +: PAIR_W];
+      pair_on[k]   = (2'(k) < cnt);
+      pair_lane[k] = pair[BANK_W-1:0];
+      pair_hi[k]   = pair[PAIR_W-1:BANK_W];
+    end
+
+    // per-bit decode
+    tog_mask = '0;
+    for (int p = 0; p < ROW_BITS; p++) begin
+      lane = BANK_W'(p % POOL_LANES);
+      hi   = CW_HI_W'(p / POOL_LANES);
+      if (lanes) begin
+        tog_mask[p] = payload[p % POOL_LANES] && (cv_hi[p % POOL_LANES] == hi);
+      end else begin
+        for (int k = 0; k < BCH_T; k++) begin
+          tog_mask[p] |= pair_on[k] && (pair_lane[k] == lane) && (pair_hi[k] == hi);
+        end
       end
     end
-    tog_mask = wide[ROW_BITS-1:0];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -203,29 +219,46 @@ package asb_flip_pkg;
     logic                  v2;
     logic [KEY_W-1:0]      key1;
     logic [KEY_W-1:0]      key2;
+    logic [FLIPS-1:0]      hit;
     logic [FLIPS-1:0]      m1;
     logic [FLIPS-1:0]      m2;
   } keys_t;
 
+  localparam int KEY_LEAVES = 2 ** $clog2(FLIPS);
+
   function automatic keys_t bank_keys(logic [BANK_W-1:0] bank, logic [FLIPS-1:0] pend,
                                       flip_t [FLIPS-1:0] flip);
     /* verilator no_inline_task */
-    logic [FLIPS-1:0] hit;
-    logic [FLIPS-1:0] rev;
-    logic [FLIPS-1:0] first;
-    logic [FLIPS-1:0] last;
+    logic [FLIPS-1:0]                       hit;
+    logic [KEY_LEAVES-1:0]                  any;
+    logic [KEY_LEAVES-1:0][KEY_W-1:0]       first;
+    logic [KEY_LEAVES-1:0][KEY_W-1:0]       last;
     for (int f = 0; f < FLIPS; f++) hit[f] = pend[f] && (flip[f].bank == bank);
-    rev   = {<<{hit}};
-    rev   = rev & (~rev + 1'b1);
-    last  = {<<{rev}};
-    first = hit & (~hit + 1'b1);
-    bank_keys = '0;
+
+    // Keys of the first and the last hit by a tree of pairwise picks, so
+    // that no one-hot vector has to be formed and reduced first.
+    any   = '0;
+    first = '0;
+    last  = '0;
     for (int f = 0; f < FLIPS; f++) begin
-      if (first[f]) bank_keys.key1 = {flip[f].row, flip[f].hi};
-      if (last[f])  bank_keys.key2 = {flip[f].row, flip[f].hi};
+      any[f]   = hit[f];
+      first[f] = {flip[f].row, flip[f].hi};
+      last[f]  = {flip[f].row, flip[f].hi};
     end
-    bank_keys.v1 = |hit;
-    bank_keys.v2 = bank_keys.v1 && (bank_keys.key2 != bank_keys.key1);
+    for (int w = KEY_LEAVES / 2; w >= 1; w = w / 2) begin
+      for (int i = 0; i < w; i++) begin
+        first[i] = any[2*i] ? first[2*i] : first[2*i+1];
+        last[i]  = any[2*i+1] ? last[2*i+1] : last[2*i];
+        any[i]   = any[2*i] || any[2*i+1];
+      end
+    end
+
+    bank_keys      = '0;
+    bank_keys.key1 = first[0];
+    bank_keys.key2 = last[0];
+    bank_keys.hit  = hit;
+    bank_keys.v1   = any[0];
+    bank_keys.v2   = bank_keys.v1 && (bank_keys.key2 != bank_keys.key1);
     for (int f = 0; f < FLIPS; f++) begin
       bank_keys.m1[f] = hit[f] && ({flip[f].row, flip[f].hi} == bank_keys.key1);
       bank_keys.m2[f] = hit[f] && ({flip[f].row, flip[f].hi} == bank_keys.key2);
@@ -239,28 +272,38 @@ package asb_flip_pkg;
   typedef struct packed {
     logic               wide;
     logic               one;
-    logic [BANK_W-1:0]  lo;
-    logic [BANK_W-1:0]  hi;
+    logic [PAIR_W-1:0]  pair_lo;                         // {hi, lane} of the lowest lane
+    logic [PAIR_W-1:0]  pair_hi;                         // {hi, lane} of the highest lane
     logic [SYN_W-1:0]   val;
   } key_form_t;
 
   function automatic key_form_t key_form(logic [POOL_LANES-1:0] lm, logic col,
+                                         logic [POOL_LANES-1:0][CW_HI_W-1:0] lane_hi,
                                          logic [POOL_LANES-1:0][SYN_W-1:0] p_row,
                                          logic [POOL_LANES-1:0][SYN_W-1:0] p_col);
     /* verilator no_inline_task */
+    logic [POOL_LANES-1:0] below;
+    logic [POOL_LANES-1:0] above;
     logic [POOL_LANES-1:0] lo;
     logic [POOL_LANES-1:0] hi;
-    lo = lm & (~lm + 1'b1);
-    hi = {<<{lm}};
-    hi = hi & (~hi + 1'b1);
-    hi = {<<{hi}};
+
+    // lowest and highest lane by log-depth prefix OR
+    below = lm;
+    above = lm;
+    for (int s = 1; s < POOL_LANES; s = s * 2) begin
+      below = below | (below << s);
+      above = above | (above >> s);
+    end
+    lo = lm & ~(below << 1);
+    hi = lm & ~(above >> 1);
+
     key_form      = '0;
     key_form.wide = ((lm & ~lo & ~hi) != '0);
     key_form.one  = (lo == hi);
     for (int l = 0; l < POOL_LANES; l++) begin
-      if (lo[l]) key_form.lo = BANK_W'(l);
-      if (hi[l]) key_form.hi = BANK_W'(l);
-      key_form.val ^= {SYN_W{lm[l]}} & (col ? p_col[l] : p_row[l]);
+      key_form.pair_lo |= {PAIR_W{lo[l]}} & {lane_hi[l], BANK_W'(l)};
+      key_form.pair_hi |= {PAIR_W{hi[l]}} & {lane_hi[l], BANK_W'(l)};
+      key_form.val     ^= {SYN_W{lm[l]}} & (col ? p_col[l] : p_row[l]);
     end
   endfunction
 

@@ -21,7 +21,8 @@ module asb_flip_sel
   output logic [1:0][POOL_LANES-1:0]       o_lm,
   output logic [FLIPS-1:0]                 o_clr,
   output logic [1:0]                       o_tog_rsv,
-  output logic [1:0]                       o_syn_rsv
+  output logic [1:0]                       o_syn_rsv,
+  output logic                             o_drained
 );
 
   // ---------------------------------------------------------------------------
@@ -72,6 +73,11 @@ module asb_flip_sel
                  && (!col2 || (i_cv_ok && ((t_used == 2'd0) ? i_tog_room[0]
                                           : ((t_used == 2'd1) && i_tog_room[1]))));
   end
+
+  // Every pending flip of the bank leaves in this cycle. The merge ends a
+  // record on the AND of these, which is shallower than a test of the
+  // cleared flip vector.
+  assign o_drained = !v1 || (push1 && (!v2 || push2) && ((keys.hit & ~m1 & ~m2) == '0));
 
   assign o_push    = {push2, push1};
   assign o_key     = {key2, key1};

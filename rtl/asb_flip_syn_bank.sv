@@ -106,9 +106,9 @@ module asb_flip_syn_bank
       sel       = CHX_W'(owner);
     end else begin
       for (int k = NUM_CH - 1; k >= 0; k--) begin
-        if (avail[CHX_W'((int'(rr_r) + k) % NUM_CH)]) begin
+        if (avail[CHX_W'(ring_add(32'(rr_r), k, NUM_CH))]) begin
           sel_valid = 1'b1;
-          sel       = CHX_W'((int'(rr_r) + k) % NUM_CH);
+          sel       = CHX_W'(ring_add(32'(rr_r), k, NUM_CH));
           lend      = 1'b1;
         end
       end

@@ -125,9 +125,9 @@ module asb_flip_tog_bank
       sel       = CHX_W'(owner);
     end else begin
       for (int k = NUM_CH - 1; k >= 0; k--) begin
-        if (cnt_r[CHX_W'((int'(rr_r) + k) % NUM_CH)] != '0) begin
+        if (cnt_r[CHX_W'(ring_add(32'(rr_r), k, NUM_CH))] != '0) begin
           sel_valid = load;
-          sel       = CHX_W'((int'(rr_r) + k) % NUM_CH);
+          sel       = CHX_W'(ring_add(32'(rr_r), k, NUM_CH));
           lend      = load;
         end
       end

@@ -24,7 +24,7 @@ The unit also keeps the pending state that the scheduler's issue rule reads.
 ``o_busy`` counts the issue cycles of a group slot whose own clears have not
 been applied, and ``o_pend`` shows crossing updates into a slot that are known
 and not yet applied. Both change at the clock edge at which the store applies
-the corresponding operation.
+the corresponding operation. The unit is built from the modules below.
 
 .. table:: Modules
 
@@ -65,9 +65,22 @@ codeword's banks are not busy.
    R+4      first toggle request valid
    =======  ===============================================================
 
-An issue at cycle ``t`` therefore has its clears visible to the issue rule
-at ``t + 8`` and an unqueued crossing update at ``t + 10``, so the loop
-latency L is 10 cycles, below the limit of 13.
+The figures that count toward the loop latency L are given below from the
+issue cycle ``t``. The update figure is the one measured by
+``test_busy_pend_timing``, three cycles after the result.
+
+.. table:: Latency from the issue
+
+   =======================================  ==========  ======================
+   Event                                    Valid       Seen by the issue rule
+   =======================================  ==========  ======================
+   pool result                              ``t + 6``
+   own clears, busy drops                   ``t + 7``   ``t + 8``
+   unqueued crossing update, pending drops  ``t + 9``   ``t + 10``
+   first toggle request                     ``t + 10``
+   =======================================  ==========  ======================
+
+The loop latency L is therefore 10 cycles, below the limit of 13.
 
 3 Merge
 =======
@@ -102,8 +115,8 @@ elaboration from the field arithmetic of ``asb_pkg``.
 =========
 
 Queue entries are kept small. A toggle entry names its row and carries its
-bits in one of two forms, and it is expanded to the 510-bit mask only when it
-leaves the queue.
+bits in one of the two forms below, and it is expanded to the 510-bit mask
+only when it leaves the queue.
 
 .. table:: Toggle entry payloads
 
@@ -130,10 +143,14 @@ and arriving block index.
 The result space, the column vectors and each queue are divided among the
 channels by weight, four units of depth per unit of weight. A reservation is
 taken in the result space at issue and held until the record is merged, or
-released at once when the result has nothing to merge. ``o_share_ok`` is set
-while the channel's reservations plus two stay within its share, which covers
-the issue already on the bus and the one being decided. A full share shows as
-``o_stall`` in every such cycle.
+released at once when the result has nothing to merge. The release of a
+merged record is registered and takes effect one cycle after the merge ends,
+because the end of a merge is known only late in its cycle. The reservation
+is one record high in that cycle, which can only delay an issue.
+``o_share_ok`` is set while the channel's reservations plus two stay within
+its share, which covers the issue already on the bus and the one being
+decided. A full share shows as ``o_stall`` in every such cycle. The shares
+are given below.
 
 .. table:: Shares per channel
 
@@ -155,6 +172,12 @@ toggle bank keeps its own calendar turn, advanced at every chance to load a
 request, so each channel gets its weight of the read-modify-write slots
 whatever the accept pattern of the memory. Nothing is dropped except stale
 operations.
+
+The channel map is registered at the input of the unit, because it steers
+the partitions of every bank and the addresses of the record RAM. A map
+change therefore reaches the flip path one cycle after the scheduler. The
+map is written only while every channel is held in reset, so that cycle is
+never seen.
 
 6 Stale operations
 ==================
@@ -181,18 +204,35 @@ result records of the old epoch stay reserved until they are discarded.
 
 An operation leaves its queue after at most the entries ahead of it in the
 channel's share. Each channel is served in at least its weight of the bank
-cycles, so a full update share drains in 16 bank cycles and a full toggle
-share in 32, plus the cycles that readout takes from the toggle bank, for any
-weight. In ticks of the channel this is at most ``4 w`` and ``8 w`` ticks for
-weight ``w``.
+cycles. A syndrome bank applies one update per cycle, so a full update share
+drains in 16 bank cycles. The toggle memory takes two cycles for each
+read-modify-write, so a full toggle share drains in 32 bank cycles, plus the
+cycles that readout and arrival writes take from the bank. In ticks of the
+channel this is at most ``4 w`` and ``8 w`` ticks for weight ``w``, before
+the six cycles of the pool and the three of intake and merging.
 
-The sizing load of the specification, the first decode of the newest group
+These figures do not hold the tail deadline of 40 ticks at weight 4. Records
+of one channel are merged in order, so a tail decode also waits for the
+records ahead of it whose keys are held up by a full share. In the unit test
+(``test_drain_bound``) two records with eleven column keys each in bank 0 are
+followed by a tail decode with one flip into the same bank, against the
+two-cycle read-modify-write and one bank cycle in ten taken by readout. The
+tail decode's update lands 29 cycles after its issue, and its toggle is
+written 53 cycles after it. A late operation is caught by the generation check in every case.
+
+The sizing load of the specification is the first decode of the newest group
 at the acceptance BER (501 flips in 11 issue cycles in the unit test, with
-readout taking one toggle bank cycle in ten), issues without a stall, lands
-its last update 26 cycles and its last toggle 27 cycles after its last issue,
-and so lands everything within 38 cycles of its first issue. A tail decode,
-which carries few flips, lands well inside the deadline of 40 ticks. A late
-operation is caught by the generation check in every case.
+readout taking one toggle bank cycle in ten). It issues without a stall,
+and its landing times are given below for two models of the toggle memory.
+
+.. table:: Sizing load, cycles from the last issue to the last update and the last toggle accept
+
+   ====================================  ===========  ===========
+   Toggle memory model                   Last update  Last toggle
+   ====================================  ===========  ===========
+   one request a cycle                   26           27
+   two-cycle read-modify-write           26           36
+   ====================================  ===========  ===========
 
 8 Verification
 ==============
@@ -202,7 +242,12 @@ model of the merged operations and scores every toggle bit, update value and
 clear, accumulated by XOR per row and codeword, so that a lost or doubled
 operation shows. Busy is checked cycle by cycle against the issues in flight,
 and pending is checked never to clear while an update into the slot is
-outstanding. Both shipped builds (four channels and one) are run.
+outstanding. Both shipped builds (four channels and one) are run, and the
+stall test, which needs a second channel, runs in the four-channel build
+only. The tests with the two-cycle read-modify-write hold a bank's ready low
+in the cycle after each accept, as the toggle memory does.
+
+The unit tests are listed below.
 
 .. table:: Unit tests
 
@@ -220,4 +265,8 @@ outstanding. Both shipped builds (four channels and one) are run.
    ``test_busy_pend_timing``    single codewords, update landing 3 cycles after
                                 the result
    ``test_sizing_drain``        the sizing load within the deadline
+   ``test_sizing_drain_rmw``    the sizing load against the two-cycle
+                                read-modify-write
+   ``test_drain_bound``         a tail decode behind a full toggle share lands
+                                within 40 ticks (fails, 53)
    ===========================  ====================================================

@@ -6,6 +6,9 @@ import os
 import random
 import sys
 from pathlib import Path
+from xml.etree import ElementTree
+
+import pytest
 
 import cocotb
 from cocotb.clock import Clock
@@ -46,6 +49,8 @@ class FlipTb:
         self.arr = [0] * NUM_CH
         self.sf = [0] * NUM_CH
         self.ready_fn = lambda bank, cycle: True
+        self.rmw_busy = False       # ready drops for the write cycle after each accept
+        self.last_take = 0
         self.pending_res = {}       # cycle -> Result
         self.issue_q = []           # Results waiting to be issued by the test
         self.share_prev = [1] * NUM_CH
@@ -208,10 +213,11 @@ class FlipTb:
         # toggle handshakes of this cycle
         ready = 0
         for b in range(BANKS):
-            if self.ready_fn(b, t):
+            if self.ready_fn(b, t) and not (self.rmw_busy and self.last_take >> b & 1):
                 ready |= 1 << b
         dut.i_tog_ready.value = ready
         take = self.tog_valid & ready
+        self.last_take = take
         if take:
             self.tog_chs = int(dut.o_tog_ch.value)
             self.tog_slots = int(dut.o_tog_slot.value)
@@ -413,6 +419,8 @@ async def test_row_burst(dut):
     tb.check_scoreboard()
     burst_rmw = [r for r in tb.rmw if r[2] == slot_sub(slot, 1) and r[3] == row]
     assert len(burst_rmw) == 11, f"{len(burst_rmw)} RMWs into the burst row"
+    assert tb.got_tog.get((ch, slot_sub(slot, 1), row), 0) == (1 << ROW_BITS) - 1, \
+        "the burst row is not toggled in every bit"
     row_upd = [u for u in tb.upd if u[2] == slot_sub(slot, 1) and u[3] == row]
     col_upd = [u for u in tb.upd if u[2] == slot_add(slot, 1) and u[3] == col]
     assert len(row_upd) == 11 and len(col_upd) == 11, \
@@ -443,6 +451,7 @@ async def test_ready_stall(dut):
                                  lanes=range(24, 48)):
             tb.submit(res)
     await tb.cycles(400)
+    dut._log.info(f"stall cycles per channel {tb.stall}")
     assert tb.stall[0] > 0, "blocked channel never stalled"
     ch1_done = [t for (t, r) in tb.issued if r.iss.ch == 1]
     assert len(ch1_done) == 30, f"channel 1 issued {len(ch1_done)} of 30"
@@ -548,6 +557,7 @@ async def test_busy_pend_timing(dut):
     for (tr, res, live) in tb.results_in:
         ups = [u[0] for u in tb.upd if u[0] >= tr]
         lat.append(min(ups) - tr)
+    dut._log.info(f"update landing {lat} cycles after the result")
     assert max(lat) <= 4, f"update landing {lat} cycles after the result"
 
 
@@ -561,19 +571,7 @@ async def test_sizing_drain(dut):
     ch = 0
     tb.arr[ch] = 4
     tb.ready_fn = lambda b, t: (t + 7 * b) % 10 != 0
-    slot = slot_sub(tb.arr[ch], 1)
-    for h in range(11):
-        lanes = {}
-        for l in range(LANES):
-            if l + LANES * h >= ROW_BITS:
-                continue
-            pos = set()
-            nerr = rng.choice([0, 1, 1, 1, 2])
-            while len(pos) < nerr:
-                pos.add(rng.randrange(0, 2 * ROW_BITS))
-            if pos:
-                lanes[l] = Lane(h, pos=sorted(pos))
-        tb.submit(Result(Iss(ch, slot, 1, 0, 0, tb.arr[ch]), lanes))
+    sizing_load(rng, tb, ch, slot_sub(tb.arr[ch], 1))
     await tb.drain()
     tb.check_scoreboard()
     flips = sum(len(ln.pos) for (_, r, _) in tb.results_in for ln in r.lanes.values())
@@ -587,10 +585,81 @@ async def test_sizing_drain(dut):
     assert done_upd - first <= 40 and done_tog - first <= 40 + 11
 
 
+def sizing_load(rng, tb, ch, slot):
+    """The first decode of the newest group at the acceptance BER: 11 issue
+    cycles, each lane with 0 to 2 error positions."""
+    for h in range(11):
+        lanes = {}
+        for l in range(LANES):
+            if l + LANES * h >= ROW_BITS:
+                continue
+            pos = set()
+            nerr = rng.choice([0, 1, 1, 1, 2])
+            while len(pos) < nerr:
+                pos.add(rng.randrange(0, 2 * ROW_BITS))
+            if pos:
+                lanes[l] = Lane(h, pos=sorted(pos))
+        tb.submit(Result(Iss(ch, slot, 1, 0, 0, tb.arr[ch]), lanes))
+
+
+@cocotb.test()
+async def test_sizing_drain_rmw(dut):
+    """The sizing load against a toggle memory that takes two cycles for each
+    read-modify-write and loses one bank cycle in ten to readout."""
+    rng = random.Random(13)
+    tb = await setup(dut, map_code=0)
+    ch = 0
+    tb.arr[ch] = 4
+    tb.rmw_busy = True
+    tb.ready_fn = lambda b, t: (t + 7 * b) % 10 != 0
+    sizing_load(rng, tb, ch, slot_sub(tb.arr[ch], 1))
+    await tb.drain()
+    tb.check_scoreboard()
+    first = tb.issued[0][0]
+    last = tb.issued[-1][0]
+    done_upd = max(u[0] for u in tb.upd)
+    done_tog = max(r[0] for r in tb.rmw)
+    dut._log.info(f"issues {first}..{last}, updates landed by +{done_upd - last}, "
+                  f"toggles by +{done_tog - last} cycles after the last issue")
+    assert last - first <= 14, "the share stalled the decode"
+    assert done_upd - first <= 40 and done_tog - first <= 40 + 11
+
+
+@cocotb.test()
+async def test_drain_bound(dut):
+    """A tail decode issued behind a full toggle share of one bank, weight 4,
+    against the two-cycle read-modify-write of the toggle memory. Its toggle
+    and its update must land within the tail deadline of 40 ticks."""
+    tb = await setup(dut, map_code=0)
+    ch = 0
+    tb.arr[ch] = 6
+    tb.rmw_busy = True
+    tb.ready_fn = lambda b, t: (t + 7 * b) % 10 != 0
+    # column keys at rows 0, 48, .., 480 of the older block, all in bank 0
+    fill_slot = slot_sub(tb.arr[ch], 1)
+    for _ in range(2):
+        lanes = {l: Lane(0, pos=[LANES * l]) for l in range(11)}
+        tb.submit(Result(Iss(ch, fill_slot, 1, 0, 0, tb.arr[ch]), lanes))
+    # the tail decode: one column-half flip into bank 0
+    tail_slot = slot_sub(tb.arr[ch], ROLE_G1)
+    tb.submit(Result(Iss(ch, tail_slot, ROLE_G1, 0, 0, tb.arr[ch]), {1: Lane(0, pos=[96])}))
+    await tb.drain()
+    tb.check_scoreboard()
+    t_iss = [t for (t, r) in tb.issued if r.iss.slot == tail_slot][0]
+    # the toggle is written in the cycle after its accept
+    t_tog = [r[0] + 1 for r in tb.rmw if r[2] == slot_sub(tail_slot, 1)][0]
+    t_upd = [u[0] for u in tb.upd if u[2] == slot_sub(tail_slot, 1)][0]
+    dut._log.info(f"tail decode issued at {t_iss}: update landed +{t_upd - t_iss}, "
+                  f"toggle landed +{t_tog - t_iss} cycles later")
+    assert t_upd - t_iss <= 40 and t_tog - t_iss <= 40, \
+        f"tail operations landed {t_upd - t_iss} and {t_tog - t_iss} ticks after the issue"
+
+
 # -----------------------------------------------------------------------------
 # Runner
 # -----------------------------------------------------------------------------
-def test_flip():
+def run_groups(select):
+    """Build both channel counts and run the selected test groups; failures listed."""
     from cocotb_tools.check_results import get_results
     from cocotb_tools.runner import get_runner
 
@@ -611,6 +680,7 @@ def test_flip():
     ]
     cover = ["--coverage-line", "--coverage-user"] if os.environ.get("ASB_COVERAGE") == "1" else []
     sys.path.insert(0, str(Path(__file__).resolve().parent))
+    failures = []
     for num_ch in (4, 1):
         build_dir = asb_paths.build_dir("flip") / f"ch{num_ch}"
         runner = get_runner("verilator")
@@ -625,23 +695,54 @@ def test_flip():
             timescale=("1ns", "1ps"),
             waves=False,
         )
-        for name, tests, plus in (
-            ("main", ["test_random_ops", "test_row_burst", "test_ready_stall",
-                      "test_epoch_discard", "test_busy_pend_timing", "test_sizing_drain"], []),
+        # the stall test needs a second channel
+        main = ["test_random_ops", "test_row_burst", "test_ready_stall", "test_epoch_discard",
+                "test_busy_pend_timing", "test_sizing_drain", "test_sizing_drain_rmw"]
+        if num_ch == 1:
+            main.remove("test_ready_stall")
+        groups = (
+            ("main", main, []),
             ("gen", ["test_generation_discard"], ["+asb_flip_stale_ok"]),
-        ):
+            ("drain", ["test_drain_bound"], []),
+        )
+        for name, tests, plus in (g for g in groups if g[0] in select):
             xml = build_dir / f"results_{name}.xml"
-            runner.test(
-                hdl_toplevel="asb_flip",
-                test_module="test_flip",
-                testcase=tests,
-                test_dir=build_dir,
-                build_dir=build_dir,
-                results_xml=str(xml),
-                extra_env={"ASB_NUM_CH": str(num_ch)},
-                plusargs=["+verilator+rand+reset+2", "+verilator+seed+7",
-                          f"+verilator+coverage+file+{build_dir / f'coverage_{name}.dat'}"] + plus,
-            )
+            xml.unlink(missing_ok=True)
+            # Under pytest the runner exits on a failed test and raises on a
+            # simulator error. The results file decides, and a missing one fails.
+            try:
+                runner.test(
+                    hdl_toplevel="asb_flip",
+                    test_module="test_flip",
+                    testcase=tests,
+                    test_dir=build_dir,
+                    build_dir=build_dir,
+                    results_xml=str(xml),
+                    extra_env={"ASB_NUM_CH": str(num_ch)},
+                    plusargs=["+verilator+rand+reset+2", "+verilator+seed+7",
+                              f"+verilator+coverage+file+{build_dir / f'coverage_{name}.dat'}"] + plus,
+                )
+            except (SystemExit, RuntimeError):
+                pass
+            if not xml.is_file():
+                failures.append(f"no results from {name}, NUM_CH={num_ch}")
+                continue
             total, failed = get_results(xml)
-            assert total > 0 and failed == 0, \
-                f"{failed} of {total} flip tests failed ({name}), NUM_CH={num_ch}"
+            if total != len(tests) or failed:
+                names = [case.get("name") for case in ElementTree.parse(xml).iter("testcase")
+                         if case.find("failure") is not None or case.find("error") is not None]
+                failures.append(f"{failed} of {total} failed ({', '.join(names)}), "
+                                f"{len(tests)} run, NUM_CH={num_ch}")
+    return failures
+
+
+def test_flip():
+    failures = run_groups(("main", "gen"))
+    assert not failures, "; ".join(failures)
+
+
+# A failing test stays in the suite; this one is on the known-issues list.
+@pytest.mark.xfail(reason="known issue: tail drain bound not met at weight 4", strict=False)
+def test_flip_drain_bound():
+    failures = run_groups(("drain",))
+    assert not failures, "; ".join(failures)
