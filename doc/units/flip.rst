@@ -202,23 +202,68 @@ result records of the old epoch stay reserved until they are discarded.
 7 Drain bound
 =============
 
-An operation leaves its queue after at most the entries ahead of it in the
-channel's share. Each channel is served in at least its weight of the bank
-cycles. A syndrome bank applies one update per cycle, so a full update share
-drains in 16 bank cycles. The toggle memory takes two cycles for each
-read-modify-write, so a full toggle share drains in 32 bank cycles, plus the
-cycles that readout and arrival writes take from the bank. In ticks of the
-channel this is at most ``4 w`` and ``8 w`` ticks for weight ``w``, before
-the six cycles of the pool and the three of intake and merging.
+Only the toggles of a tail decode into the exiting block and its updates
+into the FROZEN group must land before the block event. Its row-half toggles
+and its updates into G2 go to slots that stay in the window.
 
-These figures do not hold the tail deadline of 40 ticks at weight 4. Records
-of one channel are merged in order, so a tail decode also waits for the
-records ahead of it whose keys are held up by a full share. In the unit test
-(``test_drain_bound``) two records with eleven column keys each in bank 0 are
-followed by a tail decode with one flip into the same bank, against the
-two-cycle read-modify-write and one bank cycle in ten taken by readout. The
-tail decode's update lands 29 cycles after its issue, and its toggle is
-written 53 cycles after it. A late operation is caught by the generation check in every case.
+The worst case is counted per bank for a channel of weight ``w``. One issue
+cycle puts at most 12 toggle entries into a toggle bank, one column key for
+each of the 11 rows of the bank in the older block (10 for banks 30 to 47)
+and the row-half toggle of the lane with the bank's index. It puts at most
+22 update entries into a syndrome bank, 11 keys in each half.
+
+A toggle bank loads a request at most once every two cycles and loses about
+one cycle in ten to readout reads and arrival clears (two accesses for each
+of the 10.6 rows that a bank holds per block). The bank's calendar turn gives
+the channel at least ``w`` of every four loads, so the channel's entries
+leave at one per 2.2 ticks of the channel at every weight. A syndrome bank
+applies one update per tick of the channel. The update entries of a record
+enter their queues only as the record is merged, so a full toggle share
+also holds back the updates behind it.
+
+An operation waits for every entry ahead of it in its toggle bank. These are
+the channel's queue share of ``4 w`` entries and, because records of one
+channel are merged in order, the entries of every record ahead of it in the
+result share, which holds ``4 w`` records. With its own issue cycle this is
+at most ``52 w`` entries. The bound below adds the six cycles of the pool and
+the three of intake and merging.
+
+.. table:: Worst-case drain of one tail operation
+
+   ======  ===============  ===================
+   Weight  Entries          Drain (ticks)
+   ======  ===============  ===================
+   4       208              about 467
+   2       104              about 233
+   1       52               about 117
+   ======  ===============  ===================
+
+A whole tail decode adds its own 11 issue cycles, up to 132 toggle entries
+and 121 FROZEN updates in one bank, which take about 290 ticks by themselves.
+This is more than the block time of 218 ticks at every weight. No deadline on
+the start of a tail decode can therefore cover the bound. A rule on the work
+queued at the start does not cover the decode's own flips, which are known
+only six cycles after each issue, and a smaller share stalls the issue but
+does not speed up the landing of flips already made. The deadline of 40
+ticks holds only for loads that drain within it. A later operation into the
+exiting block or the FROZEN group is discarded by the generation check,
+counted in ``o_stale`` and asserted.
+
+The cases below were run in both builds with the two-cycle read-modify-write
+and one toggle bank cycle in ten taken by readout. The figures are cycles of
+weight 4 from the first issue of the tail decode and were the same in both
+builds.
+
+.. table:: Measured drain of tail operations
+
+   ========================================  ========  ===========  =============  ===========
+   Case                                      Entries   Issue span   Last exiting   Last FROZEN
+                                             ahead                  block toggle   update
+   ========================================  ========  ===========  =============  ===========
+   one flip behind two records of 11 keys    22        1            53             29
+   G1 decode of 12 entries per issue cycle   0         11           273            242
+   the same behind 16 such G4 issue cycles   192       229          641            610
+   ========================================  ========  ===========  =============  ===========
 
 The sizing load of the specification is the first decode of the newest group
 at the acceptance BER (501 flips in 11 issue cycles in the unit test, with
@@ -269,4 +314,7 @@ The unit tests are listed below.
                                 read-modify-write
    ``test_drain_bound``         a tail decode behind a full toggle share lands
                                 within 40 ticks (fails, 53)
+   ``test_drain_worst``         the worst case of the drain bound, a whole tail
+                                decode alone and behind a full result share,
+                                lands within 40 ticks (fails, 273 and 641)
    ===========================  ====================================================

@@ -655,6 +655,64 @@ async def test_drain_bound(dut):
         f"tail operations landed {t_upd - t_iss} and {t_tog - t_iss} ticks after the issue"
 
 
+def bank0_result(iss, hi, row_toggle=True):
+    """Eleven column keys into bank 0 (rows 0, 48, .., 480) and, with
+    row_toggle, lane 0's own row, also in bank 0: twelve toggle entries."""
+    lanes = {}
+    for l in range(11):
+        pos = [LANES * l]
+        if row_toggle and l == 0:
+            pos.append(ROW_BITS + 7)
+        lanes[l] = Lane(hi, pos=pos)
+    return Result(iss, lanes)
+
+
+async def drain_case(tb, ahead):
+    """Issues ahead G4 issue cycles and then a whole G1 decode, all with twelve
+    toggle entries in bank 0, and returns the landing figures of the decode's
+    exiting-block toggles and FROZEN updates from its first issue."""
+    ch = 0
+    ahead_slot = slot_sub(tb.arr[ch], 2)
+    tail_slot = slot_sub(tb.arr[ch], ROLE_G1)
+    exiting = slot_sub(tail_slot, 1)
+    mark = (len(tb.issued), len(tb.rmw), len(tb.upd))
+    for h in range(ahead):
+        tb.submit(bank0_result(Iss(ch, ahead_slot, 2, 0, 0, tb.arr[ch]), h % 11))
+    for h in range(11):
+        tb.submit(bank0_result(Iss(ch, tail_slot, ROLE_G1, 0, 0, tb.arr[ch]), h))
+    await tb.drain()
+    tail_iss = [t for (t, r) in tb.issued[mark[0]:] if r.iss.slot == tail_slot]
+    # the toggle is written in the cycle after its accept
+    tog = [r[0] + 1 for r in tb.rmw[mark[1]:] if r[2] == exiting]
+    upd = [u[0] for u in tb.upd[mark[2]:] if u[2] == exiting]
+    assert len(tail_iss) == 11 and len(tog) == 11 * 11 and len(upd) == 11 * 11
+    first = tail_iss[0]
+    tb.dut._log.info(f"{ahead} issue cycles ahead, G1 decode issued +0..+{tail_iss[-1] - first}: "
+                     f"exiting-block toggles landed +{min(tog) - first}..+{max(tog) - first}, "
+                     f"FROZEN updates +{min(upd) - first}..+{max(upd) - first} cycles")
+    return max(tog) - first, max(upd) - first
+
+
+@cocotb.test()
+async def test_drain_worst(dut):
+    """The worst case of the drain bound at weight 4. A whole G1 decode of
+    eleven issue cycles, each with twelve toggle entries in bank 0, first on
+    an empty flip path and then behind 16 G4 issue cycles of the same kind,
+    which fill the result share. Every toggle into the exiting block and
+    every update into the FROZEN group must land within the tail deadline of
+    40 ticks of the decode's first issue."""
+    tb = await setup(dut, map_code=0)
+    tb.arr[0] = 6
+    tb.rmw_busy = True
+    tb.ready_fn = lambda b, t: (t + 7 * b) % 10 != 0
+    alone = await drain_case(tb, 0)
+    behind = await drain_case(tb, 16)
+    tb.check_scoreboard()
+    assert max(alone + behind) <= 40, \
+        (f"tail operations landed up to {max(alone)} ticks after the start alone, "
+         f"{max(behind)} behind a full share")
+
+
 # -----------------------------------------------------------------------------
 # Runner
 # -----------------------------------------------------------------------------
@@ -704,6 +762,7 @@ def run_groups(select):
             ("main", main, []),
             ("gen", ["test_generation_discard"], ["+asb_flip_stale_ok"]),
             ("drain", ["test_drain_bound"], []),
+            ("worst", ["test_drain_worst"], []),
         )
         for name, tests, plus in (g for g in groups if g[0] in select):
             xml = build_dir / f"results_{name}.xml"
@@ -745,4 +804,11 @@ def test_flip():
 @pytest.mark.xfail(reason="known issue: tail drain bound not met at weight 4", strict=False)
 def test_flip_drain_bound():
     failures = run_groups(("drain",))
+    assert not failures, "; ".join(failures)
+
+
+# A failing test stays in the suite; this one is on the known-issues list.
+@pytest.mark.xfail(reason="known issue: worst-case tail drain exceeds the block time", strict=False)
+def test_flip_drain_worst():
+    failures = run_groups(("worst",))
     assert not failures, "; ".join(failures)
