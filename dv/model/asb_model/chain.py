@@ -254,8 +254,7 @@ class RxModel:
                 ta = int(np.searchsorted(own, a - first - (1 if rot else 0), side="left"))
                 tb = int(np.searchsorted(own, b - first - (1 if rot else 0), side="left"))
                 ch_resets.append((ta, tb))
-            start = 0 if ch == ch0 else 0
-            events, segments = lock_machine(match, cfg, start, ch_resets)
+            events, segments = lock_machine(match, cfg, 0, ch_resets)
             result.events = events
             result.segments = segments
             ref = (reference or {}).get(ch)

@@ -1,0 +1,194 @@
+# =============================================================================
+# test_top.py : builds asb_top and runs the top-level tests
+# =============================================================================
+
+import os
+import re
+import sys
+import time
+import xml.etree.ElementTree as ET
+from pathlib import Path
+
+import pytest
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[1]
+sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+sys.path.insert(0, str(ROOT / "dv"))
+
+import asb_paths  # noqa: E402
+import filelist  # noqa: E402
+
+BUILD = asb_paths.build_dir("top")
+SEED = int(os.environ.get("ASB_SEED", "1"))
+# initial register state: 2 random (the default), 0 zeros, 1 ones
+RAND_RESET = os.environ.get("ASB_RAND_RESET", "2")
+
+# -----------------------------------------------------------------------------
+# Test lists
+# -----------------------------------------------------------------------------
+CI_TESTS = [
+    "smoke_1x400g",
+    "awgn_1x400g",
+    "tx_line/chmap=0",
+    "loopback",
+    "window_edges",
+    "backpressure",
+    "target_zero_drops/chmap=0",
+    "target_isolation/chmap=1",
+    "target_fairness",
+]
+# about 13 minutes more with assertions on, so they run with ASB_LONG or ASB_TOP_ALL
+LONG_TESTS = [
+    "awgn_4x100g",
+    "every_map/chmap=0",
+    "every_map/chmap=1",
+    "every_map/chmap=2",
+    "every_map/chmap=3",
+    "tx_line/chmap=3",
+    "marker_corruption",
+    "saturated_burst",
+    "rx_reset_one_channel",
+    "target_zero_drops/chmap=1",
+    "target_zero_drops/chmap=2",
+    "target_zero_drops/chmap=3",
+    "target_isolation/chmap=3",
+]
+SINGLE_CI_TESTS = ["smoke_1x400g"]
+
+# tests that need a map other than 1x400G, left out of the single-channel build
+MULTI_CHANNEL = ("awgn_4x100g", "chmap=1", "chmap=2", "chmap=3", "saturated_burst",
+                 "rx_reset_one_channel", "target_isolation", "target_fairness")
+
+
+def selected_tests(build):
+    only = os.environ.get("ASB_TOP_TESTS")
+    long_run = os.environ.get("ASB_TOP_ALL") or os.environ.get("ASB_LONG")
+    if only:
+        tests = [t for t in only.split(",") if t]
+    elif build == "single" and not long_run:
+        tests = SINGLE_CI_TESTS
+    else:
+        tests = CI_TESTS + (LONG_TESTS if long_run else [])
+    if build == "single":
+        tests = [t for t in tests if not any(m in t for m in MULTI_CHANNEL)]
+    return tests
+
+
+def selected_builds():
+    """ASB_BUILD picks one build; by default the default and single builds run."""
+    only = os.environ.get("ASB_BUILD")
+    return [only] if only else ["default", "single"]
+
+
+CASES = [(b, t) for b in selected_builds() for t in selected_tests(b)]
+
+
+# -----------------------------------------------------------------------------
+# Build
+# -----------------------------------------------------------------------------
+def fast_runner():
+    """Verilator runner with --public in place of --public-flat-rw.
+
+    The tests reach only the ports of asb_top, and making every signal writable
+    slows the simulator about sixfold.
+    """
+    from cocotb_tools.runner import Verilator
+
+    class PortsOnly(Verilator):
+        def _build_command(self):
+            cmds = super()._build_command()
+            return [["--public" if a == "--public-flat-rw" else a for a in c] for c in cmds]
+
+    return PortsOnly()
+
+
+_BUILT = {}
+
+
+def top_build(build):
+    if build in _BUILT:
+        return _BUILT[build]
+    srcs, params = filelist.sources(build)
+    missing = [str(s) for s in srcs if not Path(s).exists()]
+    if missing:
+        pytest.fail(f"RTL sources missing: {missing}")
+    # ASB_ASSERT=0 builds without assertions, only to look past a failing one
+    asserts = os.environ.get("ASB_ASSERT", "1") != "0"
+    # one build per worker, so that no build is rewritten under a running test
+    worker = os.environ.get("PYTEST_XDIST_WORKER", "main")
+    build_dir = BUILD / (build if asserts else build + "_noassert") / worker
+    runner = fast_runner()
+    args = ["--assert" if asserts else "--no-assert",
+            "--x-assign", "unique", "--x-initial", "unique", "-O2",
+            "-Wno-fatal", "-Wno-lint", "-Wno-style", "--threads", "1",
+            "-j", str(os.cpu_count() or 2)]
+    waivers = filelist.RTL / "lint" / "waivers.vlt"
+    if waivers.exists():
+        args.insert(0, str(waivers))
+    with asb_paths.build_lock(build_dir):
+        runner.build(
+            sources=[str(s) for s in srcs],
+            hdl_toplevel="asb_top",
+            parameters=params,
+            build_args=args,
+            build_dir=str(build_dir),
+            always=False,
+            timescale=("1ps", "1ps"),
+            log_file=str(build_dir / "build.log"),
+        )
+    _BUILT[build] = (runner, build_dir)
+    return _BUILT[build]
+
+
+def _results(xml_path):
+    if not xml_path.exists():
+        return [], []
+    tree = ET.parse(xml_path)
+    cases = list(tree.iter("testcase"))
+    failed = [c.get("name") for c in cases
+              if c.find("failure") is not None or c.find("error") is not None]
+    return cases, failed
+
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+@pytest.mark.parametrize("build,name", CASES, ids=[f"{b}-{t}" for b, t in CASES])
+def test_top(build, name):
+    runner, build_dir = top_build(build)
+    tag = re.sub(r"[^A-Za-z0-9_]+", "_", name)
+    test_dir = BUILD / "runs" / build_dir.parent.name / tag
+    test_dir.mkdir(parents=True, exist_ok=True)
+    xml = test_dir / "results.xml"
+    if xml.exists():
+        xml.unlink()
+    env = {
+        "PYTHONPATH": os.pathsep.join([str(HERE), str(ROOT / "dv" / "model"), str(ROOT / "dv"),
+                                       os.environ.get("PYTHONPATH", "")]),
+        "ASB_SEED": str(SEED),
+    }
+    start = time.time()
+    # cocotb exits 0 when a test fails, so the verdict comes from the results file
+    try:
+        runner.test(
+            test_module="top_tests",
+            hdl_toplevel="asb_top",
+            test_filter=rf"^top_tests\.{re.escape(name)}$",
+            plusargs=[f"+verilator+rand+reset+{RAND_RESET}", f"+verilator+seed+{SEED}"],
+            extra_env=env,
+            build_dir=str(build_dir),
+            test_dir=str(test_dir),
+            results_xml=str(xml),
+            seed=SEED,
+            log_file=str(test_dir / "sim.log"),
+        )
+    except (RuntimeError, SystemExit) as err:
+        cases, failed = _results(xml)
+        pytest.fail(f"{build} {name}: simulation ended with {err!r}, failed {failed} "
+                    f"(see {test_dir / 'sim.log'})")
+    cases, failed = _results(xml)
+    print(f"{build} {name}: {time.time() - start:.1f} s")
+    assert cases, f"{build} {name}: no test ran (see {test_dir / 'sim.log'})"
+    assert not failed, f"{build} {name} failed (see {test_dir / 'sim.log'})"
