@@ -49,12 +49,12 @@ $(LINT_RUNS): lint-%:
 # -----------------------------------------------------------------------------
 # Tests: unit, model and top level
 # -----------------------------------------------------------------------------
-# Tests of one file stay in one worker, because several share a build folder.
+# Tests of one unit stay in one worker (dv/conftest.py), top-level tests spread.
 test: venv
-	ASB_TOP_BLOCKS=$(TOP_BLOCKS) $(VPY) -m pytest -q -p no:cacheprovider -n $(JOBS) --dist loadfile $(TEST_ARGS) dv
+	ASB_TOP_BLOCKS=$(TOP_BLOCKS) $(VPY) -m pytest -q -p no:cacheprovider -n $(JOBS) --dist loadgroup $(TEST_ARGS) dv
 
 test-long: venv
-	ASB_TOP_BLOCKS=$(LONG_BLOCKS) ASB_LONG=1 $(VPY) -m pytest -q -p no:cacheprovider dv/top dv/model/tests
+	ASB_TOP_BLOCKS=$(LONG_BLOCKS) ASB_LONG=1 $(VPY) -m pytest -q -p no:cacheprovider dv/top dv/inv dv/model/tests
 
 # -----------------------------------------------------------------------------
 # Fault injection: drawn one-line faults, each on its own copy of rtl/

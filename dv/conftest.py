@@ -43,3 +43,15 @@ def pytest_runtest_makereport(item, call):
     if path and report.failed:
         with open(path, "a") as log:
             log.write(f"{failure_stage(call.excinfo)} {report.when} {item.nodeid}\n")
+
+
+# -----------------------------------------------------------------------------
+# Parallel runs
+# -----------------------------------------------------------------------------
+# The tests of one unit share build folders, so they stay in one worker. The
+# top-level tests lock their build and spread over the workers.
+def pytest_collection_modifyitems(config, items):
+    for item in items:
+        parts = Path(str(item.fspath)).resolve().relative_to(Path(DV)).parts
+        if parts[0] == "unit":
+            item.add_marker(pytest.mark.xdist_group(name=f"unit-{parts[1]}"))
