@@ -98,43 +98,52 @@ list of a shipped build. Each test prints its figure and appends it to
 =======
 
 The tests are listed below. Each builds its line with the model on a fixed
-seed.
+seed and, except ``smoke_1x400g`` and ``marker_corruption``, locks at the
+first marker (``SYNC.LOCK`` of 1). ``make test`` runs the tests marked CI on
+the default build and ``smoke_1x400g`` on the single-channel build;
+``make test-long`` runs every test on both builds with 300 blocks per
+channel. The internal invariant checkers run in every test.
 
 .. table:: Top-level tests
 
-   ==========================  ====================================================
-   Test                        Stimulus and check
-   ==========================  ====================================================
-   ``smoke_1x400g``            register reset values, ID, PSLVERR on an unmapped
-                               address, noiseless 1x400G line, lock, blocks
-                               bit-exact
-   ``awgn_1x400g``             moderate AWGN, random symbol rotation and start
-   ``awgn_4x100g``             the same in 4x100G
-   ``every_map``               each map with moderate AWGN, rotation and 3% idle
-                               input cycles
-   ``tx_line``                 client stream through the transmit path, every
-                               channel's cycles on ``o_tx_sym`` equal to the
-                               model's line; zero-filled rows inferred and checked
-   ``loopback``                transmit path, AWGN, receive path, 1x400G; blocks
-                               without TUSER equal the transmitted client data
-   ``window_edges``            full-budget AWGN; corrections into the oldest block
-                               and bits flipped twice occur in the model's program
-   ``marker_corruption``       a corrupted marker in PRESYNC (lock retried) and one
-                               in LOCKED (tolerated, no loss of frame)
-   ``saturated_burst``         bursts of 70 full-scale symbols on one channel of
-                               4x100G
-   ``rx_reset_one_channel``    receive soft reset of one channel of 4x100G under
-                               traffic; it relocks, the others are unchanged
-   ``target_zero_drops``       every map at the full-budget BER, every block
-                               delivered and bit-exact, no abandoned program, no
-                               skipped tail decode, no egress cut
-   ``target_isolation``        neighbour clean, in loss of frame, and at twice the
-                               full-budget line BER; the other channels' beats are
-                               identical in data and cycle
-   ``target_fairness``         every channel of 1x200G+2x100G far beyond threshold;
-                               SLOT_USED shares over eight block times within 3%
-                               of the weights
-   ==========================  ====================================================
+   ============================  ==================================================  ======
+   Test                          Stimulus and check                                  List
+   ============================  ==================================================  ======
+   ``smoke_1x400g``              register reset values, ID, PSLVERR on an unmapped   CI
+                                 address, noiseless 1x400G line, lock, blocks
+                                 bit-exact
+   ``awgn_1x400g``               moderate AWGN, random symbol rotation and start     CI
+   ``awgn_4x100g``               the same in 4x100G                                  CI
+   ``every_map``                 each map with moderate AWGN, rotation and 3% idle   long
+                                 input cycles
+   ``tx_line``                   client stream through the transmit path, every      CI (1x400G),
+                                 channel's cycles on ``o_tx_sym`` equal to the       long
+                                 model's line
+   ``loopback``                  transmit path, AWGN, receive path, 1x400G; blocks   CI
+                                 without TUSER equal the transmitted client data
+   ``window_edges``              full-budget AWGN; corrections into the oldest       CI
+                                 block and bits flipped twice occur in the model's
+                                 program
+   ``backpressure``              TREADY low in short runs (no loss), then for one    CI
+                                 block time: a packet cut with a closing beat, a
+                                 packet dropped whole, both counted in ``EGR_DROP``
+   ``marker_corruption``         a corrupted marker in PRESYNC (lock retried) and    CI
+                                 one in LOCKED (tolerated, no loss of frame)
+   ``saturated_burst``           bursts of 70 full-scale symbols on one channel of   long
+                                 1x200G+2x100G
+   ``rx_reset_one_channel``      receive soft reset of channel 1 of 2x200G under     CI
+                                 traffic: one closing beat, relock, the other
+                                 channel unchanged
+   ``target_zero_drops``         every map at the full-budget BER, every block       CI (1x400G),
+                                 delivered and bit-exact, no abandoned program, no   long
+                                 skipped tail decode, no egress cut
+   ``target_isolation``          neighbour clean, in loss of frame, and at twice     CI (2x200G),
+                                 the full-budget line BER; the other channels'       long (4x100G)
+                                 beats are identical in data and cycle
+   ``target_fairness``           every channel of 1x200G+2x100G far beyond           CI
+                                 threshold; SLOT_USED shares over eight block times
+                                 within 3% of the weights
+   ============================  ==================================================  ======
 
 5 Cover points
 ==============

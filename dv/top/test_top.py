@@ -38,18 +38,18 @@ CI_TESTS = [
     "target_zero_drops/chmap=0",
     "target_isolation/chmap=1",
     "target_fairness",
-]
-# about 13 minutes more with assertions on, so they run with ASB_LONG or ASB_TOP_ALL
-LONG_TESTS = [
     "awgn_4x100g",
+    "marker_corruption",
+    "rx_reset_one_channel",
+]
+# about 10 minutes more with assertions on, so they run with ASB_LONG or ASB_TOP_ALL
+LONG_TESTS = [
     "every_map/chmap=0",
     "every_map/chmap=1",
     "every_map/chmap=2",
     "every_map/chmap=3",
     "tx_line/chmap=3",
-    "marker_corruption",
     "saturated_burst",
-    "rx_reset_one_channel",
     "target_zero_drops/chmap=1",
     "target_zero_drops/chmap=2",
     "target_zero_drops/chmap=3",
