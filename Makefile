@@ -70,3 +70,4 @@ clean:
 include dv/linecov/coverage.mk
 include tools/sim.mk
 include tools/tools.mk
+include formal/formal.mk

@@ -1,0 +1,184 @@
+// =============================================================================
+// asb_flip_syn_fv.sv : syndrome bank queue proof harness, two channels
+// =============================================================================
+
+module asb_flip_syn_fv
+  import asb_pkg::*;
+  import asb_flip_pkg::*;
+(
+  input  logic                          i_clk,
+  input  map_e                          i_map,
+  input  epoch_t [1:0]                  i_epoch,
+  input  logic [1:0][1:0]               i_sf_cnt,
+  input  logic [1:0][SLOT_W-1:0]        i_arr_blk,
+  input  ch_t                           i_rsv_ch,
+  input  logic [1:0]                    i_rsv,
+  input  syn_ent_t [WR_PORTS-1:0]       i_wr_ent
+);
+
+  localparam int NUM_CH = 2;
+  localparam int TOK_W  = 8;
+  localparam int STAMP_W = $bits(stamp_t);
+
+  // ---------------------------------------------------------------------------
+  // Reset and environment: the merge stage reserves within the room shown
+  // and writes exactly the reserved entries one cycle later
+  // ---------------------------------------------------------------------------
+  logic init_r = 1'b1;
+  logic rst_n;
+  map_e map_r;
+  logic [1:0] cal_r;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+    map_r  <= i_map;
+  end
+
+  assign rst_n = !init_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) cal_r <= '0;
+    else        cal_r <= cal_r + 1'b1;
+  end
+
+  logic [NUM_CH-1:0][1:0] room;
+  ch_t                    wr_ch_r;
+  logic [1:0]             wr_n_r;
+  logic [WR_PORTS-1:0]    wr;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      wr_n_r <= '0;
+    end else begin
+      wr_n_r <= i_rsv;
+    end
+    wr_ch_r <= i_rsv_ch;
+  end
+
+  assign wr = (wr_n_r == 2'd0) ? 2'b00 : ((wr_n_r == 2'd1) ? 2'b01 : 2'b11);
+
+  always_comb begin
+    if (!init_r) assume (i_map == map_r);
+    assume (int'(i_rsv_ch) < NUM_CH);
+    assume (i_rsv <= 2'd2);
+    if (!rst_n) assume (i_rsv == 2'd0);
+    if (i_rsv == 2'd1) assume (room[i_rsv_ch][0]);
+    if (i_rsv == 2'd2) assume (room[i_rsv_ch][1]);
+    for (int c = 0; c < NUM_CH; c++) assume (i_arr_blk[c] < SLOT_W'(WIN_SLOTS));
+    // each value carries its own stamp, so that the output can be checked
+    for (int p = 0; p < WR_PORTS; p++) assume (i_wr_ent[p].val[STAMP_W-1:0] == i_wr_ent[p].stamp);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Unit
+  // ---------------------------------------------------------------------------
+  logic                    upd_valid;
+  ch_t                     upd_ch;
+  logic [SLOT_W-1:0]       upd_slot;
+  logic [CW_HI_W-1:0]      upd_hi;
+  logic [SYN_W-1:0]        upd_val;
+  logic                    dec_valid;
+  ch_t                     dec_ch;
+  logic [SLOT_W-1:0]       dec_slot;
+  logic [NUM_CH-1:0][1:0]  stale;
+
+  asb_flip_syn_bank #(
+    .NUM_CH (NUM_CH)
+  ) u_dut (
+    .i_clk       (i_clk),
+    .i_rst_n     (rst_n),
+    .i_map       (i_map),
+    .i_cal       (cal_r),
+    .i_epoch     (i_epoch),
+    .i_sf_cnt    (i_sf_cnt),
+    .i_arr_blk   (i_arr_blk),
+    .i_rsv_ch    (i_rsv_ch),
+    .i_rsv       (i_rsv),
+    .o_room      (room),
+    .i_wr_ch     (wr_ch_r),
+    .i_wr        (wr),
+    .i_wr_ent    (i_wr_ent),
+    .o_upd_valid (upd_valid),
+    .o_upd_ch    (upd_ch),
+    .o_upd_slot  (upd_slot),
+    .o_upd_hi    (upd_hi),
+    .o_upd_val   (upd_val),
+    .o_dec_valid (dec_valid),
+    .o_dec_ch    (dec_ch),
+    .o_dec_slot  (dec_slot),
+    .o_stale     (stale)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Token count per channel: entries written, entries applied or reported
+  // stale, entries reserved
+  // ---------------------------------------------------------------------------
+  logic [NUM_CH-1:0][TOK_W-1:0] in_r;
+  logic [NUM_CH-1:0][TOK_W-1:0] out_r;
+  logic [NUM_CH-1:0][TOK_W-1:0] rsv_r;
+  logic [NUM_CH-1:0]            balance;
+  logic [NUM_CH-1:0]            fits;
+  logic [NUM_CH-1:0]            own_room;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      in_r  <= '0;
+      out_r <= '0;
+      rsv_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        in_r[c]  <= in_r[c] + ((wr_ch_r == ch_t'(c)) ? TOK_W'(wr[0]) + TOK_W'(wr[1]) : '0);
+        out_r[c] <= out_r[c] + TOK_W'(upd_valid && (upd_ch == ch_t'(c))) + TOK_W'(stale[c]);
+        rsv_r[c] <= rsv_r[c] + ((i_rsv_ch == ch_t'(c)) ? TOK_W'(i_rsv) : '0);
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_tok
+    logic [TOK_W-1:0] held;
+    logic [QCNT_W-1:0] size;
+    logic             idle;
+
+    assign size       = QCNT_W'(part_size(map_r, c, NUM_CH, SQ_DEPTH));
+    assign held       = TOK_W'(u_dut.cnt_r[c]) + TOK_W'(u_dut.upd_r && (upd_ch == ch_t'(c))) + TOK_W'(stale[c]);
+    assign balance[c] = (in_r[c] == out_r[c] + held);
+    assign fits[c]    = (u_dut.cnt_r[c] <= size) && (u_dut.used_r[c] <= size);
+
+    // nothing of the channel's own is reserved or held: its whole share is free
+    assign idle        = (rsv_r[c] == out_r[c] + held) && (held == '0);
+    assign own_room[c] = !idle || (room[c] == {size >= QCNT_W'(2), size >= QCNT_W'(1)});
+  end
+
+  // an applied update carries a stamp of the current epoch and an unrecycled slot
+  stamp_t upd_stamp;
+  logic   upd_live;
+
+  assign upd_stamp = stamp_t'(upd_val[STAMP_W-1:0]);
+  assign upd_live  = (upd_stamp.epoch == i_epoch[upd_ch[0]])
+                     && !gen_stale(upd_stamp.sf_cnt, upd_stamp.arr_blk, upd_slot,
+                                   i_sf_cnt[upd_ch[0]], i_arr_blk[upd_ch[0]]);
+
+  // ---------------------------------------------------------------------------
+  // Proof properties, one expression each
+  // ---------------------------------------------------------------------------
+  f_tokens_0 : assert property (@(posedge i_clk) !rst_n || balance[0]);
+  f_tokens_1 : assert property (@(posedge i_clk) !rst_n || balance[1]);
+  f_fits_0   : assert property (@(posedge i_clk) !rst_n || fits[0]);
+  f_fits_1   : assert property (@(posedge i_clk) !rst_n || fits[1]);
+  f_room_0   : assert property (@(posedge i_clk) !rst_n || own_room[0]);
+  f_room_1   : assert property (@(posedge i_clk) !rst_n || own_room[1]);
+  f_live     : assert property (@(posedge i_clk) !rst_n || !upd_valid || upd_live);
+
+  // ---------------------------------------------------------------------------
+  // Concurrent forms for simulation
+  // ---------------------------------------------------------------------------
+`ifndef FORMAL
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_sva
+    a_tokens : assert property (@(posedge i_clk) disable iff (!rst_n) balance[c]);
+    a_fits   : assert property (@(posedge i_clk) disable iff (!rst_n) fits[c]);
+    a_room   : assert property (@(posedge i_clk) disable iff (!rst_n) own_room[c]);
+  end
+  a_live : assert property (@(posedge i_clk) disable iff (!rst_n) upd_valid |-> upd_live);
+`endif
+
+endmodule

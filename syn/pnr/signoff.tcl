@@ -1,0 +1,88 @@
+# =============================================================================
+# signoff.tcl : slack, routing and cell count of a routed unit
+# =============================================================================
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+read_spef $::env(RESULTS_DIR)/6_final.spef
+
+set failures 0
+
+# -----------------------------------------------------------------------------
+# Setup and hold slack at every corner (ps)
+# -----------------------------------------------------------------------------
+puts [format "%-8s %-6s %10s %12s" corner check "worst ps" "tns ps"]
+foreach corner $::env(CORNERS) {
+  set scene [sta::find_scene $corner]
+  foreach {check side} {setup max hold min} {
+    set worst [expr {[sta::worst_slack_scene $scene $side] * 1e12}]
+    set tns   [expr {[sta::total_negative_slack_scene_cmd $scene $side] * 1e12}]
+    puts [format "%-8s %-6s %10.1f %12.1f" $corner $check $worst $tns]
+    if {$worst < 0.0} { incr failures }
+  }
+}
+
+# -----------------------------------------------------------------------------
+# Ports without a minimum and a maximum delay
+# -----------------------------------------------------------------------------
+set clock_ports [get_ports [get_property [all_clocks] sources]]
+set bare 0
+foreach port [concat [all_inputs] [all_outputs]] {
+  if {[lsearch -exact $clock_ports $port] >= 0} { continue }
+  set name [get_full_name $port]
+  foreach side {min max} {
+    set paths [find_timing_paths -path_delay $side -through $port -group_path_count 1]
+    if {[llength $paths] == 0} {
+      puts "port without a $side delay path: $name"
+      incr bare
+    }
+  }
+}
+puts "ports without a constrained path: $bare"
+if {$bare != 0} { incr failures }
+
+# -----------------------------------------------------------------------------
+# Routing: nets with two or more pins and no wire, router violations
+# -----------------------------------------------------------------------------
+set block [ord::get_db_block]
+set open_nets 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} { continue }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins >= 2 && [$net getWire] eq "NULL"} { incr open_nets }
+}
+puts "nets without a route: $open_nets"
+if {$open_nets != 0} { incr failures }
+
+set route_json [file join $::env(LOG_DIR) 5_2_route.json]
+set route_file [open $route_json]
+set route [read $route_file]
+close $route_file
+if {![regexp {"detailedroute__route__drc_errors"\s*:\s*([0-9]+)} $route -> drc]} {
+  puts "router violations: no count in $route_json"
+  set drc unknown
+}
+puts "router violations: $drc"
+if {$drc ne "0"} { incr failures }
+
+# -----------------------------------------------------------------------------
+# Cells, physical-only cells excluded
+# -----------------------------------------------------------------------------
+set cells 0
+set physical 0
+foreach inst [$block getInsts] {
+  set type [[$inst getMaster] getType]
+  if {$type in {CORE_SPACER CORE_WELLTAP CORE_ANTENNACELL} || [string match ENDCAP* $type]
+      || [[$inst getMaster] isFiller]} {
+    incr physical
+  } else {
+    incr cells
+  }
+}
+puts "cells: $cells (physical-only: $physical)"
+
+if {$failures != 0} {
+  puts "signoff: FAILED ($failures checks)"
+  exit 1
+}
+puts "signoff: passed"
