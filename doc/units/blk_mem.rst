@@ -140,4 +140,6 @@ The unit is tested with ``asb_syn`` in ``dv/unit/syn/test_syn.py`` (see the
 applied, and checks each readout row, data and toggles, against the row
 written one window earlier XOR the masks taken since its arrival, including
 masks into blocks about to leave, back-to-back requests to one row and
-requests that meet readout reads and arrival clears in their bank.
+requests that meet readout reads and arrival clears in their bank. The test
+ends by driving the arrival port directly with rows written without a read,
+reads without a write and lanes without a valid row.

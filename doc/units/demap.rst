@@ -89,7 +89,8 @@ every valid cycle with a Python implementation of the formula.
    Gaps                         invalid cycles with random symbols and scales between the above
    ===========================  ==================================================================
 
-The test checks the latency and ``o_valid`` in every cycle. A fault that
+The test checks the latency and ``o_valid`` in every cycle, and ``o_valid``
+low in reset with valid input and in the two cycles after it. A fault that
 rounds at 127 instead of 128 was caught by it. The assertions
 ``a_llr_range`` (no LLR of -16) and ``a_valid_follows`` (``o_valid`` is
 ``i_valid`` of two cycles before) run in the same simulation.

@@ -206,6 +206,8 @@ The output is taken by an ``AxiStreamSink`` of cocotbext-axi.
                                 discarded, other channels bit- and cycle-exact,
                                 ``o_map_busy``, row 0 in the first cycle after the reset
    ``test_core_reset``          core reset in mid-traffic, row 0 in the first cycle after
+   ``test_reset_quiet``         core reset with random readout fields: quiet outputs, a
+                                block joined part way is ignored, the next one delivered
    ===========================  =============================================================
 
 Run it with ``python -m pytest dv/unit/egress`` from the repository root. The

@@ -273,10 +273,14 @@ The tests are listed below with what they cover.
                                   discarded, channels 0, 1 and 3 equal to a run without the
                                   reset, a beat in the first cycle after the reset, new chain
    ``soft_reset_1x400g``          the same for the 400G channel, line never stops
+   ``idle_client_line``           idle and zero-byte client in 1x400G: lines equal, longest run
+                                  of one symbol at most 16 (8 measured)
+   ``interleaver_spread``         17 bits of each word in each row of its group, RTL words
+                                  against model rows
    =============================  ==============================================================
 
-The four-channel build passes all seven tests and the single-400G build the
-three that apply to it. On an 8-core machine the four-channel run takes
+The four-channel build passes all nine tests and the single-400G build the
+five that apply to it. On an 8-core machine the four-channel run takes
 about 50 s of simulation and the single-400G run about 10 s, and each build
 takes about a minute, more when the machine is shared.
 

@@ -20,6 +20,7 @@ SAMPLES = SYMS * AXES
 LLRS = 2 * SAMPLES
 LLR_W = 5
 LATENCY = 2
+RESET_CYCLES = 3
 SCALES = (0x00, 0x01, 0x20, 0x55, 0xFF)
 SEED = 20261220
 
@@ -97,23 +98,35 @@ async def demap_formula(dut):
     rng = random.Random(SEED)
     cocotb.start_soon(Clock(dut.i_clk, 2500, unit="ps").start())
 
+    # reset with valid input on the bus: only the valid bits are reset, and
+    # they hold o_valid low from the first edge in reset
     dut.i_rst_n.value = 0
-    dut.i_valid.value = 0
-    dut.i_sym.value = 0
-    dut.i_scale_x.value = 0
-    dut.i_scale_y.value = 0
-    for _ in range(3):
+    dut.i_valid.value = 1
+    dut.i_sym.value = rng.getrandbits(32 * SYMS)
+    dut.i_scale_x.value = rng.randrange(256)
+    dut.i_scale_y.value = rng.randrange(256)
+    await FallingEdge(dut.i_clk)
+    for cycle in range(RESET_CYCLES):
         await FallingEdge(dut.i_clk)
+        assert int(dut.o_valid.value) == 0, f"reset cycle {cycle}: o_valid during reset"
+        dut.i_sym.value = rng.getrandbits(32 * SYMS)
+    dut.i_valid.value = 0
     dut.i_rst_n.value = 1
 
     sent = []                                            # expected output per cycle, or None
     checked = 0
     gaps = 0
+    after_reset = 0
     source = stimulus(rng)
     pending = True
     step = 0
     while pending or step < len(sent) + LATENCY:
         await FallingEdge(dut.i_clk)
+
+        # the first outputs after reset follow the reset valid bits
+        if step < LATENCY:
+            assert int(dut.o_valid.value) == 0, f"cycle {step}: o_valid just after reset"
+            after_reset += 1
 
         # output of the cycle driven LATENCY cycles ago
         if step >= LATENCY and step - LATENCY < len(sent):
@@ -154,7 +167,9 @@ async def demap_formula(dut):
             dut.i_valid.value = 0
         step += 1
 
-    dut._log.info("checked %d valid cycles, %d gaps", checked, gaps)
+    dut._log.info("checked %d valid cycles, %d gaps, %d reset cycles and %d cycles after reset",
+                  checked, gaps, RESET_CYCLES, after_reset)
+    assert after_reset == LATENCY
     assert checked == 9 * 256 + 400
     assert gaps > 100
 

@@ -27,6 +27,8 @@ from egress_model import (  # noqa: E402
 )
 
 PERIOD_NS = 2.5
+RESET_CYCLES = 5
+QUIET_CYCLES = 16
 NUM_CH = int(os.environ.get("ASB_NUM_CH", "4"))
 ROW_MASK = (1 << 510) - 1
 
@@ -310,6 +312,70 @@ def check_corrected(stats, harness, ch):
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_reset_quiet(dut):
+    """Core reset from the random start state with garbage on the readout bus:
+    no beat, statistic or busy flag in reset or in the idle cycles after it,
+    then rows of a block whose row 0 was not seen are ignored."""
+    rng = random.Random(61)
+    seen = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.i_clk)
+            await ReadOnly()
+            seen.append((int(dut.i_rst_n.value), int(dut.o_tvalid.value), int(dut.o_corrected.value),
+                         int(dut.o_uncorr_blk.value), int(dut.o_drop.value), int(dut.o_map_busy.value)))
+
+    # reset with every readout field random except the tick
+    cocotb.start_soon(Clock(dut.i_clk, PERIOD_NS, unit="ns").start())
+    dut.i_rst_n.value = 0
+    dut.i_map.value = 0
+    dut.i_rx_rst.value = 0
+    dut.i_rd_tick.value = 0
+    dut.i_rd_valid.value = 0
+    dut.i_rd_ch.value = rng.randrange(4)
+    dut.i_rd_row.value = rng.getrandbits(27)
+    dut.i_rd_data.value = rng.getrandbits(3 * 510)
+    dut.i_rd_tog.value = rng.getrandbits(3 * 510)
+    dut.i_rd_tag.value = rng.getrandbits(9)
+    sink = BeatSink(EgressBus(dut), dut.i_clk, dut.i_rst_n, reset_active_level=False)
+    watcher = cocotb.start_soon(watch())
+    for _ in range(RESET_CYCLES):
+        await RisingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+    for _ in range(QUIET_CYCLES):
+        await RisingEdge(dut.i_clk)
+        dut.i_rd_ch.value = rng.randrange(NUM_CH)
+        dut.i_rd_row.value = rng.getrandbits(27)
+        dut.i_rd_tag.value = rng.getrandbits(9)
+
+    # the first sample may precede the first clock edge
+    quiet = seen[1:]
+    assert sum(1 for entry in quiet if entry[0]) >= QUIET_CYCLES - 1
+    for n, (_, tvalid, corrected, uncorr, drop, busy) in enumerate(quiet):
+        assert (tvalid, corrected, uncorr, drop, busy) == (0, 0, 0, 0, 0), \
+            f"cycle {n + 1} from the start: tvalid {tvalid}, corrected {corrected:x}, " \
+            f"uncorrectable {uncorr:x}, drop {drop:x}, busy {busy} without a tick"
+    assert not sink.beats
+    watcher.cancel()
+
+    # the first ticks join block 5 in mid-flight, and block 6 is the first packet
+    stats = StatMonitor(dut)
+    h = Harness(dut, 0, seed=62, start_pos={0: 1250})
+    await h.run(330)
+    h.idle()
+    for _ in range(40):
+        await RisingEdge(dut.i_clk)
+    packets = check_channel_exact(sink, h, 0)
+    done = complete_packets(h, 0)
+    assert done and done[0]["blk"] == 6 and len(packets) == len(done), \
+        f"packets of blocks {[p['blk'] for p in done]}, {len(packets)} received"
+    check_corrected(stats, h, 0)
+    assert stats.uncorr[0] == h.models[0].uncorr_blocks
+    assert sum(stats.drop) == 0
+
+
 @cocotb.test()
 async def test_block_phases_1x400(dut):
     """One superframe in 1x400G: every block phase, including block 0 with its

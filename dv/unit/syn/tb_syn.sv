@@ -81,7 +81,19 @@ module tb_syn
   input  logic [BANKS*CH_W-1:0]                      i_tog_ch,
   input  logic [BANKS*SLOT_W-1:0]                    i_tog_slot,
   input  logic [BANKS*CW_HI_W-1:0]                   i_tog_hi,
-  input  logic [BANKS*ROW_BITS-1:0]                  i_tog_mask
+  input  logic [BANKS*ROW_BITS-1:0]                  i_tog_mask,
+
+  // arrival operations driven straight into the block memory
+  input  logic                                       i_mem_direct,
+  input  logic                                       i_mem_tick,
+  input  logic [CH_W-1:0]                            i_mem_ch,
+  input  logic [SLOT_W-1:0]                          i_mem_slot,
+  input  logic [MAX_ROWS_TICK-1:0]                   i_mem_row_valid,
+  input  logic [MAX_ROWS_TICK*ROW_W-1:0]             i_mem_row,
+  input  logic [MAX_ROWS_TICK*ROW_BITS-1:0]          i_mem_data,
+  input  logic [MAX_ROWS_TICK-1:0]                   i_mem_wr,
+  input  logic [MAX_ROWS_TICK-1:0]                   i_mem_rd,
+  input  logic [$bits(rd_tag_t)-1:0]                 i_mem_tag
 );
 
   // Every input is registered once, so a write from the testbench reaches the
@@ -113,6 +125,16 @@ module tb_syn
   logic [BANKS*SLOT_W-1:0]                       tog_slot_q;
   logic [BANKS*CW_HI_W-1:0]                      tog_hi_q;
   logic [BANKS*ROW_BITS-1:0]                     tog_mask_q;
+  logic                                          mem_direct_q;
+  logic                                          mem_tick_q;
+  logic [CH_W-1:0]                               mem_ch_q;
+  logic [SLOT_W-1:0]                             mem_slot_q;
+  logic [MAX_ROWS_TICK-1:0]                      mem_row_valid_q;
+  logic [MAX_ROWS_TICK*ROW_W-1:0]                mem_row_q;
+  logic [MAX_ROWS_TICK*ROW_BITS-1:0]             mem_data_q;
+  logic [MAX_ROWS_TICK-1:0]                      mem_wr_q;
+  logic [MAX_ROWS_TICK-1:0]                      mem_rd_q;
+  logic [$bits(rd_tag_t)-1:0]                    mem_tag_q;
 
   // the reset also acts at once, so a random start state never looks out of reset
   logic rst_n;
@@ -147,6 +169,16 @@ module tb_syn
     tog_slot_q           <= i_tog_slot;
     tog_hi_q             <= i_tog_hi;
     tog_mask_q           <= i_tog_mask;
+    mem_direct_q         <= i_mem_direct;
+    mem_tick_q           <= i_mem_tick;
+    mem_ch_q             <= i_mem_ch;
+    mem_slot_q           <= i_mem_slot;
+    mem_row_valid_q      <= i_mem_row_valid;
+    mem_row_q            <= i_mem_row;
+    mem_data_q           <= i_mem_data;
+    mem_wr_q             <= i_mem_wr;
+    mem_rd_q             <= i_mem_rd;
+    mem_tag_q            <= i_mem_tag;
   end
 
   rx_tag_t                                      tag;
@@ -167,6 +199,17 @@ module tb_syn
   logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0]       rd_data;
   logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0]       rd_tog;
   epoch_t [NUM_CH-1:0]                          epoch;
+
+  // block memory arrival port, from asb_syn or from the testbench
+  logic                                         mem_tick;
+  ch_t                                          mem_ch;
+  logic [SLOT_W-1:0]                            mem_slot;
+  logic [MAX_ROWS_TICK-1:0]                     mem_row_valid;
+  logic [MAX_ROWS_TICK-1:0][ROW_W-1:0]          mem_row;
+  logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0]       mem_data;
+  logic [MAX_ROWS_TICK-1:0]                     mem_wr;
+  logic [MAX_ROWS_TICK-1:0]                     mem_rd;
+  rd_tag_t                                      mem_tag;
 
   always_comb begin
     tag        = '0;
@@ -224,20 +267,44 @@ module tb_syn
     .i_upd_val        (upd_val_q)
   );
 
+  always_comb begin
+    if (mem_direct_q) begin
+      mem_tick      = mem_tick_q;
+      mem_ch        = ch_t'(mem_ch_q);
+      mem_slot      = mem_slot_q;
+      mem_row_valid = mem_row_valid_q;
+      mem_row       = mem_row_q;
+      mem_data      = mem_data_q;
+      mem_wr        = mem_wr_q;
+      mem_rd        = mem_rd_q;
+      mem_tag       = rd_tag_t'(mem_tag_q);
+    end else begin
+      mem_tick      = arr_tick;
+      mem_ch        = arr_ch;
+      mem_slot      = arr_slot;
+      mem_row_valid = arr_row_valid;
+      mem_row       = arr_row;
+      mem_data      = arr_data;
+      mem_wr        = arr_wr;
+      mem_rd        = arr_rd;
+      mem_tag       = arr_tag;
+    end
+  end
+
   asb_blk_mem #(
     .NUM_CH (NUM_CH)
   ) u_blk_mem (
     .i_clk           (i_clk),
     .i_rst_n         (rst_n),
-    .i_arr_tick      (arr_tick),
-    .i_arr_ch        (arr_ch),
-    .i_arr_slot      (arr_slot),
-    .i_arr_row_valid (arr_row_valid),
-    .i_arr_row       (arr_row),
-    .i_arr_data      (arr_data),
-    .i_arr_wr        (arr_wr),
-    .i_arr_rd        (arr_rd),
-    .i_arr_tag       (arr_tag),
+    .i_arr_tick      (mem_tick),
+    .i_arr_ch        (mem_ch),
+    .i_arr_slot      (mem_slot),
+    .i_arr_row_valid (mem_row_valid),
+    .i_arr_row       (mem_row),
+    .i_arr_data      (mem_data),
+    .i_arr_wr        (mem_wr),
+    .i_arr_rd        (mem_rd),
+    .i_arr_tag       (mem_tag),
     .o_rd_tick       (o_rd_tick),
     .o_rd_ch         (rd_ch),
     .o_rd_valid      (o_rd_valid),

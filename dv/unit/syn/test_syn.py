@@ -843,7 +843,8 @@ async def run_bench(dut, num_ch, scripts, weights, cycles, seed):
                  "i_iss_lane_hi", "i_clr_valid", "i_clr_ch", "i_clr_slot", "i_clr_hi", "i_upd_valid",
                  "i_upd_ch", "i_upd_slot", "i_upd_hi", "i_upd_val", "i_tog_valid", "i_tog_ch",
                  "i_tog_slot", "i_tog_hi", "i_tog_mask", "i_tag_live", "i_tag_ch", "i_tag_sf_pos",
-                 "i_tag_epoch", "i_info"):
+                 "i_tag_epoch", "i_info", "i_mem_direct", "i_mem_tick", "i_mem_ch", "i_mem_slot",
+                 "i_mem_row_valid", "i_mem_row", "i_mem_data", "i_mem_wr", "i_mem_rd", "i_mem_tag"):
         bench.drive(name, 0)
     dut.i_rst_n.value = 0
     for _ in range(4):
@@ -874,6 +875,112 @@ async def run_bench(dut, num_ch, scripts, weights, cycles, seed):
     dut._log.info("coverage of the run: %s", bench.stats)
     assert bench.errors == 0, f"{bench.errors} mismatches"
     return bench
+
+
+# -----------------------------------------------------------------------------
+# Block memory arrival port, driven directly
+# -----------------------------------------------------------------------------
+# lanes valid, written and read in each step on one row triple
+MEM_STEPS = (
+    (0b111, 0b111, 0b000),      # rows written without a readout read
+    (0b111, 0b000, 0b111),      # readout without an arrival write
+    (0b001, 0b111, 0b111),      # read and write asked beyond the valid rows
+    (0b000, 0b111, 0b111),      # a tick without rows
+    (0b011, 0b001, 0b000),
+    (0b111, 0b111, 0b111),
+    (0b111, 0b000, 0b011),
+)
+LAT_MEM = 3 + IN_REG
+MEM_SPACING = 2                 # keeps the reads of a tick off the writes of the one before
+
+
+async def memory_port(dut, bench, num_ch):
+    """Arrival operations straight into asb_blk_mem. Only the rows that are
+    valid and read come out as valid, only rows that are valid and written are
+    stored, and a written row reads back with its data and zero toggles."""
+    rng = random.Random(bench.rng.random())
+    bench.drive("i_valid", 0)
+    bench.drive("i_tog_valid", 0)
+    bench.drive("i_iss_valid", 0)
+    bench.drive("i_clr_valid", 0)
+    bench.drive("i_upd_valid", 0)
+    for _ in range(8):
+        await FallingEdge(dut.i_clk)
+    bench.drive("i_mem_direct", 1)
+    await FallingEdge(dut.i_clk)
+    bench.cycle += 9
+
+    ops = []
+    for ch in range(num_ch):
+        for slot, first in ((ch % SLOTS, 0), ((ch + 3) % SLOTS, 255), (SLOTS - 1 - ch, BLK_ROWS - 3)):
+            for valid, wr, rd in MEM_STEPS:
+                ops.append((ch, slot, first, valid, wr, rd))
+
+    stored = {}
+    expect = {}
+    counts = {"ticks": 0, "rows_read": 0, "data_checked": 0, "writes": 0}
+    cycle = 0
+    while ops or expect:
+        # readout of a tick driven LAT_MEM cycles ago
+        e = expect.pop(cycle, None)
+        tick = bench.read_int("o_rd_tick")
+        if e is None:
+            if tick:
+                bench.fail("direct port: readout tick without an arrival tick")
+        elif not tick:
+            bench.fail(f"direct port: readout tick missing for {e['what']}")
+        else:
+            counts["ticks"] += 1
+            valid = bench.read_int("o_rd_valid")
+            if valid != e["valid"]:
+                bench.fail(f"direct port: readout valid {valid:03b}, expected {e['valid']:03b} for {e['what']}")
+            if bench.read_int("o_rd_ch") != e["ch"] or bench.read_int("o_rd_tag") != e["tag"]:
+                bench.fail(f"direct port: readout channel or tag differs for {e['what']}")
+            rows = bench.read_int("o_rd_row")
+            data = bench.lanes(str(dut.o_rd_data.value), ROW, 3)
+            tog = bench.lanes(str(dut.o_rd_tog.value), ROW, 3)
+            for k, (row, want) in enumerate(e["rows"]):
+                counts["rows_read"] += 1
+                if (rows >> (9 * k)) & 0x1FF != row:
+                    bench.fail(f"direct port: readout lane {k} row index for {e['what']}")
+                if want is not None:
+                    counts["data_checked"] += 1
+                    if data[k] != want or tog[k] != 0:
+                        bench.fail(f"direct port: lane {k} row {row} reads other data or toggles for {e['what']}")
+
+        # next arrival tick
+        if ops and cycle % MEM_SPACING == 0:
+            ch, slot, first, valid, wr, rd = ops.pop(0)
+            tag = rng.getrandbits(9)
+            data = [rng.getrandbits(ROW) for _ in range(3)]
+            what = f"ch {ch} slot {slot} rows {first}+ valid {valid:03b} write {wr:03b} read {rd:03b}"
+            read = valid & rd
+            expect[cycle + LAT_MEM] = {
+                "ch": ch, "tag": tag, "valid": read, "what": what,
+                "rows": [(first + k, stored.get((ch, slot, first + k))) for k in range(3) if (read >> k) & 1]}
+            for k in range(3):
+                if (valid & wr) >> k & 1:
+                    stored[(ch, slot, first + k)] = data[k]
+                    counts["writes"] += 1
+            bench.drive("i_mem_tick", 1)
+            bench.drive("i_mem_ch", ch)
+            bench.drive("i_mem_slot", slot)
+            bench.drive("i_mem_row_valid", valid)
+            bench.drive("i_mem_row", sum((first + k) << (9 * k) for k in range(3)))
+            bench.drive("i_mem_data", sum(d << (ROW * k) for k, d in enumerate(data)))
+            bench.drive("i_mem_wr", wr)
+            bench.drive("i_mem_rd", rd)
+            bench.drive("i_mem_tag", tag)
+        else:
+            bench.drive("i_mem_tick", 0)
+        await FallingEdge(dut.i_clk)
+        cycle += 1
+        bench.cycle += 1
+
+    dut._log.info("direct block memory port: %s", counts)
+    assert bench.errors == 0, f"{bench.errors} mismatches on the direct block memory port"
+    assert counts["ticks"] == num_ch * 3 * len(MEM_STEPS)
+    return counts
 
 
 @cocotb.test()
@@ -908,6 +1015,8 @@ async def test_arrival(dut):
     assert s["deliver_rows"] > 0, "no delivered rows"
     if num_ch == 1:
         assert s["drain_rows"] > 0, "no drain after loss of frame"
+    counts = await memory_port(dut, bench, num_ch)
+    assert counts["data_checked"] == num_ch * 3 * 9
 
 
 # -----------------------------------------------------------------------------

@@ -19,6 +19,12 @@ import txmodel as tm
 NUM_CH = int(os.environ.get("TX_NUM_CH", "4"))
 BEAT = 160
 START_BOUND = 80          # line cycles from activation to the first superframe
+START_WAIT = 255          # cycles a channel waits for its start level
+WORD_ROW_BITS = 17        # 16 information bits and one parity bit of each row
+# The descriptor repeats one symbol eight times. All other symbols carry
+# scrambled row bits, so eight more equal symbols would have a chance of about
+# 2^-64 at each place of the superframe.
+RUN_BOUND = 16
 
 
 def weight(map_code, ch):
@@ -79,12 +85,13 @@ class BeatSource(AxiStreamSource):
 class TxEnv:
     """Client pacing by the space sideband, line capture, event counters."""
 
-    def __init__(self, dut, map_code, seed, nulls=0.0, ready_p=1.0):
+    def __init__(self, dut, map_code, seed, nulls=0.0, ready_p=1.0, zero_data=False):
         self.dut = dut
         self.map_code = map_code
         self.seed = seed
         self.nulls = nulls
         self.ready_p = ready_p
+        self.zero_data = zero_data
         self.rng = random.Random(seed)
         # per-channel generators, so a channel's bytes never depend on timing
         self.data_rng = [random.Random(seed * 16 + ch) for ch in range(4)]
@@ -138,7 +145,7 @@ class TxEnv:
     # -------------------------------------------------------------------------
     def make_beat(self, ch):
         rng = self.data_rng[ch]
-        data = rng.randbytes(BEAT)
+        data = bytes(BEAT) if self.zero_data else rng.randbytes(BEAT)
         keep = (1 << BEAT) - 1
         payload = data
         # the line takes 140 bytes a cycle, so null bytes stay rare on average
@@ -400,6 +407,96 @@ async def underrun(dut):
             dut._log.info(f"ch{ch}: {zero_rows} zero rows, {env.underrun[ch]} underrun pulses")
             assert plan[0] and zero_rows > 0
             assert -(-zero_rows // lanes) <= env.underrun[ch] <= zero_rows
+    env.check_common()
+
+
+def longest_run(samples):
+    """Longest run of equal symbols in line order, a symbol being equal when
+    XI, XQ, YI and YQ all equal those of the symbol before."""
+    flat = np.ascontiguousarray(samples, dtype=np.int8).reshape(-1, 4).view(np.int32).ravel()
+    if len(flat) == 0:
+        return 0
+    edges = np.concatenate(([0], np.flatnonzero(np.diff(flat)) + 1, [len(flat)]))
+    return int(np.diff(edges).max())
+
+
+@cocotb.test()
+async def idle_client_line(dut):
+    """1x400G with an idle client and with a client sending zero bytes: the
+    scrambled line has no long run of one symbol, and both lines match the
+    model and each other."""
+    lines = {}
+    for zero_data in (False, True):
+        env = await init(dut, 0, seed=18, zero_data=zero_data)
+        if not zero_data:
+            env.traffic = [False] * 4
+        await env.run_accepted(2 * tm.SF_TICKS)
+        env.stop()
+        s = env.samples()
+        stream = bytes(env.segments[0][-1])
+        cyc, start, plan, _ = env.check_channel(s, 0, stream=stream)
+        framed = cyc[start:start + (len(cyc) - start) // 3 * 3]
+        assert len(framed) >= tm.SF_TICKS, f"only {len(framed)} cycles after the superframe start"
+        model, _ = tm.ChannelModel(0, 0).cycles(stream, plan)
+        run = longest_run(framed)
+        name = "zero bytes" if zero_data else "idle"
+        dut._log.info(f"{name}: {len(framed)} cycles from the superframe start, longest run {run} symbols "
+                      f"(model {longest_run(model)}), {start} zero cycles before the start "
+                      f"(run {longest_run(cyc[:start + 1])} symbols), {env.underrun[0]} underrun pulses")
+        assert run <= RUN_BOUND, f"{name}: run of {run} equal symbols"
+        # rows zero filled before the first client byte pulse no underrun
+        assert env.underrun[0] == 0
+        if zero_data:
+            assert stream and not any(stream) and all(plan) and start <= START_BOUND
+        else:
+            assert not stream and not any(plan) and start <= START_WAIT + START_BOUND
+        lines[zero_data] = framed
+        env.check_common()
+    n = min(len(lines[False]), len(lines[True]))
+    assert np.array_equal(lines[False][:n], lines[True][:n]), "zero fill and zero bytes give different lines"
+
+
+def interleaver_positions():
+    """Row and column of information bit j of word w of a row group, written
+    out from the Specification section 3.3."""
+    p = 30 * np.arange(tm.HAM_K)[None, :] + np.arange(tm.GRP_TICKS * tm.HAM_WORDS)[:, None]
+    info = p < tm.GRP_ROWS * tm.ROW_INFO
+    q = p - tm.GRP_ROWS * tm.ROW_INFO
+    row = np.where(info, p // tm.ROW_INFO, q // tm.ROW_PAR)
+    col = np.where(info, p % tm.ROW_INFO, tm.ROW_INFO + q % tm.ROW_PAR)
+    return row, col
+
+
+@cocotb.test()
+async def interleaver_spread(dut):
+    """Every Hamming word of a row group takes bits of all seven rows of its
+    group, and the line places the rows' bits in the words the same way."""
+    row, col = interleaver_positions()
+    assert np.array_equal(row, tm.ILV_ROW) and np.array_equal(col, tm.ILV_COL), "model tables differ from 3.3"
+    cells = tm.ILV_ROW * tm.ROW_BITS + tm.ILV_COL
+    assert len(np.unique(cells)) == tm.GRP_ROWS * tm.ROW_BITS, "positions are not a permutation of the group"
+    per_row = np.stack([(tm.ILV_ROW == r).sum(axis=1) for r in range(tm.GRP_ROWS)], axis=1)
+    parity = np.stack([((tm.ILV_ROW == r) & (tm.ILV_COL >= tm.ROW_INFO)).sum(axis=1)
+                       for r in range(tm.GRP_ROWS)], axis=1)
+    dut._log.info(f"bits of one word in one row: {per_row.min()} to {per_row.max()}, "
+                  f"parity bits {parity.min()} to {parity.max()}")
+    assert per_row.min() >= 1, "a word misses a row of its group"
+    assert per_row.max() <= WORD_ROW_BITS and (per_row == WORD_ROW_BITS).all()
+    assert (parity == 1).all()
+
+    # the line against the rows of the model, placed by the formula above
+    env = await init(dut, 0, seed=19)
+    await env.run_accepted(START_BOUND + 3 * 120)
+    s = env.samples()
+    cyc, start, plan, _ = env.check_channel(s, 0)
+    ngrp = (len(cyc) - start) // 3
+    assert ngrp >= 100
+    bits, _ = tm.demap(cyc[start:start + 3 * ngrp])
+    words = bits.reshape(ngrp, tm.GRP_TICKS * tm.HAM_WORDS, tm.HAM_N)[:, :, :tm.HAM_K]
+    info, _ = tm.frame_rows(bytes(env.segments[0][-1]), plan[:tm.GRP_ROWS * ngrp], 0, 0)
+    rows = tm.Staircase().encode(info).reshape(ngrp, tm.GRP_ROWS, tm.ROW_BITS)
+    wrong = int((words != rows[:, row, col]).sum())
+    assert wrong == 0, f"{wrong} word bits differ from their row positions"
     env.check_common()
 
 
