@@ -49,29 +49,54 @@ and `rtl/asb_no_hist.f` select the four shipped builds.
 
 ## Running
 
-The test command is `make ci`, which runs `lint`, `test` and `elab`. It
+The test command is `make ci`. It runs `lint`, `test`, `elab` and `mutants`,
 needs Verilator, slang and Python 3.11 or later, and creates a virtual
-environment in `.venv` from `dv/requirements.txt`. The tools used for
-elaboration, synthesis, layout and equivalence, their versions and the
-steps they run are described in `tools/README.rst`.
+environment in `.venv` from `dv/requirements.txt`. `.ci/run` installs what
+is missing and runs it with an empty home folder. The testbenches are cocotb
+tests; the simulator that runs them, the tools of elaboration, synthesis,
+layout and equivalence, their versions and the steps each runs are given in
+`tools/README.rst`.
 
-| Target      | Runs                                                        |
-|-------------|-------------------------------------------------------------|
-| `lint`      | Verilator `-Wall` and slang on each shipped build           |
-| `test`      | unit, model and top-level tests                             |
-| `elab`      | elaboration checks for latches, loops and drivers           |
-| `test-long` | the 300-block target runs                                   |
-| `synth`     | full-size synthesis                                         |
-| `pnr`       | unit-by-unit layout at reduced sizes                        |
+| Target      | Runs                                                                 |
+|-------------|----------------------------------------------------------------------|
+| `lint`      | Verilator `-Wall` and slang on each shipped build                    |
+| `test`      | unit, model, invariant and top-level tests, 12 blocks per channel    |
+| `elab`      | elaboration checks for latches, loops and drivers on each build      |
+| `mutants`   | the fault-injection table against each unit's own test               |
+| `test-long` | every top-level test on both builds, 300 blocks per channel          |
+| `coverage`  | line and branch coverage of the unit testbenches                     |
+| `synth`     | full-size synthesis                                                  |
+| `pnr`       | unit-by-unit layout at reduced sizes                                 |
+
+`JOBS` sets the number of parallel test workers (the core count by default).
+`make test` runs the top-level tests marked CI in the test plan; the rest,
+the invariant checkers' own fault and scenario runs and the long model
+tests run only in `make test-long`, which has not been run.
 
 ## Documents
 
-- `doc/specification.rst`: line format, codes, decoding rules, timing.
+- `doc/specification.rst`: line format, codes, decoding rules, latency.
 - `doc/interface.rst`: ports, registers and ordering rules.
+- `doc/units/`: one description per unit.
 - `doc/design_review.rst`: review findings and their coverage.
-- `doc/known_issues.rst`: open issues and missed targets.
-- `doc/testplan.rst`: test plan and cover points.
+- `doc/testplan.rst`: test plan, cover points and model figures.
+- `doc/known_issues.rst`: open issues, missed targets and checks not run.
+- `sw/asb_regs.h`: register header for software.
 
 ## Measured results
 
-No result is claimed yet.
+Each figure below was measured by the make target named with it, on seed 1.
+
+| Target of the requirements                        | Result                                                           | Make target |
+|---------------------------------------------------|------------------------------------------------------------------|-------------|
+| Zero input drops at the full-budget BER           | 1x400G: 12 blocks, none dropped, none abandoned, sigma 14.2      | `make test` |
+| Isolation from a neighbour in loss of frame and   | 2x200G: 470 beats of channel 0 identical in data and cycle       | `make test` |
+| at twice threshold BER                            |                                                                  |             |
+| Granted slots within 3% of the weight share       | 1x200G+2x100G, all saturated: worst deviation 0.23% over eight   | `make test` |
+|                                                   | block times                                                      |             |
+| Inner decoder BER within 5% of floating-point     | +2.91%, +0.71%, +2.23% at Es/N0 13.2, 13.9 and 14.4 dB           | `make test` |
+| Chase                                             | (1,071,000, 1,428,000 and 3,094,000 bits, scale set from noise)  |             |
+
+The other maps of the zero-drop target and the 300-block runs belong to
+`make test-long`, which has not been run. Open items are in
+`doc/known_issues.rst`.
