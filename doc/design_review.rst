@@ -27,43 +27,43 @@ The findings, their fixes and their coverage are listed below.
    ===  ====================================================  ========  =====================================================  =====================================  ==========
    ID   Failing case                                          Severity  Fix                                                    Covered by                             Status
    ===  ====================================================  ========  =====================================================  =====================================  ==========
-   R1   A saturated burst over one row gives about 255        critical  Operations merged per row and per codeword before      flip unit test, whole-row burst;       see 3
+   R1   A saturated burst over one row gives about 255        critical  Operations merged per row and per codeword before      flip unit test, whole-row burst;       passed
         column-half flips into one toggle bank in 11 issue              queueing; flip path partitioned per channel, banks     top-level burst isolation test
         cycles; a global stall takes the other channels'                served by the calendar, a full share stalls only its
         slots, so their output depends on the burst.                    own channel.
-   R2   A late program is abandoned with tail corrections     critical  Tail issue deadline before the event from the          scheduler unit test, deadline;         see 3
+   R2   A late program is abandoned with tail corrections     critical  Tail issue deadline before the event from the          scheduler unit test, deadline;         open, K01
         queued; they land in rows already read and reused.              channel's own drain bound; operations carry slot       flip unit test, stale discard
                                                                         generations, a stale one is discarded and counted.
-   R3   After loss of frame or a soft reset, old toggles      critical  Toggle rows cleared by each arrival write; a channel   syn unit test, clear on arrival;       see 3
+   R3   After loss of frame or a soft reset, old toggles      critical  Toggle rows cleared by each arrival write; a channel   syn unit test, clear on arrival;       passed
         reach the restarted chain and in-flight operations              epoch travels with every operation and old-epoch       flip unit test, epoch discard;
         corrupt the pending counts.                                     operations are discarded everywhere.                   top-level reset under traffic
-   R4   The egress can finish two beats of one channel in     major     Per-channel staging, beats launched only at the        egress unit test, launch rule;         see 3
+   R4   The egress can finish two beats of one channel in     major     Per-channel staging, beats launched only at the        egress unit test, launch rule;         passed
         one cycle and delay a neighbour, so a neighbour in              channel's own ticks, one per tick.                     top-level isolation runs
         loss of frame changes a clean channel's latency.
-   R5   A transmit beat for a channel in soft reset blocks    major     Shared ingress never reset by a channel; such beats    tx unit test, reset with a beat        see 3
+   R5   A transmit beat for a channel in soft reset blocks    major     Shared ingress never reset by a channel; such beats    tx unit test, reset with a beat        passed
         every channel or enters logic held in reset.                    are accepted, discarded and counted.                   pending
-   R6   Parity columns were not stored, so the syndrome       major     Data and toggle memories hold whole 510-bit rows;      syn unit test, recomputed syndromes    see 3
+   R6   Parity columns were not stored, so the syndrome       major     Data and toggle memories hold whole 510-bit rows;      syn unit test, recomputed syndromes    passed
         invariant could not hold.                                       readout drops parity.
-   R7   After an abandoned program a renamed group reissues   major     The issue rule also waits for the group's own          scheduler unit test, issue rule        see 3
+   R7   After an abandoned program a renamed group reissues   major     The issue rule also waits for the group's own          scheduler unit test, issue rule        passed
         codewords whose clears have not landed, so flips are            issue cycles and for updates into the snapshot
         applied twice.                                                  group.
-   R8   Toggles cleared at readout could erase a correction   major     Clear at the arrival write; the event follows the      syn unit test                          see 3
+   R8   Toggles cleared at readout could erase a correction   major     Clear at the arrival write; the event follows the      syn unit test                          passed
         of the slot's next occupant.                                    last row's write and clear.
-   R9   In 1x400G superframes start in slots 0 and 2 in       minor     The slot rule holds for weights 1 and 2 only.          frm_rx unit test, four superframes     see 3
+   R9   In 1x400G superframes start in slots 0 and 2 in       minor     The slot rule holds for weights 1 and 2 only.          frm_rx unit test, four superframes     passed
         turn, so a slot-0 rule breaks the rate or the lock.                                                                    in 1x400G with lock held
-   R10  The 1x400G three-pass budget was optimistic.          major     Separate syndrome and toggle queues, L of at most      L counted per stage in the unit        see 3
+   R10  The 1x400G three-pass budget was optimistic.          major     Separate syndrome and toggle queues, L of at most      L counted per stage in the unit        L = 10
                                                                         13 counted per stage.                                  documents
-   R11  Layout had no reduced form of the syndrome store and  major     Store built as channel slot by bank instances,         make pnr                               see 3
+   R11  Layout had no reduced form of the syndrome store and  major     Store built as channel slot by bank instances,         make pnr                               partly
         the transmit column remainders.                                 remainders as column slices.
-   S1   Without an interleaver a wrong inner decision puts    major     Row-group interleaver over three channel cycles        tx and syn unit tests; model           see 3
+   S1   Without an interleaver a wrong inner decision puts    major     Row-group interleaver over three channel cycles        tx and syn unit tests; model           passed
         a cluster of four or more errors into one row.                  (Specification section 3.3); every word spreads over
                                                                         all seven rows, the marker stays in place.
-   S2   After a restart the incomplete first group is         major     G(0) after a restart is never decoded and the first    scheduler unit test; model             see 3
+   S2   After a restart the incomplete first group is         major     G(0) after a restart is never decoded and the first    scheduler unit test; model             passed, K05
         decoded and the first delivered block is always                 two blocks are not delivered (Specification 5.2).
         flagged.
-   S3   Idle clients give long runs of one symbol.            major     Per-row scrambler of the client bits, restarted by     tx and egress unit tests               see 3
+   S3   Idle clients give long runs of one symbol.            major     Per-row scrambler of the client bits, restarted by     tx and egress unit tests               passed
                                                                         superframe row (Specification section 3.5).
-   S4   The fate of an open packet at a receive soft reset    major     The open packet is closed at once by a beat with       egress unit test, reset mid-packet     see 3
+   S4   The fate of an open packet at a receive soft reset    major     The open packet is closed at once by a beat with       egress unit test, reset mid-packet     passed
         was undefined.                                                  TLAST, TUSER and TKEEP zero; a map write waits for
                                                                         the closing beat.
    ===  ====================================================  ========  =====================================================  =====================================  ==========
@@ -71,5 +71,17 @@ The findings, their fixes and their coverage are listed below.
 3 Status
 ========
 
-The status of each covering test is kept in the known-issues list and the
-test plan. A finding whose test has not run is listed there.
+The status column gives the result of the covering tests in the landed
+design. "Passed" means every test named in the row ran in ``make test`` and
+passed. The top-level burst isolation test (``saturated_burst``) runs in
+``make test-long`` only and passed in a run of the long list at 12 blocks
+per channel. R2 is open because the flip path does not drain within the
+tail deadline in every case (known issues K01 and K02), although the
+deadline, abandonment and stale discard tests pass. R10 gives the decode
+loop L counted stage by stage in the Specification, section Latency. For
+R11, ``make pnr`` has taken the demapper and the decoder pool at 4 lanes to
+a routed layout, and the syndrome store and the transmit remainders have
+not been laid out. S2 passes as specified, and the first delivered blocks
+after a restart are still flagged at the full-budget noise level (K05). S3
+is shown by the idle-client test of the transmit unit, where the longest run
+of one symbol in a superframe is 8.
