@@ -59,7 +59,7 @@ test-long: venv
 # -----------------------------------------------------------------------------
 # Fault injection: drawn one-line faults, each on its own copy of rtl/
 # -----------------------------------------------------------------------------
-MUTANT_UNITS ?= demap chase frm_rx bch_pool syn sched egress csr tx
+MUTANT_UNITS ?= demap chase frm_rx bch_pool syn flip sched egress csr tx
 
 mutants: venv
 	$(VPY) scripts/mutants.py run --jobs $(JOBS) --units $(MUTANT_UNITS)

@@ -292,29 +292,45 @@ stall test, which needs a second channel, runs in the four-channel build
 only. The tests with the two-cycle read-modify-write hold a bank's ready low
 in the cycle after each accept, as the toggle memory does.
 
+The service order of toggle bank 0 is checked against a model of the rule in
+section 5. The bank's ready is held low while the shares of the backlogged
+channels fill, and after the release the model replays the bank's turn, one
+step for every cycle without a request or with ready high, and its lending
+pointer. Each load is compared while the queued content alone decides it,
+that is 16 loads for three backlogged channels of weights 2, 1 and 1. The
+three order tests need a third channel and run in the four-channel build
+only. The service order of the syndrome banks is not checked.
+
 The unit tests are listed below.
 
 .. table:: Unit tests
 
-   ===========================  ====================================================
-   Test                         Checks
-   ===========================  ====================================================
-   ``test_random_ops``          random results on every channel, random toggle
-                                back-pressure, decoder failures and rejections
-   ``test_row_burst``           48 lanes flipping one row in each of 11 issue
-                                cycles: one RMW and one update per issue cycle
-   ``test_ready_stall``         toggle ready held low on one channel's banks: that
-                                channel stalls, the other issues all its work
-   ``test_epoch_discard``       old-epoch operations discarded, new epoch exact
-   ``test_generation_discard``  queued tail toggles discarded at the block event
-   ``test_busy_pend_timing``    single codewords, update landing 3 cycles after
-                                the result
-   ``test_sizing_drain``        the sizing load within the deadline
-   ``test_sizing_drain_rmw``    the sizing load against the two-cycle
-                                read-modify-write
-   ``test_drain_bound``         a tail decode behind a full toggle share lands
-                                within 40 ticks (fails, 53)
-   ``test_drain_worst``         the worst case of the drain bound, a whole tail
-                                decode alone and behind a full result share,
-                                lands within 40 ticks (fails, 273 and 641)
-   ===========================  ====================================================
+   ============================  ====================================================
+   Test                          Checks
+   ============================  ====================================================
+   ``test_random_ops``           random results on every channel, random toggle
+                                 back-pressure, decoder failures and rejections
+   ``test_row_burst``            48 lanes flipping one row in each of 11 issue
+                                 cycles: one RMW and one update per issue cycle
+   ``test_ready_stall``          toggle ready held low on one channel's banks: that
+                                 channel stalls, the other issues all its work
+   ``test_epoch_discard``        old-epoch operations discarded, new epoch exact
+   ``test_generation_discard``   queued tail toggles discarded at the block event
+   ``test_busy_pend_timing``     single codewords, update landing 3 cycles after
+                                 the result
+   ``test_sizing_drain``         the sizing load within the deadline
+   ``test_sizing_drain_rmw``     the sizing load against the two-cycle
+                                 read-modify-write
+   ``test_tog_calendar_order``   1x200G+2x100G, three channels backlogged in toggle
+                                 bank 0: every load serves the owner of the bank's
+                                 turn, 16 turns in the map's order
+   ``test_tog_lend_order``       4x100G with channel 0 idle: its turns are lent to
+                                 channels 1, 2 and 3 in ring order, one each
+   ``test_tog_lend_order_200g``  1x200G+2x100G with channel 1 idle: its turns are
+                                 lent to channels 0 and 2 in turn
+   ``test_drain_bound``          a tail decode behind a full toggle share lands
+                                 within 40 ticks (fails, 53)
+   ``test_drain_worst``          the worst case of the drain bound, a whole tail
+                                 decode alone and behind a full result share,
+                                 lands within 40 ticks (fails, 273 and 641)
+   ============================  ====================================================

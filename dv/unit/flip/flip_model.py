@@ -152,3 +152,31 @@ def weights(map_code, num_ch):
         return [4]
     owners = SLOT_OWNER[map_code]
     return [owners.count(c) for c in range(num_ch)]
+
+
+# -----------------------------------------------------------------------------
+# Bank service order
+# -----------------------------------------------------------------------------
+class BankOrder:
+    """One bank's choice among its channels: the calendar owner of the turn
+    when it has work, otherwise the first channel with work at or after the
+    lending pointer, which then moves past the channel served."""
+
+    def __init__(self, map_code, num_ch):
+        self.owners = SLOT_OWNER[map_code] if num_ch > 1 else [0] * 4
+        self.num_ch = num_ch
+        self.rr = 0
+
+    def owner(self, turn):
+        return self.owners[turn % 4]
+
+    def select(self, turn, work):
+        owner = self.owner(turn)
+        if owner < self.num_ch and owner in work:
+            return owner
+        for k in range(self.num_ch):
+            ch = (self.rr + k) % self.num_ch
+            if ch in work:
+                self.rr = (ch + 1) % self.num_ch
+                return ch
+        return None

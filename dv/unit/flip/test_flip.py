@@ -20,6 +20,7 @@ from flip_model import (  # noqa: E402
     LANES,
     ROW_BITS,
     WIN_SLOTS,
+    BankOrder,
     Iss,
     Lane,
     Result,
@@ -31,6 +32,8 @@ from flip_model import (  # noqa: E402
 NUM_CH = int(os.environ.get("ASB_NUM_CH", "4"))
 POOL_LAT = 6                       # issue to result, cycles
 ROLE_G1 = 5
+# reset is released two clock edges ahead of the first sampled cycle
+TURNS_AT_FIRST_CYCLE = 2
 
 
 def field(value, idx, width):
@@ -75,6 +78,7 @@ class FlipTb:
         self.outstanding = {}
         self.pend_log = []
         self.share_log = []
+        self.bank_log = []          # (cycle, valid, ch, ready) of toggle bank 0
 
     async def start(self):
         dut = self.dut
@@ -193,6 +197,7 @@ class FlipTb:
                     if self.outstanding.get(ok, 0) > 0:
                         self.outstanding[ok] -= 1
         self.tog_valid = int(dut.o_tog_valid.value)
+        self.tog_ch0 = int(dut.o_tog_ch.value) & 3
         self.share = int(dut.o_share_ok.value)
         stale = int(dut.o_stale.value)
         stall = int(dut.o_stall.value)
@@ -217,6 +222,7 @@ class FlipTb:
                 ready |= 1 << b
         dut.i_tog_ready.value = ready
         take = self.tog_valid & ready
+        self.bank_log.append((t, self.tog_valid & 1, self.tog_ch0, ready & 1))
         self.last_take = take
         if take:
             self.tog_chs = int(dut.o_tog_ch.value)
@@ -714,6 +720,116 @@ async def test_drain_worst(dut):
 
 
 # -----------------------------------------------------------------------------
+# Service order of toggle bank 0
+# -----------------------------------------------------------------------------
+def tog_selections(tb):
+    """(cycle, turn, channel) of every load of toggle bank 0 that produced a
+    request. The turn advances at every chance to load, that is in every
+    cycle without a request or with ready high."""
+    out = []
+    turn = TURNS_AT_FIRST_CYCLE
+    log = tb.bank_log
+    for i, (t, valid, _, ready) in enumerate(log[:-1]):
+        if not valid or ready:
+            nxt = log[i + 1]
+            if nxt[1]:
+                out.append((t, turn % 4, nxt[2]))
+            turn += 1
+    return out
+
+
+async def backlog_bank0(tb, chans):
+    """Fills the bank 0 toggle shares of chans while the bank's ready is held
+    low, then releases it and drains. Returns the release cycle."""
+    hold = [True]
+    tb.ready_fn = lambda b, t: b != 0 or not hold[0]
+    for k in range(4):
+        for ch in chans:
+            iss = Iss(ch, slot_sub(tb.arr[ch], 1), 1, 0, 0, tb.arr[ch])
+            tb.submit(bank0_result(iss, k))
+    await tb.cycles(300)
+    # no load happens while the request is held, so an early mark is safe
+    release = tb.cycle - 2
+    hold[0] = False
+    await tb.drain()
+    tb.check_scoreboard()
+    return release
+
+
+def check_order(tb, map_code, chans, release):
+    """Replays the service rule over the loads of bank 0. Before the release
+    only the first arrival is selected. After it, each channel holds its full
+    share, and the check runs while the choice is certain from that content."""
+    order = BankOrder(map_code, NUM_CH)
+    left = {c: 4 * order.owners.count(c) for c in chans}
+    served = []
+    for (t, turn, ch) in tog_selections(tb):
+        if t < release:
+            order.select(turn, {ch})
+            continue
+        # an owner's turn needs only the owner's work, a lent turn everyone's
+        lent = order.owner(turn) not in chans
+        if (min(left.values()) if lent else left[order.owner(turn)]) == 0:
+            break
+        exp = order.select(turn, set(chans))
+        assert ch == exp, \
+            (f"bank 0 served channel {ch} at cycle {t}, turn {turn}, expected {exp}; "
+             f"served so far {[s[1] for s in served]}")
+        left[ch] -= 1
+        served.append((turn, ch, lent))
+    tb.dut._log.info(f"bank 0 order after release (turn, channel, lent): {served}")
+    return served
+
+
+@cocotb.test()
+async def test_tog_calendar_order(dut):
+    """1x200G+2x100G with all three channels backlogged in toggle bank 0: every
+    request is the calendar owner's of its turn, in the map's order 0, 1, 0, 2."""
+    assert NUM_CH == 4, "needs three channels"
+    tb = await setup(dut, map_code=2)
+    chans = [0, 1, 2]
+    release = await backlog_bank0(tb, chans)
+    served = check_order(tb, 2, chans, release)
+    assert len(served) >= 16, f"only {len(served)} services in the backlogged window"
+    assert not any(lent for (_, _, lent) in served)
+    seq = [ch for (_, ch, _) in served[:16]]
+    assert [seq.count(c) for c in chans] == [8, 4, 4], f"shares of 16 turns: {seq}"
+
+
+def check_lent(served, chans):
+    lent = [ch for (_, ch, l) in served if l]
+    assert len(lent) >= len(chans), f"only {len(lent)} lent turns checked: {served}"
+    counts = [lent.count(c) for c in chans]
+    assert max(counts) - min(counts) <= 1, f"lent turns {lent} are not shared evenly"
+    for a, b in zip(lent, lent[1:]):
+        assert b == chans[(chans.index(a) + 1) % len(chans)], \
+            f"lent turns {lent} not in ring order"
+
+
+@cocotb.test()
+async def test_tog_lend_order(dut):
+    """4x100G with channel 0 idle and channels 1 to 3 backlogged in toggle bank
+    0: the idle owner's turns are lent round robin over the channels with
+    work, in ring order and in equal shares, and the owners keep their turns."""
+    assert NUM_CH == 4, "needs three channels"
+    tb = await setup(dut, map_code=3)
+    chans = [1, 2, 3]
+    release = await backlog_bank0(tb, chans)
+    check_lent(check_order(tb, 3, chans, release), chans)
+
+
+@cocotb.test()
+async def test_tog_lend_order_200g(dut):
+    """1x200G+2x100G with channel 1 idle: its turns are lent alternately to
+    channels 0 and 2."""
+    assert NUM_CH == 4, "needs three channels"
+    tb = await setup(dut, map_code=2)
+    chans = [0, 2]
+    release = await backlog_bank0(tb, chans)
+    check_lent(check_order(tb, 2, chans, release), chans)
+
+
+# -----------------------------------------------------------------------------
 # Runner
 # -----------------------------------------------------------------------------
 def run_groups(select):
@@ -753,11 +869,14 @@ def run_groups(select):
             timescale=("1ns", "1ps"),
             waves=False,
         )
-        # the stall test needs a second channel
+        # the stall and service order tests need more than one channel
         main = ["test_random_ops", "test_row_burst", "test_ready_stall", "test_epoch_discard",
-                "test_busy_pend_timing", "test_sizing_drain", "test_sizing_drain_rmw"]
+                "test_busy_pend_timing", "test_sizing_drain", "test_sizing_drain_rmw",
+                "test_tog_calendar_order", "test_tog_lend_order", "test_tog_lend_order_200g"]
         if num_ch == 1:
-            main.remove("test_ready_stall")
+            for name in ("test_ready_stall", "test_tog_calendar_order", "test_tog_lend_order",
+                         "test_tog_lend_order_200g"):
+                main.remove(name)
         groups = (
             ("main", main, []),
             ("gen", ["test_generation_discard"], ["+asb_flip_stale_ok"]),
