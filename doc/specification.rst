@@ -520,7 +520,9 @@ mapper produce 160 symbols per accepted cycle.
    ===========================  =================================================================
    Core reset                   Datapath, calendars and registers return to their defaults.
                                 An APB access during it ends with PSLVERR and no effect.
-   APB reset alone              The access in flight is abandoned. The core keeps running.
+   APB reset alone              The access in flight is abandoned on the APB side. If its
+                                request has already crossed, the core applies it once after
+                                the reset. The core keeps running.
    Receive soft reset           The channel goes to HUNT and its epoch advances. Its open
                                 packet is closed at once by a closing beat (TLAST and TUSER
                                 set, TKEEP clear, zero data) and the rest of its block is

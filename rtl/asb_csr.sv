@@ -70,7 +70,6 @@ module asb_csr
   // APB side
   // ---------------------------------------------------------------------------
   logic        apb_req;
-  logic        apb_hold;
   logic        apb_write;
   logic [11:0] apb_addr;
   logic [31:0] apb_wdata;
@@ -93,7 +92,6 @@ module asb_csr
     .o_pready  (o_pready),
     .o_pslverr (o_pslverr),
     .o_req     (apb_req),
-    .o_hold    (apb_hold),
     .o_write   (apb_write),
     .o_addr    (apb_addr),
     .o_wdata   (apb_wdata),
@@ -111,14 +109,12 @@ module asb_csr
   // Core side of the crossing
   // ---------------------------------------------------------------------------
   typedef enum logic [1:0] {
-    CS_RST  = 2'd0,                                      // not ready: wait for an idle, released APB side
     CS_IDLE = 2'd1,
-    CS_EXEC = 2'd2,
-    CS_ACK  = 2'd3
+    CS_EXEC = 2'd2
   } core_state_e;
 
   logic        req_s;
-  logic        hold_s;
+  logic        pending;
   core_state_e cs_r;
   logic        cap_write_r;
   logic [11:0] cap_addr_r;
@@ -126,60 +122,47 @@ module asb_csr
   logic [3:0]  cap_strb_r;
   logic        exec;
 
-  // the request level must be seen as it is right after a core reset, so
+  // the request toggle must be seen as it is right after a core reset, so
   // these flops are not cleared by it
   asb_sync #(
-    .WIDTH  (2),
+    .WIDTH  (1),
     .STAGES (2)
   ) u_sync (
     .i_clk   (i_clk),
     .i_rst_n (1'b1),
-    .i_d     ({apb_req, apb_hold}),
-    .o_q     ({req_s, hold_s})
+    .i_d     (apb_req),
+    .o_q     (req_s)
   );
 
+  assign pending = (req_s != core_ack_r);
+
+  // A core reset answers a pending request without applying it, by copying
+  // the toggle into the acknowledge, so the APB side ends it with PSLVERR.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cs_r       <= CS_RST;
-      core_ack_r <= 1'b0;
+      cs_r       <= CS_IDLE;
+      core_ack_r <= req_s;
       core_rdy_r <= 1'b0;
     end else begin
+      core_rdy_r <= 1'b1;
       unique case (cs_r)
-        CS_RST: begin
-          if (!hold_s && !req_s) begin
-            cs_r       <= CS_IDLE;
-            core_rdy_r <= 1'b1;
-          end
-        end
         CS_IDLE: begin
-          if (hold_s) begin
-            cs_r       <= CS_RST;
-            core_rdy_r <= 1'b0;
-          end else if (req_s) begin
-            cs_r <= CS_EXEC;
-          end
+          if (pending) cs_r <= CS_EXEC;
         end
         CS_EXEC: begin
-          cs_r       <= CS_ACK;
-          core_ack_r <= 1'b1;
+          cs_r       <= CS_IDLE;
+          core_ack_r <= !core_ack_r;
         end
         default: begin
-          if (hold_s) begin
-            cs_r       <= CS_RST;
-            core_ack_r <= 1'b0;
-            core_rdy_r <= 1'b0;
-          end else if (!req_s) begin
-            cs_r       <= CS_IDLE;
-            core_ack_r <= 1'b0;
-          end
+          cs_r <= CS_IDLE;
         end
       endcase
     end
   end
 
-  // payload capture, stable on the APB side while the request is up
+  // payload capture, stable on the APB side while the request is pending
   always_ff @(posedge i_clk) begin
-    if ((cs_r == CS_IDLE) && req_s && !hold_s) begin
+    if ((cs_r == CS_IDLE) && pending) begin
       cap_write_r <= apb_write;
       cap_addr_r  <= apb_addr;
       cap_wdata_r <= apb_wdata;
@@ -410,7 +393,12 @@ module asb_csr
   end
 
   always_ff @(posedge i_clk) begin
-    if (exec) begin
+    if (!i_rst_n) begin
+      if (pending) begin
+        resp_rdata_r <= 32'd0;
+        resp_err_r   <= 1'b1;
+      end
+    end else if (exec) begin
       resp_rdata_r <= cap_write_r ? 32'd0 : rdata;
       resp_err_r   <= !mapped;
     end
@@ -420,10 +408,23 @@ module asb_csr
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // outside reset the acknowledge moves only after the access is applied
   property p_ack_after_exec;
-    @(posedge i_clk) disable iff (!i_rst_n) $rose(core_ack_r) |-> $past(exec);
+    @(posedge i_clk) disable iff (!i_rst_n) $changed(core_ack_r) && $past(i_rst_n) |-> $past(exec);
   endproperty
   a_ack_after_exec: assert property (p_ack_after_exec);
+
+  // a request is applied once: no access is applied without one pending
+  property p_exec_pending;
+    @(posedge i_clk) disable iff (!i_rst_n) exec |-> pending;
+  endproperty
+  a_exec_pending: assert property (p_exec_pending);
+
+  // the response is stable while its acknowledge is waiting on the APB side
+  property p_resp_stable;
+    @(posedge i_clk) !pending && $past(!pending) |-> $stable({resp_rdata_r, resp_err_r});
+  endproperty
+  a_resp_stable: assert property (p_resp_stable);
 
   property p_one_exec_per_request;
     @(posedge i_clk) disable iff (!i_rst_n) exec |=> !exec;

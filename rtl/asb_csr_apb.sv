@@ -21,7 +21,6 @@ module asb_csr_apb #(
 
   // towards the core domain
   output logic        o_req,
-  output logic        o_hold,
   output logic        o_write,
   output logic [11:0] o_addr,
   output logic [31:0] o_wdata,
@@ -35,11 +34,9 @@ module asb_csr_apb #(
 );
 
   typedef enum logic [2:0] {
-    ST_HOLD = 3'd0,                                      // after APB reset, until the core has seen it
-    ST_SYNC = 3'd1,                                      // until the core is ready and idle
     ST_IDLE = 3'd2,
     ST_REQ  = 3'd3,
-    ST_DONE = 3'd4                                       // until the acknowledge drops
+    ST_DONE = 3'd4                                       // PREADY cycle of a served access
   } state_e;
 
   localparam int GRACE_W = $clog2(GRACE + 1);
@@ -51,6 +48,7 @@ module asb_csr_apb #(
   // core's real handshake state, not a cleared copy of it.
   logic ack_s;
   logic rdy_s;
+  logic in_step;
 
   asb_sync #(
     .WIDTH  (2),
@@ -62,16 +60,19 @@ module asb_csr_apb #(
     .o_q     ({ack_s, rdy_s})
   );
 
+  // no request in flight
+  assign in_step = (ack_s == o_req);
+
   // ---------------------------------------------------------------------------
   // Access state
   // ---------------------------------------------------------------------------
-  state_e               state_r;
-  state_e               state_nxt;
-  logic [GRACE_W-1:0]   grace_r;
-  logic                 access;
-  logic                 start;
-  logic                 done_ok;
-  logic                 done_err;
+  state_e             state_r;
+  state_e             state_nxt;
+  logic [GRACE_W-1:0] grace_r;
+  logic               access;
+  logic               start;
+  logic               done_ok;
+  logic               done_err;
 
   assign access = i_psel && i_penable && !o_pready;
 
@@ -82,18 +83,8 @@ module asb_csr_apb #(
     done_err  = 1'b0;
 
     unique case (state_r)
-      ST_HOLD: begin
-        if (!rdy_s) state_nxt = ST_SYNC;
-      end
-      ST_SYNC: begin
-        if (rdy_s && !ack_s) begin
-          state_nxt = ST_IDLE;
-        end else if (access && (grace_r == GRACE_W'(GRACE))) begin
-          done_err = 1'b1;
-        end
-      end
       ST_IDLE: begin
-        if (access) begin
+        if (access && in_step) begin
           if (rdy_s) begin
             start     = 1'b1;
             state_nxt = ST_REQ;
@@ -103,40 +94,29 @@ module asb_csr_apb #(
         end
       end
       ST_REQ: begin
-        if (!rdy_s) begin
-          done_err  = 1'b1;
-          state_nxt = ST_SYNC;
-        end else if (ack_s) begin
+        if (in_step) begin
           done_ok   = 1'b1;
           state_nxt = ST_DONE;
         end
       end
       ST_DONE: begin
-        if (!rdy_s) begin
-          state_nxt = ST_SYNC;
-        end else if (!ack_s) begin
-          state_nxt = ST_IDLE;
-        end
+        state_nxt = ST_IDLE;
       end
       default: begin
-        state_nxt = ST_HOLD;
+        state_nxt = ST_IDLE;
       end
     endcase
   end
 
   always_ff @(posedge i_pclk) begin
     if (!i_presetn) begin
-      state_r   <= ST_HOLD;
+      state_r   <= ST_IDLE;
       grace_r   <= '0;
-      o_req     <= 1'b0;
-      o_hold    <= 1'b1;
       o_pready  <= 1'b0;
       o_pslverr <= 1'b0;
       o_prdata  <= '0;
     end else begin
       state_r   <= state_nxt;
-      o_req     <= (state_nxt == ST_REQ);
-      o_hold    <= (state_nxt == ST_HOLD);
       o_pready  <= done_ok || done_err;
       o_pslverr <= done_err || (done_ok && i_err);
       if (done_ok) o_prdata <= i_rdata;
@@ -148,10 +128,15 @@ module asb_csr_apb #(
     end
   end
 
-  // request payload, held while the request is up; it is not reset, so an
-  // access abandoned by an APB reset stays whole for the core
+  // ---------------------------------------------------------------------------
+  // Request toggle and payload
+  // ---------------------------------------------------------------------------
+  // The request toggle and its payload are not reset. An abandoned request
+  // is then still answered exactly once, and the next access waits for that
+  // answer. The core reset aligns the acknowledge with the toggle.
   always_ff @(posedge i_pclk) begin
-    if (start) begin
+    if (i_presetn && start) begin
+      o_req   <= !o_req;
       o_write <= i_pwrite;
       o_addr  <= i_paddr;
       o_wdata <= i_pwdata;
@@ -169,7 +154,7 @@ module asb_csr_apb #(
   a_pready_pulse: assert property (p_pready_pulse);
 
   property p_payload_stable;
-    @(posedge i_pclk) disable iff (!i_presetn) o_req |=> $stable({o_write, o_addr, o_wdata, o_strb});
+    @(posedge i_pclk) disable iff (!i_presetn) !in_step |=> $stable({o_write, o_addr, o_wdata, o_strb});
   endproperty
   a_payload_stable: assert property (p_payload_stable);
 
@@ -179,10 +164,17 @@ module asb_csr_apb #(
   endproperty
   a_done_in_access: assert property (p_done_in_access);
 
+  // a new request only once the last one has been answered
   property p_one_request;
-    @(posedge i_pclk) disable iff (!i_presetn) start |-> (state_r == ST_IDLE) && !ack_s;
+    @(posedge i_pclk) disable iff (!i_presetn) start |-> (state_r == ST_IDLE) && in_step && rdy_s;
   endproperty
   a_one_request: assert property (p_one_request);
+
+  // the toggle moves only by a start
+  property p_toggle_source;
+    @(posedge i_pclk) $changed(o_req) |-> $past(i_presetn && start);
+  endproperty
+  a_toggle_source: assert property (p_toggle_source);
 `endif
 
 endmodule

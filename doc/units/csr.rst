@@ -12,7 +12,7 @@ asb_csr
 ``asb_csr`` holds the register file, the statistics counters, the decode slot
 histograms and the interrupt logic in the core clock domain. Only the APB4
 slave, ``asb_csr_apb``, runs on ``i_pclk``. Each access crosses to the core by
-a four-phase request and acknowledge handshake through ``asb_sync``, is
+a two-phase request and acknowledge handshake through ``asb_sync``, is
 applied in one core cycle, and completes on the APB when the acknowledge
 returns. The register map is the one of the Interface document, and
 ``sw/asb_regs.h`` gives it to software.
@@ -31,63 +31,71 @@ returns. The register map is the one of the Interface document, and
 2 Crossing
 ==========
 
-The APB side captures the address, data, strobes and direction at the first
-access cycle, holds them, and raises ``req``. The core side sees ``req``
-through two flops, copies the payload, applies the access in the next cycle
-(state EXEC), stores the read data and the error flag, and raises ``ack``.
-The APB side then drives PREADY for one cycle with the response, drops
-``req`` and waits for ``ack`` to fall before it takes the next access. An
-access takes two synchronizer delays each way and two core cycles; with a
-7.3 ns APB clock and a 2.5 ns core clock it ends six APB cycles after its
-setup phase.
+Each access crosses to the core as a two-phase handshake. At the first
+access cycle the APB side captures the address, data, strobes and direction,
+holds them, and inverts ``req``. The core side sees ``req`` through two flops
+in ``asb_sync``. A request is pending while ``req`` differs from ``ack``. The
+core copies the payload, applies the access in the next cycle (state EXEC),
+stores the read data and the error flag, and inverts ``ack``. The APB side
+sees ``ack`` through two flops, and once it equals ``req`` again it drives
+PREADY for one cycle with the response. A new access is taken only while no
+request is pending. An access takes two synchronizer delays each way and two
+core cycles, and with a 7.3 ns APB clock and a 2.5 ns core clock it ends
+about six APB cycles after its setup phase.
 
-A second level, ``hold``, goes from the APB side to the core, and ``rdy`` goes
-back. The request and hold synchronizers in the core domain and the
-acknowledge and ready synchronizers in the APB domain are not reset, so each
-side always sees the other's real state.
+A second level, ``rdy``, goes from the core to the APB side and is high
+while the core is out of reset. The request synchronizers in the core domain
+and the acknowledge and ready synchronizers in the APB domain are not reset,
+so each side always sees the other's real state.
+
+The core side has the two states below.
 
 .. table:: Core side states
 
-   ========  ==============  ================================================
-   State     ``rdy``/``ack``  Leaves to
-   ========  ==============  ================================================
-   RST       0 / 0           IDLE when ``hold`` and ``req`` are both low
-   IDLE      1 / 0           RST on ``hold``; EXEC on ``req``
-   EXEC      1 / 0           ACK after one cycle, the access applied
-   ACK       1 / 1           RST on ``hold``; IDLE when ``req`` falls
-   ========  ==============  ================================================
+   ========  ================================================================
+   State     Leaves to
+   ========  ================================================================
+   IDLE      EXEC when a request is pending
+   EXEC      IDLE after one cycle, the access applied and ``ack`` inverted
+   ========  ================================================================
+
+The APB side has the three states below.
 
 .. table:: APB side states
 
    ========  =====================================================================
    State     Meaning
    ========  =====================================================================
-   HOLD      after an APB reset: ``hold`` high until the core shows ``rdy`` low
-   SYNC      wait for ``rdy`` high and ``ack`` low
-   IDLE      take an access: request it, or end it with PSLVERR when ``rdy``
-             stays low for 16 APB cycles
-   REQ       ``req`` high until ``ack`` (response) or ``rdy`` low (PSLVERR)
-   DONE      wait for ``ack`` to fall
+   IDLE      take an access once no request is pending: request it when ``rdy``
+             is high, or end it with PSLVERR when ``rdy`` stays low for 16 APB
+             cycles
+   REQ       wait until ``ack`` equals ``req``
+   DONE      the PREADY cycle of a requested access
    ========  =====================================================================
 
 3 Resets
 ========
 
-A core reset puts the core side in RST. It leaves RST only once the APB side
-has no request up, so a request that the core reset caught ends on the APB
-with PSLVERR and is never applied afterwards. An access that starts while the
-core is in reset waits up to 16 APB cycles for ``rdy`` and then ends with
-PSLVERR and no effect. An access that starts within that wait after the reset
-ends is applied normally, so an access in the first APB cycle after a core
-reset completes.
+The ``req`` toggle and the request payload are not reset. The core reset
+copies ``req`` into ``ack``, so during a core reset every pending request is
+answered at once with PSLVERR and has no effect, and after the reset both
+toggles agree whatever their value at power-up. A request that arrives after
+the core reset has ended is applied. An access that starts while ``rdy`` is
+low waits up to 16 APB cycles and then ends with PSLVERR without a request.
+An access that starts within that wait after the reset ends is applied
+normally, so an access in the first APB cycle after a core reset completes.
 
-An APB reset alone drops ``req`` and raises ``hold``. The core side finishes
-an access already in EXEC, then enters RST and returns to IDLE once ``hold``
-has fallen. The request payload is not reset, so the core applies a request
-that it saw before the reset whole, or not at all, and never twice. The
-register file, the counters and the configuration outputs are untouched.
-An access that starts right after the APB reset waits (PREADY low) until the
-two sides are in step and then completes.
+An APB reset alone clears only the APB state machine and its outputs. A
+request already sent stays pending and is applied once by the core, whole,
+because its payload is held. The next access, even one set up in the first
+APB cycle after the reset, waits with PREADY low until that request has been
+answered and then completes. Any number of APB resets in a row leaves at
+most one request pending, so no access is applied twice or acknowledged by
+the answer to another. The register file, the counters and the
+configuration outputs are untouched.
+
+Note that ``req`` has no reset value. Silicon and two-state simulation need
+none, but a four-state simulation holds it at X until it is given a value.
 
 4 Register behaviour
 ====================
@@ -183,6 +191,11 @@ depends on a reset use a direct bus driver in the same file.
    ``test_apb_reset``          APB reset at each point of an access, the abandoned access
                                whole or absent, counters running on, an access set up in
                                the first APB cycle after the reset
+   ``test_apb_reset_pair``     two APB resets a few APB cycles apart cutting an access, then
+                               two SNAPSHOT writes, each applied once before its PREADY;
+                               an access cut in its setup phase has no effect
+   ``test_apb_reset_startup``  APB resets close together as the core leaves its reset, then
+                               two SNAPSHOT writes without PSLVERR, each applied once
    ``test_regs_header``        the C header against the register map
    ==========================  ===========================================================
 

@@ -655,6 +655,114 @@ async def test_apb_reset(dut):
     assert used == exp[0]["slot_used"] and used > 100
 
 
+@cocotb.test()
+async def test_apb_reset_pair(dut):
+    """Two APB resets a few APB cycles apart cut an access, then two SNAPSHOT
+    writes follow at once: each of them is applied exactly once before its
+    PREADY, and the cut access is applied whole once or, when the reset came
+    in its setup phase, not at all."""
+    b = await setup(dut)
+    fields = [{"slot_used": 1} for _ in range(NUM_CH)]
+    b.stat_gen = iter(lambda: fields, None)
+    await b.write(SYNC, 0x00010101)
+
+    async def apb_reset(cycles):
+        dut.i_presetn.value = 0
+        for _ in range(cycles):
+            await RisingEdge(dut.i_pclk)
+        await FallingEdge(dut.i_pclk)
+        dut.i_presetn.value = 1
+
+    async def snapshot_once(label):
+        before = len(b.snap_edges)
+        res = await raw_access(dut, True, SNAPSHOT, 1, settle=False)
+        assert res == (0, 0), f"{label}: {res}"
+        applied = len(b.snap_edges) - before
+        assert applied == 1, f"{label}: applied {applied} times by its PREADY"
+
+    cases = 0
+    for delay in range(4):
+        for gap in (1, 2, 4):
+            for first, second in ((1, 1), (2, 1), (1, 3)):
+                label = f"delay {delay} gap {gap} resets {first}/{second}"
+                await b.write(SCALE, 0x1111)
+                snaps_before = len(b.snap_edges)
+
+                def abort(n, delay=delay):
+                    return n == delay
+
+                res = await raw_access(dut, True, SCALE, 0xABCD, abort=abort)
+                assert res is None, f"{label}: access ended before the reset {res}"
+                await apb_reset(first)
+                for _ in range(gap):
+                    await RisingEdge(dut.i_pclk)
+                await FallingEdge(dut.i_pclk)
+                await apb_reset(second)
+
+                await snapshot_once(f"{label}, first access")
+                await FallingEdge(dut.i_pclk)
+                await snapshot_once(f"{label}, second access")
+                assert len(b.snap_edges) - snaps_before == 2, label
+
+                scale = await b.read(SCALE)
+                if delay == 0:
+                    assert scale == 0x1111, f"{label}: access cut in setup applied, SCALE {scale:#x}"
+                else:
+                    assert scale in (0x1111, 0xABCD), f"{label}: SCALE {scale:#x}"
+                assert await b.read(SYNC) == 0x00010101, label
+                cases += 1
+
+    assert cases == 36
+
+
+@cocotb.test()
+async def test_apb_reset_startup(dut):
+    """APB resets close together while the core leaves its own reset, then
+    two SNAPSHOT writes set up at once: both complete without PSLVERR and
+    each is applied exactly once before its PREADY."""
+    b = await setup(dut)
+
+    async def apb_pulse(cycles):
+        await FallingEdge(dut.i_pclk)
+        dut.i_presetn.value = 0
+        for _ in range(cycles):
+            await RisingEdge(dut.i_pclk)
+        await FallingEdge(dut.i_pclk)
+        dut.i_presetn.value = 1
+
+    cases = 0
+    for offset in range(7):
+        for gap in (1, 2, 3, 4):
+            label = f"offset {offset} gap {gap}"
+            dut.i_rst_n.value = 0
+            dut.i_presetn.value = 0
+            for _ in range(8):
+                await RisingEdge(dut.i_pclk)
+            await FallingEdge(dut.i_pclk)
+            dut.i_presetn.value = 1
+            await RisingEdge(dut.i_clk)
+            dut.i_rst_n.value = 1
+            for _ in range(offset):
+                await RisingEdge(dut.i_clk)
+            await apb_pulse(1)
+            for _ in range(gap):
+                await RisingEdge(dut.i_pclk)
+            await apb_pulse(1)
+
+            for access in ("first", "second"):
+                before = len(b.snap_edges)
+                res = await raw_access(dut, True, SNAPSHOT, 1, settle=access == "second")
+                assert res == (0, 0), f"{label}, {access} access: {res}"
+                applied = len(b.snap_edges) - before
+                assert applied == 1, f"{label}, {access} access: applied {applied} times by its PREADY"
+            for _ in range(40):
+                await RisingEdge(dut.i_clk)
+            assert len(b.snap_edges) - before == 1, f"{label}: a late application"
+            cases += 1
+
+    assert cases == 28
+
+
 # -----------------------------------------------------------------------------
 # Runner
 # -----------------------------------------------------------------------------
