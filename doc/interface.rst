@@ -183,4 +183,7 @@ below.
    crossing update and own clear, one codeword      clear, then XOR; the issue rule keeps them apart
    lending and the owner, one pool cycle            the owner issues if it can
    APB access during core reset                     PSLVERR, no effect
+   APB reset during an access                       abandoned on the APB side; a request that has already
+                                                    crossed is applied once by the core after the reset
+   APB access while an earlier request is pending   PREADY waits until the core has answered it
    ===============================================  =========================================================
