@@ -50,6 +50,13 @@ module asb_flip_merge
   localparam int CHX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
   localparam int REC_W = $bits(rec_t);
 
+  // Every use of a channel index goes through chx. The single-channel build
+  // keeps a one-bit index, which would else reach past its one-entry arrays
+  // where the netlist may return any value.
+  function automatic logic [CHX_W-1:0] chx(logic [CHX_W-1:0] ch);
+    chx = (NUM_CH == 1) ? '0 : ch;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Channel shares of the result space and of the column vectors
   // ---------------------------------------------------------------------------
@@ -97,7 +104,7 @@ module asb_flip_merge
   logic [RS_W-1:0]   arr_idx;
 
   assign arr_ch  = CHX_W'(i_rec.iss.ch);
-  assign arr_idx = rs_base[arr_ch] + rs_tail_r[arr_ch];
+  assign arr_idx = rs_base[chx(arr_ch)] + rs_tail_r[chx(arr_ch)];
 
   // prefetch read
   logic              rd_en;
@@ -137,9 +144,9 @@ module asb_flip_merge
   logic             work_new;
 
   always_comb begin
-    nxt_ok = nxt_valid_r && !cur_valid_r && rs_any_r[nxt_ch_r]
-             && (rs_head_r[nxt_ch_r] == nxt_rel_r);
-    arr_ok = i_rec_valid && !cur_valid_r && !nxt_ok && !rs_any_r[arr_ch];
+    nxt_ok = nxt_valid_r && !cur_valid_r && rs_any_r[chx(nxt_ch_r)]
+             && (rs_head_r[chx(nxt_ch_r)] == nxt_rel_r);
+    arr_ok = i_rec_valid && !cur_valid_r && !nxt_ok && !rs_any_r[chx(arr_ch)];
     work_valid = cur_valid_r || nxt_ok || arr_ok;
     work_new   = !cur_valid_r;
     if (cur_valid_r) begin
@@ -211,13 +218,13 @@ module asb_flip_merge
   logic [CV_W-1:0]   cv_use;
 
   always_comb begin
-    live    = work_valid && (work.iss.epoch == i_epoch[m]);
-    pf      = init_r[m] ? pflip_r[m] : work.fv;
-    pt      = init_r[m] ? ptog_r[m] : work.tv;
-    cv_need = work.has_col && !cv_asg_r[m];
-    cv_ok   = !work.has_col || cv_asg_r[m] || (cv_cnt_r[m] < cv_size[m]);
+    live    = work_valid && (work.iss.epoch == i_epoch[chx(m)]);
+    pf      = init_r[chx(m)] ? pflip_r[chx(m)] : work.fv;
+    pt      = init_r[chx(m)] ? ptog_r[chx(m)] : work.tv;
+    cv_need = work.has_col && !cv_asg_r[chx(m)];
+    cv_ok   = !work.has_col || cv_asg_r[chx(m)] || (cv_cnt_r[chx(m)] < cv_size[chx(m)]);
     cv_alloc = live && cv_need && cv_ok;
-    cv_use  = cv_asg_r[m] ? cv_idx_r[m] : (cv_base[m] + cv_tail_r[m]);
+    cv_use  = cv_asg_r[chx(m)] ? cv_idx_r[chx(m)] : (cv_base[chx(m)] + cv_tail_r[chx(m)]);
   end
 
   // ---------------------------------------------------------------------------
@@ -241,8 +248,8 @@ module asb_flip_merge
       .i_pend     (pf),
       .i_flip     (work.flip),
       .i_tog_pend (pt[b]),
-      .i_tog_room (i_tog_room[b][m]),
-      .i_syn_room (i_syn_room[b][m]),
+      .i_tog_room (i_tog_room[b][chx(m)]),
+      .i_syn_room (i_syn_room[b][chx(m)]),
       .o_push_tog (sel_tog[b]),
       .o_push     (sel_push[b]),
       .o_key      (sel_key[b]),
@@ -254,7 +261,7 @@ module asb_flip_merge
     );
   end
 
-  assign o_rsv_ch = ch_t'(m);
+  assign o_rsv_ch = ch_t'(chx(m));
 
   logic [FLIPS-1:0]      pf_nxt;
   logic [POOL_LANES-1:0] pt_nxt;
@@ -284,7 +291,7 @@ module asb_flip_merge
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
-      if (work_valid && (m == CHX_W'(c))) begin
+      if (work_valid && (chx(m) == CHX_W'(c))) begin
         cand[c]     = rs_more_r[c];
         cand_rel[c] = rs_inc(rs_head_r[c], rs_size[c]);
       end else begin
@@ -297,19 +304,19 @@ module asb_flip_merge
     rd_en     = 1'b0;
     pick      = '0;
     pick_lend = 1'b0;
-    if ((int'(owner) < NUM_CH) && cand[CHX_W'(owner)]) begin
+    if ((int'(owner) < NUM_CH) && cand[chx(CHX_W'(owner))]) begin
       rd_en = 1'b1;
       pick  = CHX_W'(owner);
     end else begin
       for (int k = NUM_CH - 1; k >= 0; k--) begin
-        if (cand[CHX_W'(ring_add(32'(rr_r), k, NUM_CH))]) begin
+        if (cand[chx(CHX_W'(ring_add(32'(rr_r), k, NUM_CH)))]) begin
           rd_en     = 1'b1;
           pick      = CHX_W'(ring_add(32'(rr_r), k, NUM_CH));
           pick_lend = 1'b1;
         end
       end
     end
-    rd_idx = cand_idx[pick];
+    rd_idx = cand_idx[chx(pick)];
   end
 
   // ---------------------------------------------------------------------------
@@ -317,7 +324,7 @@ module asb_flip_merge
   // ---------------------------------------------------------------------------
   logic [RS_W-1:0] head_idx;
 
-  assign head_idx = rs_base[m] + rs_head_r[m];
+  assign head_idx = rs_base[chx(m)] + rs_head_r[chx(m)];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -341,8 +348,8 @@ module asb_flip_merge
     end else begin
       // arrivals
       if (i_rec_valid) begin
-        rs_tail_r[arr_ch]   <= rs_inc(rs_tail_r[arr_ch], rs_size[arr_ch]);
-        st_valid_r[arr_idx] <= 1'b1;
+        rs_tail_r[chx(arr_ch)] <= rs_inc(rs_tail_r[chx(arr_ch)], rs_size[chx(arr_ch)]);
+        st_valid_r[arr_idx]    <= 1'b1;
       end
       // The end of a merge is known last in the cycle. It is taken off the
       // count one cycle late and only selects between flags formed ahead.
@@ -350,8 +357,8 @@ module asb_flip_merge
         logic [RS_W:0] cnt_arr;
         logic          end_c;
         cnt_arr = rs_cnt_r[c] - (RS_W+1)'(rs_end_r[c])
-                  + (RS_W+1)'(i_rec_valid && (arr_ch == CHX_W'(c)));
-        end_c   = done && (m == CHX_W'(c));
+                  + (RS_W+1)'(i_rec_valid && (chx(arr_ch) == CHX_W'(c)));
+        end_c   = done && (chx(m) == CHX_W'(c));
         rs_cnt_r[c]  <= cnt_arr;
         rs_end_r[c]  <= end_c;
         rs_any_r[c]  <= end_c ? (cnt_arr > (RS_W+1)'(1)) : (cnt_arr != '0);
@@ -360,18 +367,18 @@ module asb_flip_merge
 
       // merge progress of the work record
       if (work_valid) begin
-        pflip_r[m] <= pf_nxt;
-        ptog_r[m]  <= pt_nxt;
-        init_r[m]  <= !done;
+        pflip_r[chx(m)] <= pf_nxt;
+        ptog_r[chx(m)]  <= pt_nxt;
+        init_r[chx(m)]  <= !done;
         if (cv_alloc) begin
-          cv_asg_r[m]  <= 1'b1;
-          cv_idx_r[m]  <= cv_use;
-          cv_tail_r[m] <= cv_inc(cv_tail_r[m], cv_size[m]);
+          cv_asg_r[chx(m)]  <= 1'b1;
+          cv_idx_r[chx(m)]  <= cv_use;
+          cv_tail_r[chx(m)] <= cv_inc(cv_tail_r[chx(m)], cv_size[chx(m)]);
         end
         if (done) begin
-          rs_head_r[m]         <= rs_inc(rs_head_r[m], rs_size[m]);
+          rs_head_r[chx(m)]    <= rs_inc(rs_head_r[chx(m)], rs_size[chx(m)]);
           st_valid_r[head_idx] <= 1'b0;
-          cv_asg_r[m]          <= 1'b0;
+          cv_asg_r[chx(m)]     <= 1'b0;
         end
       end
       cur_valid_r <= work_valid && !done && progress;
@@ -390,7 +397,8 @@ module asb_flip_merge
           cv_head_r[c]      <= cv_inc(cv_head_r[c], cv_size[c]);
           cv_done_r[oldest] <= 1'b0;
         end
-        cv_cnt_r[c] <= cv_cnt_r[c] + (CV_W+1)'(cv_alloc && (m == CHX_W'(c))) - (CV_W+1)'(free);
+        cv_cnt_r[c] <= cv_cnt_r[c] + (CV_W+1)'(cv_alloc && (chx(m) == CHX_W'(c)))
+                       - (CV_W+1)'(free);
       end
       if (e3_cv_done) cv_done_r[e3_cv] <= 1'b1;
       for (int b = 0; b < BANKS; b++) begin
@@ -414,13 +422,13 @@ module asb_flip_merge
     if (work_valid && work_new) cur_r <= work;
     if (rd_en) begin
       nxt_ch_r  <= pick;
-      nxt_rel_r <= cand_rel[pick];
+      nxt_rel_r <= cand_rel[chx(pick)];
     end
     if (cv_alloc) cv_data_r[cv_use] <= work.lane_hi;
   end
 
-  assign o_rec_free  = NUM_CH'(done) << m;
-  assign o_rec_stale = NUM_CH'(done && !live) << m;
+  assign o_rec_free  = NUM_CH'(done) << chx(m);
+  assign o_rec_stale = NUM_CH'(done && !live) << chx(m);
 
   // ---------------------------------------------------------------------------
   // Entry formation, one cycle after selection
@@ -443,7 +451,7 @@ module asb_flip_merge
       e3_hi_r     <= work.lane_hi;
       e3_cv_r     <= cv_use;
       e3_last_r   <= done;
-      e3_had_cv_r <= cv_asg_r[m] || cv_alloc;
+      e3_had_cv_r <= cv_asg_r[chx(m)] || cv_alloc;
       e3_tog_r    <= sel_tog;
       e3_push_r   <= sel_push;
       e3_key_r    <= sel_key;
@@ -512,8 +520,8 @@ module asb_flip_merge
     end
   end
 
-  assign o_wr_ch      = ch_t'(e3_ch_r);
-  assign o_wr_cur     = e3_valid_r && e3_cur_r && (e3_stamp_r.epoch == i_epoch[e3_ch_r]);
+  assign o_wr_ch      = ch_t'(chx(e3_ch_r));
+  assign o_wr_cur     = e3_valid_r && e3_cur_r && (e3_stamp_r.epoch == i_epoch[chx(e3_ch_r)]);
   assign o_wr_slot    = e3_slot_r;
   assign o_wr_row_cnt = row_cnt;
   assign o_wr_col_cnt = col_cnt;
@@ -524,18 +532,17 @@ module asb_flip_merge
   always_comb begin
     o_pend = '0;
     for (int i = 0; i < RS_DEPTH; i++) begin
-      if (st_valid_r[i] && (int'(st_ch_r[i]) < NUM_CH)
-          && (st_epoch_r[i] == i_epoch[st_ch_r[i]])) begin
-        if (st_row_r[i]) o_pend[st_ch_r[i]][slot_add(st_slot_r[i], SLOT_W'(1))] = 1'b1;
-        if (st_col_r[i]) o_pend[st_ch_r[i]][slot_sub(st_slot_r[i], SLOT_W'(1))] = 1'b1;
+      if (st_valid_r[i] && (st_epoch_r[i] == i_epoch[chx(st_ch_r[i])])) begin
+        if (st_row_r[i]) o_pend[chx(st_ch_r[i])][slot_add(st_slot_r[i], SLOT_W'(1))] = 1'b1;
+        if (st_col_r[i]) o_pend[chx(st_ch_r[i])][slot_sub(st_slot_r[i], SLOT_W'(1))] = 1'b1;
       end
     end
-    if (i_rec_valid && (i_rec.iss.epoch == i_epoch[arr_ch])) begin
-      if (i_rec.has_row) o_pend[arr_ch][slot_add(i_rec.iss.slot, SLOT_W'(1))] = 1'b1;
-      if (i_rec.has_col) o_pend[arr_ch][slot_sub(i_rec.iss.slot, SLOT_W'(1))] = 1'b1;
+    if (i_rec_valid && (i_rec.iss.epoch == i_epoch[chx(arr_ch)])) begin
+      if (i_rec.has_row) o_pend[chx(arr_ch)][slot_add(i_rec.iss.slot, SLOT_W'(1))] = 1'b1;
+      if (i_rec.has_col) o_pend[chx(arr_ch)][slot_sub(i_rec.iss.slot, SLOT_W'(1))] = 1'b1;
     end
-    if (o_wr_cur && (row_cnt != '0)) o_pend[e3_ch_r][slot_add(e3_slot_r, SLOT_W'(1))] = 1'b1;
-    if (o_wr_cur && (col_cnt != '0)) o_pend[e3_ch_r][slot_sub(e3_slot_r, SLOT_W'(1))] = 1'b1;
+    if (o_wr_cur && (row_cnt != '0)) o_pend[chx(e3_ch_r)][slot_add(e3_slot_r, SLOT_W'(1))] = 1'b1;
+    if (o_wr_cur && (col_cnt != '0)) o_pend[chx(e3_ch_r)][slot_sub(e3_slot_r, SLOT_W'(1))] = 1'b1;
   end
 
   // ---------------------------------------------------------------------------
@@ -558,7 +565,7 @@ module asb_flip_merge
   end
 
   a_rec_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rec_valid |-> (rs_held[arr_ch] < rs_size[arr_ch]));
+    i_rec_valid |-> (rs_held[chx(arr_ch)] < rs_size[chx(arr_ch)]));
 
   // the per-bank drain flags agree with the cleared flip vector
   a_drained : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -566,7 +573,7 @@ module asb_flip_merge
 
   // a prefetched record belongs to the channel whose share it was read from
   a_nxt_ch : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    nxt_ok |-> (CHX_W'(nxt_rec.iss.ch) == nxt_ch_r));
+    nxt_ok |-> (nxt_rec.iss.ch == ch_t'(chx(nxt_ch_r))));
 
   // a pushed key always takes at least one flip with it
   a_progress : assert property (@(posedge i_clk) disable iff (!i_rst_n)
