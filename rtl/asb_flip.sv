@@ -67,6 +67,13 @@ module asb_flip
 
   localparam int CHX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
 
+  // Every use of a channel index goes through chx. The single-channel build
+  // keeps a one-bit index, which would otherwise reach past its one-entry arrays
+  // where the netlist may return any value.
+  function automatic logic [CHX_W-1:0] chx(logic [CHX_W-1:0] ch);
+    chx = (NUM_CH == 1) ? '0 : ch;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Calendar and epoch changes
   // ---------------------------------------------------------------------------
@@ -109,9 +116,9 @@ module asb_flip
   assign res_ch = CHX_W'(i_res_iss.ch);
 
   always_comb begin
-    res_cur  = i_res_valid && (i_res_iss.epoch == i_epoch[res_ch]);
+    res_cur  = i_res_valid && (i_res_iss.epoch == i_epoch[chx(res_ch)]);
     res_live = res_cur && !gen_stale(i_res_iss.sf_cnt, i_res_iss.arr_blk, i_res_iss.slot,
-                                     i_sf_cnt[res_ch], i_arr_blk[res_ch]);
+                                     i_sf_cnt[chx(res_ch)], i_arr_blk[chx(res_ch)]);
     act      = i_res_lane_valid & i_res_accept & ~i_res_fail & ~i_res_reject & {BANKS{res_live}};
 
     rec         = '0;
@@ -310,19 +317,19 @@ module asb_flip
           logic [PEND_W-1:0] p_inc;
           logic [PEND_W-1:0] p_dec;
 
-          inc = i_iss_valid && (CHX_W'(i_iss.ch) == CHX_W'(c)) && (i_iss.slot == SLOT_W'(s))
+          inc = i_iss_valid && (chx(CHX_W'(i_iss.ch)) == CHX_W'(c)) && (i_iss.slot == SLOT_W'(s))
                 && (i_iss.epoch == i_epoch[c]);
-          dec = cnt_valid_r && (cnt_ch_r == CHX_W'(c)) && (cnt_slot_r == SLOT_W'(s))
+          dec = cnt_valid_r && (chx(cnt_ch_r) == CHX_W'(c)) && (cnt_slot_r == SLOT_W'(s))
                 && (cnt_epoch_r == i_epoch[c]);
 
           p_inc = '0;
-          if (wr_cur && (CHX_W'(wr_ch) == CHX_W'(c))) begin
+          if (wr_cur && (chx(CHX_W'(wr_ch)) == CHX_W'(c))) begin
             if (slot_add(wr_slot, SLOT_W'(1)) == SLOT_W'(s)) p_inc += PEND_W'(wr_row_cnt);
             if (slot_sub(wr_slot, SLOT_W'(1)) == SLOT_W'(s)) p_inc += PEND_W'(wr_col_cnt);
           end
           p_dec = '0;
           for (int b = 0; b < BANKS; b++) begin
-            if (dec_valid[b] && (CHX_W'(dec_ch[b]) == CHX_W'(c)) && (dec_slot[b] == SLOT_W'(s))) begin
+            if (dec_valid[b] && (chx(CHX_W'(dec_ch[b])) == CHX_W'(c)) && (dec_slot[b] == SLOT_W'(s))) begin
               p_dec += PEND_W'(1);
             end
           end
@@ -370,8 +377,8 @@ module asb_flip
         logic [RS_W:0] size;
         size = (RS_W+1)'(part_size(map_r, c, NUM_CH, RS_DEPTH));
         n = resv_r[c]
-            + (RS_W+1)'(i_iss_valid && (CHX_W'(i_iss.ch) == CHX_W'(c)))
-            - (RS_W+1)'(i_res_valid && (res_ch == CHX_W'(c)) && !rec_store)
+            + (RS_W+1)'(i_iss_valid && (chx(CHX_W'(i_iss.ch)) == CHX_W'(c)))
+            - (RS_W+1)'(i_res_valid && (chx(res_ch) == CHX_W'(c)) && !rec_store)
             - (RS_W+1)'(rec_free_r[c]);
         resv_r[c]     <= n;
         o_share_ok[c] <= ((RS_W+2)'(n) + (RS_W+2)'(2) <= (RS_W+2)'(size));
@@ -402,7 +409,7 @@ module asb_flip
         logic [STALE_W-1:0] acc;
         logic [5:0]         rej;
         logic [5:0]         fail;
-        add = STALE_W'(i_res_valid && (res_ch == CHX_W'(c)) && !res_live)
+        add = STALE_W'(i_res_valid && (chx(res_ch) == CHX_W'(c)) && !res_live)
               + STALE_W'(rec_stale_r[c]);
         for (int b = 0; b < BANKS; b++) begin
           add += STALE_W'(syn_stale[b][c]) + STALE_W'(tog_stale[b][c]);
@@ -417,8 +424,8 @@ module asb_flip
           rej  += 6'(i_res_lane_valid[l] && i_res_reject[l]);
           fail += 6'(i_res_lane_valid[l] && i_res_fail[l]);
         end
-        o_tail_reject[c] <= (res_cur && (res_ch == CHX_W'(c))) ? rej : '0;
-        o_dec_fail[c]    <= (res_cur && (res_ch == CHX_W'(c))) ? fail : '0;
+        o_tail_reject[c] <= (res_cur && (chx(res_ch) == CHX_W'(c))) ? rej : '0;
+        o_dec_fail[c]    <= (res_cur && (chx(res_ch) == CHX_W'(c))) ? fail : '0;
       end
     end
   end
@@ -447,7 +454,7 @@ module asb_flip
 
     // a recycled target slot is a design fault; epoch discards are expected
     a_gen_stale : assert property (@(posedge i_clk) disable iff (!i_rst_n || stale_ok)
-      !(i_res_valid && res_cur && !res_live && (res_ch == CHX_W'(c))));
+      !(i_res_valid && res_cur && !res_live && (chx(res_ch) == CHX_W'(c))));
   end
 
   a_one_result : assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -51,7 +51,7 @@ module asb_flip_merge
   localparam int REC_W = $bits(rec_t);
 
   // Every use of a channel index goes through chx. The single-channel build
-  // keeps a one-bit index, which would else reach past its one-entry arrays
+  // keeps a one-bit index, which would otherwise reach past its one-entry arrays
   // where the netlist may return any value.
   function automatic logic [CHX_W-1:0] chx(logic [CHX_W-1:0] ch);
     chx = (NUM_CH == 1) ? '0 : ch;

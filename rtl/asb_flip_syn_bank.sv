@@ -42,6 +42,13 @@ module asb_flip_syn_bank
 
   localparam int CHX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
 
+  // Every use of a channel index goes through chx. The single-channel build
+  // keeps a one-bit index, which would otherwise reach past its one-entry arrays
+  // where the netlist may return any value.
+  function automatic logic [CHX_W-1:0] chx(logic [CHX_W-1:0] ch);
+    chx = (NUM_CH == 1) ? '0 : ch;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Channel shares
   // ---------------------------------------------------------------------------
@@ -95,30 +102,30 @@ module asb_flip_syn_bank
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
-      avail[c] = (cnt_r[c] != '0) || (i_wr[0] && (CHX_W'(i_wr_ch) == CHX_W'(c)));
+      avail[c] = (cnt_r[c] != '0) || (i_wr[0] && (chx(CHX_W'(i_wr_ch)) == CHX_W'(c)));
     end
     owner     = slot_owner(i_map, i_cal);
     sel_valid = 1'b0;
     sel       = '0;
     lend      = 1'b0;
-    if (avail[CHX_W'(owner)] && (int'(owner) < NUM_CH)) begin
+    if (avail[chx(CHX_W'(owner))] && (int'(owner) < NUM_CH)) begin
       sel_valid = 1'b1;
       sel       = CHX_W'(owner);
     end else begin
       for (int k = NUM_CH - 1; k >= 0; k--) begin
-        if (avail[CHX_W'(ring_add(32'(rr_r), k, NUM_CH))]) begin
+        if (avail[chx(CHX_W'(ring_add(32'(rr_r), k, NUM_CH)))]) begin
           sel_valid = 1'b1;
           sel       = CHX_W'(ring_add(32'(rr_r), k, NUM_CH));
           lend      = 1'b1;
         end
       end
     end
-    bypass  = sel_valid && (cnt_r[sel] == '0);
-    pop_idx = base[sel] + head_r[sel];
+    bypass  = sel_valid && (cnt_r[chx(sel)] == '0);
+    pop_idx = base[chx(sel)] + head_r[chx(sel)];
     pop_ent = bypass ? i_wr_ent[0] : ent_r[pop_idx];
 
-    pop_cur  = (pop_ent.stamp.epoch == i_epoch[sel]);
-    pop_live = pop_cur && !gen_stale(pop_ent.stamp.sf_cnt, pop_ent.stamp.arr_blk, pop_ent.slot, i_sf_cnt[sel], i_arr_blk[sel]);
+    pop_cur  = (pop_ent.stamp.epoch == i_epoch[chx(sel)]);
+    pop_live = pop_cur && !gen_stale(pop_ent.stamp.sf_cnt, pop_ent.stamp.arr_blk, pop_ent.slot, i_sf_cnt[chx(sel)], i_arr_blk[chx(sel)]);
     pop_ok   = sel_valid && pop_live;
   end
 
@@ -131,7 +138,7 @@ module asb_flip_syn_bank
 
   always_comb begin
     wch = CHX_W'(i_wr_ch);
-    if (bypass && (sel == wch)) begin
+    if (bypass && (chx(sel) == chx(wch))) begin
       wr_q     = {1'b0, i_wr[1]};
       wr_q_ent = {i_wr_ent[1], i_wr_ent[1]};
     end else begin
@@ -156,7 +163,7 @@ module asb_flip_syn_bank
         used_n = used_r[c];
         tail_n = tail_r[c];
         if (i_rsv_ch == ch_t'(c)) used_n = used_n + QCNT_W'(i_rsv);
-        if (sel_valid && (sel == CHX_W'(c))) begin
+        if (sel_valid && (chx(sel) == CHX_W'(c))) begin
           used_n = used_n - 1'b1;
           if (!bypass) begin
             cnt_n       = cnt_n - 1'b1;
@@ -181,11 +188,11 @@ module asb_flip_syn_bank
 
   always_ff @(posedge i_clk) begin
     logic [Q_W-1:0] t;
-    t = tail_r[wch];
+    t = tail_r[chx(wch)];
     for (int p = 0; p < WR_PORTS; p++) begin
       if (wr_q[p]) begin
-        ent_r[base[wch] + t] <= wr_q_ent[p];
-        t = wrap_inc(t, size[wch]);
+        ent_r[base[chx(wch)] + t] <= wr_q_ent[p];
+        t = wrap_inc(t, size[chx(wch)]);
       end
     end
   end
@@ -202,10 +209,10 @@ module asb_flip_syn_bank
 
   always_comb begin
     held_ch    = CHX_W'(o_upd_ch);
-    held_cur   = (upd_stamp_r.epoch == i_epoch[held_ch]);
+    held_cur   = (upd_stamp_r.epoch == i_epoch[chx(held_ch)]);
     held_stale = upd_r && (!held_cur
                            || gen_stale(upd_stamp_r.sf_cnt, upd_stamp_r.arr_blk, o_upd_slot,
-                                        i_sf_cnt[held_ch], i_arr_blk[held_ch]));
+                                        i_sf_cnt[chx(held_ch)], i_arr_blk[chx(held_ch)]));
   end
 
   assign o_upd_valid = upd_r && !held_stale;
@@ -219,8 +226,8 @@ module asb_flip_syn_bank
       upd_r       <= pop_ok;
       o_dec_valid <= sel_valid && pop_cur;
       for (int c = 0; c < NUM_CH; c++) begin
-        o_stale[c] <= 2'(held_stale && (held_ch == CHX_W'(c)))
-                      + 2'(sel_valid && !pop_live && (sel == CHX_W'(c)));
+        o_stale[c] <= 2'(held_stale && (chx(held_ch) == CHX_W'(c)))
+                      + 2'(sel_valid && !pop_live && (chx(sel) == CHX_W'(c)));
       end
     end
   end

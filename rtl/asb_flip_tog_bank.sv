@@ -44,6 +44,13 @@ module asb_flip_tog_bank
 
   localparam int CHX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
 
+  // Every use of a channel index goes through chx. The single-channel build
+  // keeps a one-bit index, which would otherwise reach past its one-entry arrays
+  // where the netlist may return any value.
+  function automatic logic [CHX_W-1:0] chx(logic [CHX_W-1:0] ch);
+    chx = (NUM_CH == 1) ? '0 : ch;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Channel shares
   // ---------------------------------------------------------------------------
@@ -106,10 +113,10 @@ module asb_flip_tog_bank
 
   always_comb begin
     held_ch    = CHX_W'(o_tog_ch);
-    held_cur   = (req_stamp_r.epoch == i_epoch[held_ch]);
+    held_cur   = (req_stamp_r.epoch == i_epoch[chx(held_ch)]);
     held_stale = req_r && (!held_cur
                            || gen_stale(req_stamp_r.sf_cnt, req_stamp_r.arr_blk, o_tog_slot,
-                                        i_sf_cnt[held_ch], i_arr_blk[held_ch]));
+                                        i_sf_cnt[chx(held_ch)], i_arr_blk[chx(held_ch)]));
   end
 
   assign o_tog_valid = req_r && !held_stale;
@@ -120,22 +127,22 @@ module asb_flip_tog_bank
     sel_valid = 1'b0;
     sel       = '0;
     lend      = 1'b0;
-    if ((int'(owner) < NUM_CH) && (cnt_r[CHX_W'(owner)] != '0)) begin
+    if ((int'(owner) < NUM_CH) && (cnt_r[chx(CHX_W'(owner))] != '0)) begin
       sel_valid = load;
       sel       = CHX_W'(owner);
     end else begin
       for (int k = NUM_CH - 1; k >= 0; k--) begin
-        if (cnt_r[CHX_W'(ring_add(32'(rr_r), k, NUM_CH))] != '0) begin
+        if (cnt_r[chx(CHX_W'(ring_add(32'(rr_r), k, NUM_CH)))] != '0) begin
           sel_valid = load;
           sel       = CHX_W'(ring_add(32'(rr_r), k, NUM_CH));
           lend      = load;
         end
       end
     end
-    pop_idx  = base[sel] + head_r[sel];
+    pop_idx  = base[chx(sel)] + head_r[chx(sel)];
     pop_ent  = ent_r[pop_idx];
-    pop_cur  = (pop_ent.stamp.epoch == i_epoch[sel]);
-    pop_live = pop_cur && !gen_stale(pop_ent.stamp.sf_cnt, pop_ent.stamp.arr_blk, pop_ent.slot, i_sf_cnt[sel], i_arr_blk[sel]);
+    pop_cur  = (pop_ent.stamp.epoch == i_epoch[chx(sel)]);
+    pop_live = pop_cur && !gen_stale(pop_ent.stamp.sf_cnt, pop_ent.stamp.arr_blk, pop_ent.slot, i_sf_cnt[chx(sel)], i_arr_blk[chx(sel)]);
   end
 
   assign o_cv_pop     = sel_valid && pop_ent.lanes;
@@ -172,7 +179,7 @@ module asb_flip_tog_bank
         used_n = used_r[c];
         tail_n = tail_r[c];
         if (i_rsv_ch == ch_t'(c)) used_n = used_n + QCNT_W'(i_rsv);
-        if (sel_valid && (sel == CHX_W'(c))) begin
+        if (sel_valid && (chx(sel) == CHX_W'(c))) begin
           used_n     = used_n - 1'b1;
           cnt_n      = cnt_n - 1'b1;
           head_r[c] <= wrap_inc(head_r[c], size[c]);
@@ -196,11 +203,11 @@ module asb_flip_tog_bank
 
   always_ff @(posedge i_clk) begin
     logic [Q_W-1:0] t;
-    t = tail_r[wch];
+    t = tail_r[chx(wch)];
     for (int p = 0; p < WR_PORTS; p++) begin
       if (i_wr[p]) begin
-        ent_r[base[wch] + t] <= i_wr_ent[p];
-        t = wrap_inc(t, size[wch]);
+        ent_r[base[chx(wch)] + t] <= i_wr_ent[p];
+        t = wrap_inc(t, size[chx(wch)]);
       end
     end
   end
@@ -215,8 +222,8 @@ module asb_flip_tog_bank
     end else begin
       if (load) req_r <= sel_valid && pop_live;
       for (int c = 0; c < NUM_CH; c++) begin
-        o_stale[c] <= 2'(held_stale && (held_ch == CHX_W'(c)))
-                      + 2'(sel_valid && !pop_live && (sel == CHX_W'(c)));
+        o_stale[c] <= 2'(held_stale && (chx(held_ch) == CHX_W'(c)))
+                      + 2'(sel_valid && !pop_live && (chx(sel) == CHX_W'(c)));
       end
     end
   end
