@@ -203,7 +203,7 @@ but was not taken, for that margin.
 8 Verification
 ==============
 
-``dv/unit/bch_pool/test_bch_pool.py`` runs under cocotb on Verilator. galois
+``dv/unit/bch_pool/test_bch_pool.py`` runs under cocotb in a Verilator-compatible build. galois
 builds BCH(1023,993) over GF(2^10) with ``x^10 + x^3 + 1``, and the test
 checks that its generator equals ``BCH_GEN``. Shortened codewords come from
 the galois encoder, errors are added to them, and the syndromes are computed

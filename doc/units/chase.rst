@@ -145,7 +145,7 @@ has a latency of 2 cycles. A word changes in at most one bit, which
 specification. Its word decoder builds each test pattern, decodes it by the
 SEC-DED table and counts the metric over the differing bits, and an array
 form of the same rule, checked against it, serves the BER runs.
-``dv/unit/chase/test_chase.py`` runs both builds, each in its own Verilator
+``dv/unit/chase/test_chase.py`` runs both builds, each in its own Verilator-compatible
 build, from a random initial state with assertions on, and compares
 ``o_info``, ``o_prefec`` and ``o_tag`` in every valid cycle, bit for bit,
 with gaps of ``i_valid`` carrying random data between them.

@@ -164,7 +164,7 @@ cycle for cycle. ``o_irq`` is registered from ``|(INT_STATUS & INT_ENABLE)``.
 7 Verification
 ==============
 
-``dv/unit/csr/test_csr.py`` runs under cocotb on Verilator, with an
+``dv/unit/csr/test_csr.py`` runs under cocotb in a Verilator-compatible build, with an
 ``ApbMaster`` of cocotbext-apb, for a full build (four channels, APB clock
 7.3 ns against a 2.5 ns core clock) and a single-channel build without
 scheduler, Chase or histograms (APB clock 1.9 ns). Accesses whose outcome

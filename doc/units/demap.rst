@@ -72,7 +72,7 @@ is low.
 4 Verification
 ==============
 
-``dv/unit/demap/test_demap.py`` drives the unit in Verilator under cocotb
+``dv/unit/demap/test_demap.py`` drives the unit under cocotb in a Verilator-compatible build
 from a random initial state, with assertions on, and compares every LLR of
 every valid cycle with a Python implementation of the formula.
 

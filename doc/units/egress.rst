@@ -184,7 +184,7 @@ The unit checks the following in simulation.
 9 Verification
 ==============
 
-``dv/unit/egress/test_egress.py`` runs under cocotb on Verilator for the
+``dv/unit/egress/test_egress.py`` runs under cocotb in a Verilator-compatible build for the
 four-channel and the single-channel builds. ``egress_model.py`` holds a model
 written from the specification: the row emission schedule, the scrambler as
 a stepped generator, overhead removal, packet assembly and the launch rule.

@@ -235,13 +235,13 @@ The latencies are listed below.
 8 Verification
 ==============
 
-The unit testbench (``dv/unit/tx``) runs under Verilator and cocotb, with
+The unit testbench (``dv/unit/tx``) runs under cocotb in a Verilator-compatible build, with
 a cocotbext-axi stream source driving the client stream, assertions on and
 every register started from a random value. ``run_tx.py`` builds the
 testbench into ``build/tx`` and runs the tests (``--num-ch 1`` for the
 single-400G build), and pytest reaches both builds through ``test_tx_4ch``
 and ``test_tx_1ch``. Only the ports of the testbench top are visible to
-cocotb, because full visibility slows Verilator by an order of magnitude. The reference model ``txmodel.py`` is written from the
+cocotb, because full visibility slows the simulation by an order of magnitude. The reference model ``txmodel.py`` is written from the
 specification: it frames, scrambles, encodes the staircase by polynomial
 long division, interleaves, Hamming-encodes and maps. The client drives
 beats by ``o_space`` and checks that ``o_tready`` follows it.
