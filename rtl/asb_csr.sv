@@ -422,7 +422,8 @@ module asb_csr
 
   // the response is stable while its acknowledge is waiting on the APB side
   property p_resp_stable;
-    @(posedge i_clk) !pending && $past(!pending) |-> $stable({resp_rdata_r, resp_err_r});
+    @(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) && !pending && $past(!pending) |-> $stable({resp_rdata_r, resp_err_r});
   endproperty
   a_resp_stable: assert property (p_resp_stable);
 
