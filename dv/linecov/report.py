@@ -47,6 +47,9 @@ class CoverageError(Exception):
 # -----------------------------------------------------------------------------
 # Coverage data
 # -----------------------------------------------------------------------------
+HIER_COPY = re.compile(rb"\x01f\x02V\w+/([^\x01/]+\.sv)")
+
+
 def parse_dat(path):
     """Points of one coverage file as (keys, count) pairs."""
     lines = path.read_text(errors="strict").splitlines()
@@ -327,6 +330,19 @@ def report(opts):
     for path in runs:
         if not parse_dat(path):
             raise CoverageError(f"{path}: no coverage points")
+
+    # a hierarchical block names its source by the copy in its own build
+    # folder (Vasb_bch_lane/asb_bch_lane.sv), so such names are mapped back
+    normal = build / "normalized"
+    shutil.rmtree(normal, ignore_errors=True)
+    normal.mkdir(parents=True)
+    fixed = []
+    for k, path in enumerate(runs):
+        data = HIER_COPY.sub(lambda m: b"\x01f\x02" + str(rtl / m.group(1).decode()).encode(),
+                             path.read_bytes())
+        fixed.append(normal / f"{k:03d}_{path.name}")
+        fixed[-1].write_bytes(data)
+    runs = fixed
 
     # merge, lcov and annotation
     merged = build / "merged.dat"
