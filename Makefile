@@ -19,7 +19,7 @@ export PIP_CACHE_DIR := $(CURDIR)/$(BUILD_DIR)/pip-cache
 .PHONY: ci lint test elab coverage formal mutants synth pnr test-long venv clean
 
 # per-landing checks
-ci: lint test elab mutants
+ci: lint test elab mutants formal coverage
 
 venv: $(VENV)/.stamp
 
