@@ -63,6 +63,10 @@ The open items of the receive path are listed below.
    K11   When the lowest marker candidate of a cycle names a         The aligner takes only the lowest candidate per cycle.
          channel in receive soft reset, a valid higher candidate in
          the same cycle is ignored.
+   K12   After a reset a transmit channel sends unscrambled          The scrambler covers the rows of a superframe, and the
+         constant symbols until its first superframe starts (42,240  cycles before the first superframe carry no row. The
+         symbols with an idle client in 1x400G, measured by the tx   Specification, section Scrambler, does not cover them.
+         unit test ``idle_client_line``).
    ====  ==========================================================  ============================================================
 
 3 Verification
@@ -75,10 +79,12 @@ The open items of the testbenches and checks are listed below.
    ====  ==========================================================  ============================================================
    ID    Issue                                                       Reason
    ====  ==========================================================  ============================================================
-   K20   The zero-drop, isolation and fairness targets are measured  ``make test-long`` (300 blocks per channel) has not been run.
-         at 12 blocks per channel by ``make test``.
-   K21   ``make ci`` exceeds the ten-minute aim.                     Lint of four builds, the unit and top-level tests and the
-                                                                     fault-injection runs take about 20 minutes on 8 cores.
+   K20   The zero-drop, isolation and fairness targets are measured  ``make test-long`` (300 blocks per channel, every map) has
+         at 12 blocks per channel, the zero-drop target in 1x400G    not been run.
+         only, by ``make test``.
+   K21   ``make ci`` exceeds the half-hour aim.                     Lint of four builds, the unit, model and top-level tests,
+                                                                     elaboration, the fault-injection runs, the proofs and the
+                                                                     coverage builds take about TBD minutes on 8 cores.
    K22   The invariant checkers never met a group with an operation  No run had an operation in flight at a block event, so that
          in flight at a block event.                                 exclusion is tested in Python only.
    K23   The program-finished invariant reads the scheduler's own    A scheduler that marks itself finished early is not caught.
@@ -93,7 +99,51 @@ The open items of the testbenches and checks are listed below.
          without Chase and without the scheduler were not measured.
    K27   The transmit underrun path is reached only in the tx unit   The top-level transmit tests keep the client ahead of the
          test.                                                       line.
-   K28   Line and branch coverage is not part of ``make ci``.        Coverage needs the real Verilator, whose build of the whole
-                                                                     block takes over 30 minutes. ``make coverage`` runs the
-                                                                     unit testbenches only and was not run in full.
+   K28   The service order of the syndrome banks is not checked by   A syndrome bank has no ready input, so the backlog that
+         a unit test (the toggle banks' order is).                   makes the expected order certain cannot be set up.
+   K29   Coverage is measured on the unit testbenches only, the      The real Verilator's build of the whole block takes over 30
+         decoder pool reaches 71.1% of its lines (its lanes are      minutes. A hierarchical block is instrumented only in part.
+         hierarchical blocks), and the coverage report does not      The cover points are asserted by the top-level tests that
+         count the test plan's cover points.                         aim at them, not counted by ``make coverage``.
+   K30   Two faults of the fault-injection table are waived as       M09 was shown equivalent by trace comparison only, without
+         equivalent (M09, M31).                                      an eqy proof. M31 was proved by eqy on the changed partition.
+   ====  ==========================================================  ============================================================
+
+4 Implementation
+================
+
+The open items of synthesis, layout and the formal proofs are listed below.
+
+.. table:: Implementation issues
+
+   ====  ==========================================================  ============================================================
+   ID    Issue                                                       Reason
+   ====  ==========================================================  ============================================================
+   K40   ``make pnr`` lays out the demapper and the decoder pool at  The other units were not taken through layout in the time
+         4 lanes only.                                               available. Their timing figures are synthesis estimates of
+                                                                     unit runs outside the make targets (asb_flip +4 ps, asb_sched
+                                                                     +20 to +40 ps, asb_frm_rx +202 ps at the slow corner).
+   K41   ``make synth`` of the full-size design has not been run.    Not run in the time available.
+   K42   The synthesized netlist has not passed a top-level test,    Gate-level simulation was not run.
+         and leaving reset from X has not been checked on it.
+   K43   The demapper layout adds 80,247 hold-repair buffers (7,351  The minimum input and output delays are measured from the
+         of 26,757 um2 of cell area).                                ideal clock, which gives 5,152 hold violations at clock
+                                                                     tree synthesis (worst -259.7 ps) before repair.
+   K44   Hold through the A input of XOR2 and XNOR2 (x1, x2) is      The fast-corner library has no A to Y arc for these cells
+         not checked at the fast corner (5,098 demapper and 580      (STA-1122).
+         pool cells).
+   K45   The equivalence check compares registers free, in mode      Synthesis merges constant and duplicate registers, and a
+         ``replace``, with no clock-crossing sign-off.               one-to-one pairing ends undecided.
+   K46   The ``flip_syn`` proof is bounded at depth 16.              Depth 20 did not finish in 600 s with any engine tried.
+   K47   The access completion bound of the register crossing is     It fails unbounded, and the specification gives no bound.
+         proved only to depth 128 (csr ``steady``).
+   K48   The formal properties are not also run as concurrent SVA    Not done in the time available.
+         in the simulator.
+   K49   The APB request toggle of the register crossing has no      Neither reset can set it safely while the other domain
+         reset, so a four-state or gate-level simulation stalls the  runs. Silicon and two-state simulation are not affected.
+         crossing at X.
+   K50   An APB access waits with PREADY low while an earlier        If the core clock is stopped it never completes.
+         request is unanswered.
+   K51   The single-channel build of asb_flip meets 2.5 ns with +6   Synthesis estimate of the unit before the queue banks' index
+         ps, down from +17 ps.                                       mapping; the four-channel build is unchanged at +4 ps.
    ====  ==========================================================  ============================================================

@@ -49,8 +49,9 @@ and `rtl/asb_no_hist.f` select the four shipped builds.
 
 ## Running
 
-The test command is `make ci`. It runs `lint`, `test`, `elab` and `mutants`,
-needs Verilator, slang and Python 3.11 or later, and creates a virtual
+The test command is `make ci`. It runs `lint`, `test`, `elab`, `mutants`,
+`formal` and `coverage`, needs Verilator, slang, SymbiYosys with Yosys and
+Yices, and Python 3.11 or later, and creates a virtual
 environment in `.venv` from `dv/requirements.txt`. `.ci/run` installs what
 is missing and runs it with an empty home folder. The testbenches are cocotb
 tests; the simulator that runs them, the tools of elaboration, synthesis,
@@ -63,10 +64,12 @@ layout and equivalence, their versions and the steps each runs are given in
 | `test`      | unit, model, invariant and top-level tests, 12 blocks per channel    |
 | `elab`      | elaboration checks for latches, loops and drivers on each build      |
 | `mutants`   | the fault-injection table against each unit's own test               |
+| `formal`    | SymbiYosys proofs of the units at small sizes                        |
+| `coverage`  | line and branch coverage of the unit testbenches, 90% required       |
 | `test-long` | every top-level test on both builds, 300 blocks per channel          |
-| `coverage`  | line and branch coverage of the unit testbenches                     |
 | `synth`     | full-size synthesis                                                  |
-| `pnr`       | unit-by-unit layout at reduced sizes                                 |
+| `pnr`       | layout of `PNR_UNITS` (the demapper, and the pool at 4 lanes)        |
+| `eqcheck`   | equivalence of each routed netlist of `pnr` with its RTL             |
 
 `JOBS` sets the number of parallel test workers (the core count by default).
 `make test` runs the top-level tests marked CI in the test plan; the rest,
@@ -96,6 +99,13 @@ Each figure below was measured by the make target named with it, on seed 1.
 |                                                   | block times                                                      |             |
 | Inner decoder BER within 5% of floating-point     | +2.91%, +0.71%, +2.23% at Es/N0 13.2, 13.9 and 14.4 dB           | `make test` |
 | Chase                                             | (1,071,000, 1,428,000 and 3,094,000 bits, scale set from noise)  |             |
+
+| Layout at 400 MHz, slow and fast corners         | asb_demap: setup +563.0 ps, hold +43.2 ps worst, no DRC          | `make pnr`  |
+|                                                   | asb_bch_pool (4 lanes): setup +364.7 ps, hold +33.5 ps, no DRC   | `make pnr`  |
+| Routed netlist equal to its RTL                   | asb_demap and asb_bch_pool (4 lanes): equivalent                 | `make eqcheck` |
+| Fault injection, 30 one-line faults               | 28 killed by their unit tests, 2 waived as equivalent            | `make mutants` |
+| Formal proofs                                     | 5 proved unbounded or by induction, 3 bounded (depths 16 to 128) | `make formal` |
+| Line and branch coverage of the unit testbenches  | 96.2% of lines, 97.8% of branches                                | `make coverage` |
 
 The other maps of the zero-drop target and the 300-block runs belong to
 `make test-long`, which has not been run. Open items are in
