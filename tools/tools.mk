@@ -15,7 +15,7 @@ ASAP7_MACRO = $(wildcard $(ASAP7_DIR)/lib/NLDM/fakeram7_64x256.lib $(ASAP7_DIR)/
                          $(ASAP7_DIR)/lib/NLDM/fakeregfile_64x64.lib)
 DONT_USE    = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-.PHONY: elab synth pnr eqcheck tools-check layout-check
+.PHONY: elab synth pnr equiv tools-check layout-check
 
 tools-check:
 	@for t in $(GATESYN) verilator slang; do \
@@ -88,7 +88,7 @@ pnr: layout-check
 EQ_BUDGET ?= 3600
 EQ_LIBS    = $(wildcard $(ASAP7_WC)) $(ASAP7_MACRO)
 
-eqcheck: layout-check
+equiv: layout-check
 	@set -e; for u in $(PNR_UNITS); do \
 	  rc=; d=$(BUILD_DIR)/pnr/$$u; e=$$d/eqcheck; net=$$d/$(PNR_BASE)/6_final.v; \
 	  test -f $$net || { echo "eqcheck $$u: no routed netlist, run make pnr first"; exit 1; }; \
