@@ -69,7 +69,7 @@ layout and equivalence, their versions and the steps each runs are given in
 | `test-long` | every top-level test on both builds, 300 blocks per channel          |
 | `synth`     | full-size synthesis                                                  |
 | `pnr`       | layout of `PNR_UNITS` (the demapper, and the pool at 4 lanes)        |
-| `eqcheck`   | equivalence of each routed netlist of `pnr` with its RTL             |
+| `equiv`     | equivalence of each routed netlist of `pnr` with its RTL             |
 
 `JOBS` sets the number of parallel test workers (the core count by default).
 `make test` runs the top-level tests marked CI in the test plan; the rest,
@@ -102,7 +102,7 @@ Each figure below was measured by the make target named with it, on seed 1.
 
 | Layout at 400 MHz, slow and fast corners         | asb_demap: setup +563.0 ps, hold +43.2 ps worst, no DRC          | `make pnr`  |
 |                                                   | asb_bch_pool (4 lanes): setup +364.7 ps, hold +33.5 ps, no DRC   | `make pnr`  |
-| Routed netlist equal to its RTL                   | asb_demap and asb_bch_pool (4 lanes): equivalent                 | `make eqcheck` |
+| Routed netlist equal to its RTL                   | asb_demap and asb_bch_pool (4 lanes): equivalent                 | `make equiv` |
 | Fault injection, 30 one-line faults               | 28 killed by their unit tests, 2 waived as equivalent            | `make mutants` |
 | Formal proofs                                     | 5 proved unbounded or by induction, 3 bounded (depths 16 to 128) | `make formal` |
 | Line and branch coverage of the unit testbenches  | 96.2% of lines, 97.8% of branches                                | `make coverage` |
