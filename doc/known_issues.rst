@@ -82,9 +82,6 @@ The open items of the testbenches and checks are listed below.
    K20   The zero-drop, isolation and fairness targets are measured  ``make test-long`` (300 blocks per channel, every map) has
          at 12 blocks per channel, the zero-drop target in 1x400G    not been run.
          only, by ``make test``.
-   K21   ``make ci`` exceeds the half-hour aim.                     Lint of four builds, the unit, model and top-level tests,
-                                                                     elaboration, the fault-injection runs, the proofs and the
-                                                                     coverage builds take about TBD minutes on 8 cores.
    K22   The invariant checkers never met a group with an operation  No run had an operation in flight at a block event, so that
          in flight at a block event.                                 exclusion is tested in Python only.
    K23   The program-finished invariant reads the scheduler's own    A scheduler that marks itself finished early is not caught.

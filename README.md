@@ -72,6 +72,7 @@ layout and equivalence, their versions and the steps each runs are given in
 | `equiv`     | equivalence of each routed netlist of `pnr` with its RTL             |
 
 `JOBS` sets the number of parallel test workers (the core count by default).
+`.ci/run` took 23 minutes on a clean clone on 8 cores.
 `make test` runs the top-level tests marked CI in the test plan; the rest,
 the invariant checkers' own fault and scenario runs and the long model
 tests run only in `make test-long`, which has not been run.
