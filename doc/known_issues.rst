@@ -79,9 +79,12 @@ The open items of the testbenches and checks are listed below.
    ====  ==========================================================  ============================================================
    ID    Issue                                                       Reason
    ====  ==========================================================  ============================================================
-   K20   The zero-drop, isolation and fairness targets are measured  ``make test-long`` (300 blocks per channel, every map) has
-         at 12 blocks per channel, the zero-drop target in 1x400G    not been run.
-         only, by ``make test``.
+   K20   The isolation and fairness targets are measured at 12       ``make test-long`` has been run only for the zero-drop test
+         blocks per channel, and the zero-drop target at 300 blocks  in 1x400G and 2x200G (300 blocks per channel, none dropped).
+         in 1x400G and 2x200G only.                                  The 300-block runs of 1x200G+2x100G and 4x100G take about
+                                                                     45 minutes each and were stopped; one attempt of the
+                                                                     1x200G+2x100G run ended early without a message, and a
+                                                                     second attempt was stopped while passing block 30.
    K22   The invariant checkers never met a group with an operation  No run had an operation in flight at a block event, so that
          in flight at a block event.                                 exclusion is tested in Python only.
    K23   The program-finished invariant reads the scheduler's own    A scheduler that marks itself finished early is not caught.

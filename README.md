@@ -75,7 +75,7 @@ layout and equivalence, their versions and the steps each runs are given in
 `.ci/run` took 23 minutes on a clean clone on 8 cores.
 `make test` runs the top-level tests marked CI in the test plan; the rest,
 the invariant checkers' own fault and scenario runs and the long model
-tests run only in `make test-long`, which has not been run.
+tests run only in `make test-long`, which has been run in part (see below).
 
 ## Documents
 
@@ -94,20 +94,22 @@ Each figure below was measured by the make target named with it, on seed 1.
 | Target of the requirements                        | Result                                                           | Make target |
 |---------------------------------------------------|------------------------------------------------------------------|-------------|
 | Zero input drops at the full-budget BER           | 1x400G: 12 blocks, none dropped, none abandoned, sigma 14.2      | `make test` |
+|                                                   | 1x400G: 300 blocks; 2x200G: 300 blocks per channel; none         | `make test-long`, |
+|                                                   | dropped or abandoned, every block bit-exact, sigma 14.2          | these tests only |
 | Isolation from a neighbour in loss of frame and   | 2x200G: 470 beats of channel 0 identical in data and cycle       | `make test` |
 | at twice threshold BER                            |                                                                  |             |
 | Granted slots within 3% of the weight share       | 1x200G+2x100G, all saturated: worst deviation 0.23% over eight   | `make test` |
 |                                                   | block times                                                      |             |
 | Inner decoder BER within 5% of floating-point     | +2.91%, +0.71%, +2.23% at Es/N0 13.2, 13.9 and 14.4 dB           | `make test` |
 | Chase                                             | (1,071,000, 1,428,000 and 3,094,000 bits, scale set from noise)  |             |
-
-| Layout at 400 MHz, slow and fast corners         | asb_demap: setup +563.0 ps, hold +43.2 ps worst, no DRC          | `make pnr`  |
+| Layout at 400 MHz, slow and fast corners          | asb_demap: setup +563.0 ps, hold +43.2 ps worst, no DRC          | `make pnr`  |
 |                                                   | asb_bch_pool (4 lanes): setup +364.7 ps, hold +33.5 ps, no DRC   | `make pnr`  |
 | Routed netlist equal to its RTL                   | asb_demap and asb_bch_pool (4 lanes): equivalent                 | `make equiv` |
 | Fault injection, 30 one-line faults               | 28 killed by their unit tests, 2 waived as equivalent            | `make mutants` |
 | Formal proofs                                     | 5 proved unbounded or by induction, 3 bounded (depths 16 to 128) | `make formal` |
 | Line and branch coverage of the unit testbenches  | 96.2% of lines, 97.8% of branches                                | `make coverage` |
 
-The other maps of the zero-drop target and the 300-block runs belong to
-`make test-long`, which has not been run. Open items are in
+The 300-block figures come from the zero-drop tests of `make test-long` run
+alone (`ASB_TOP_TESTS=target_zero_drops/chmap=0,target_zero_drops/chmap=1`);
+the rest of `make test-long` has not been run. Open items are in
 `doc/known_issues.rst`.
