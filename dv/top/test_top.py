@@ -158,6 +158,9 @@ def _results(xml_path):
 @pytest.mark.parametrize("build,name", CASES, ids=[f"{b}-{t}" for b, t in CASES])
 def test_top(build, name):
     runner, build_dir = top_build(build)
+    # a name "module:test" runs a test of another cocotb module of this folder
+    module, _, test = name.rpartition(":")
+    module = module or "top_tests"
     tag = re.sub(r"[^A-Za-z0-9_]+", "_", name)
     test_dir = BUILD / "runs" / build_dir.parent.name / tag
     test_dir.mkdir(parents=True, exist_ok=True)
@@ -173,9 +176,9 @@ def test_top(build, name):
     # cocotb exits 0 when a test fails, so the verdict comes from the results file
     try:
         runner.test(
-            test_module="top_tests",
+            test_module=module,
             hdl_toplevel="asb_top",
-            test_filter=rf"^top_tests\.{re.escape(name)}$",
+            test_filter=rf"^{module}\.{re.escape(test)}$",
             plusargs=[f"+verilator+rand+reset+{RAND_RESET}", f"+verilator+seed+{SEED}"],
             extra_env=env,
             build_dir=str(build_dir),
