@@ -28,6 +28,7 @@ asb_egress_fifo.sv
 asb_egress_popcnt.sv
 asb_egress_row.sv
 asb_flip.sv
+asb_flip_adm.sv
 asb_flip_form.sv
 asb_flip_merge.sv
 asb_flip_sel.sv

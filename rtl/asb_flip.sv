@@ -1,5 +1,5 @@
 // =============================================================================
-// asb_flip.sv : own clears, merged crossing updates and toggle queues
+// asb_flip.sv : own clears, landing admission, merged updates and toggles
 // =============================================================================
 
 module asb_flip
@@ -8,61 +8,62 @@ module asb_flip
 #(
   parameter int NUM_CH = MAX_CH
 ) (
-  input  logic                                  i_clk,
-  input  logic                                  i_rst_n,
-  input  map_e                                  i_map,
-  input  epoch_t [NUM_CH-1:0]                   i_epoch,
-  input  logic [NUM_CH-1:0][SLOT_W-1:0]         i_arr_blk,
-  input  logic [NUM_CH-1:0][1:0]                i_sf_cnt,
+  input  logic                                         i_clk,
+  input  logic                                         i_rst_n,
+  input  map_e                                         i_map,
+  input  epoch_t [NUM_CH-1:0]                          i_epoch,
+  input  logic [NUM_CH-1:0][SLOT_W-1:0]                i_arr_blk,
+  input  logic [NUM_CH-1:0][1:0]                       i_sf_cnt,
+  input  logic [NUM_CH-1:0][7:0]                       i_evt_ticks,
 
   // issue bus at the scheduler output; only channel, slot and epoch are used
-  input  logic                                  i_iss_valid,
+  input  logic                                         i_iss_valid,
   /* verilator lint_off UNUSEDSIGNAL */
-  input  iss_t                                  i_iss,
+  input  iss_t                                         i_iss,
   /* verilator lint_on UNUSEDSIGNAL */
 
   // pool results
-  input  logic                                  i_res_valid,
-  input  iss_t                                  i_res_iss,
-  input  logic [BANKS-1:0]                      i_res_lane_valid,
-  input  logic [BANKS-1:0][CW_HI_W-1:0]         i_res_lane_hi,
-  input  logic [BANKS-1:0]                      i_res_accept,
-  input  logic [BANKS-1:0]                      i_res_fail,
-  input  logic [BANKS-1:0]                      i_res_reject,
-  input  logic [BANKS-1:0][1:0]                 i_res_nerr,
-  input  logic [BANKS-1:0][BCH_T-1:0][POS_W-1:0] i_res_pos,
+  input  logic                                         i_res_valid,
+  input  iss_t                                         i_res_iss,
+  input  logic [BANKS-1:0]                             i_res_lane_valid,
+  input  logic [BANKS-1:0][CW_HI_W-1:0]                i_res_lane_hi,
+  input  logic [BANKS-1:0]                             i_res_accept,
+  input  logic [BANKS-1:0]                             i_res_fail,
+  input  logic [BANKS-1:0]                             i_res_reject,
+  input  logic [BANKS-1:0][1:0]                        i_res_nerr,
+  input  logic [BANKS-1:0][BCH_T-1:0][POS_W-1:0]       i_res_pos,
 
   // own clears
-  output logic [BANKS-1:0]                      o_clr_valid,
-  output ch_t                                   o_clr_ch,
-  output logic [SLOT_W-1:0]                     o_clr_slot,
-  output logic [BANKS-1:0][CW_HI_W-1:0]         o_clr_hi,
+  output logic [BANKS-1:0]                             o_clr_valid,
+  output ch_t                                          o_clr_ch,
+  output logic [SLOT_W-1:0]                            o_clr_slot,
+  output logic [BANKS-1:0][CW_HI_W-1:0]                o_clr_hi,
 
-  // crossing updates, one per syndrome bank
-  output logic [BANKS-1:0]                      o_upd_valid,
-  output ch_t  [BANKS-1:0]                      o_upd_ch,
-  output logic [BANKS-1:0][SLOT_W-1:0]          o_upd_slot,
-  output logic [BANKS-1:0][CW_HI_W-1:0]         o_upd_hi,
-  output logic [BANKS-1:0][SYN_W-1:0]           o_upd_val,
+  // crossing updates, one port per channel and syndrome bank
+  output logic [NUM_CH-1:0][BANKS-1:0]                 o_upd_valid,
+  output logic [NUM_CH-1:0][BANKS-1:0][SLOT_W-1:0]     o_upd_slot,
+  output logic [NUM_CH-1:0][BANKS-1:0][CW_HI_W-1:0]    o_upd_hi,
+  output logic [NUM_CH-1:0][BANKS-1:0][SYN_W-1:0]      o_upd_val,
 
-  // toggles, one request per toggle bank
-  output logic [BANKS-1:0]                      o_tog_valid,
-  input  logic [BANKS-1:0]                      i_tog_ready,
-  output ch_t  [BANKS-1:0]                      o_tog_ch,
-  output logic [BANKS-1:0][SLOT_W-1:0]          o_tog_slot,
-  output logic [BANKS-1:0][CW_HI_W-1:0]         o_tog_hi,
-  output logic [BANKS-1:0][ROW_BITS-1:0]        o_tog_mask,
+  // toggles, one request per channel and toggle bank
+  output logic [NUM_CH-1:0][BANKS-1:0]                 o_tog_valid,
+  input  logic [NUM_CH-1:0][BANKS-1:0]                 i_tog_ready,
+  output logic [NUM_CH-1:0][BANKS-1:0][SLOT_W-1:0]     o_tog_slot,
+  output logic [NUM_CH-1:0][BANKS-1:0][CW_HI_W-1:0]    o_tog_hi,
+  output logic [NUM_CH-1:0][BANKS-1:0][ROW_BITS-1:0]   o_tog_mask,
 
   // state towards the scheduler
-  output logic [NUM_CH-1:0][WIN_SLOTS-1:0]      o_busy,
-  output logic [NUM_CH-1:0][WIN_SLOTS-1:0]      o_pend,
-  output logic [NUM_CH-1:0]                     o_share_ok,
+  output logic [NUM_CH-1:0][WIN_SLOTS-1:0]             o_busy,
+  output logic [NUM_CH-1:0][WIN_SLOTS-1:0]             o_pend,
+  output logic [NUM_CH-1:0]                            o_share_ok,
+  output logic [NUM_CH-1:0]                            o_idle,
 
   // statistics, per channel and cycle
-  output logic [NUM_CH-1:0]                     o_stall,
-  output logic [NUM_CH-1:0][5:0]                o_stale,
-  output logic [NUM_CH-1:0][5:0]                o_tail_reject,
-  output logic [NUM_CH-1:0][5:0]                o_dec_fail
+  output logic [NUM_CH-1:0]                            o_stall,
+  output logic [NUM_CH-1:0][5:0]                       o_stale,
+  output logic [NUM_CH-1:0][5:0]                       o_tail_reject,
+  output logic [NUM_CH-1:0][5:0]                       o_late_reject,
+  output logic [NUM_CH-1:0][5:0]                       o_dec_fail
 );
 
   localparam int CHX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
@@ -93,25 +94,28 @@ module asb_flip
   end
 
   // The map is registered here because it fans out to every bank and to the
-  // address pins of the record RAM tiles. It is written only while every
-  // channel is held in reset, so the extra cycle is never seen.
+  // address pins of the record RAM tiles. It is written only while the flip
+  // path is idle, so the extra cycle is never seen.
   always_ff @(posedge i_clk) begin
     map_r <= i_map;
   end
 
+  // An epoch change empties the channel's partition in the same cycle.
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) epoch_chg[c] = (i_epoch[c] != epoch_r[c]);
   end
 
   // ---------------------------------------------------------------------------
   // Result intake: stale check, lanes whose flips apply, record of the flips
+  // and the keys it makes in every bank
   // ---------------------------------------------------------------------------
-  logic [CHX_W-1:0]  res_ch;
-  logic              res_cur;
-  logic              res_live;
-  logic [BANKS-1:0]  act;
-  rec_t              rec;
-  logic              rec_store;
+  logic                    [CHX_W-1:0] res_ch;
+  logic                    res_cur;
+  logic                    res_live;
+  logic [BANKS-1:0]        act;
+  rec_t                    rec;
+  logic                    rec_store;
+  bank_keys_t [BANKS-1:0]  keys;
 
   assign res_ch = CHX_W'(i_res_iss.ch);
 
@@ -134,27 +138,118 @@ module asb_flip
     end
     rec.has_row = |rec.tv;
     rec_store   = |rec.fv;
+
+    // a column key {0, hi} of bank b toggles row b + 48 hi and updates that
+    // codeword; a row key {1, hi} updates codeword b + 48 hi
+    keys = '0;
+    for (int f = 0; f < FLIPS; f++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        for (int h = 0; h < HI_N; h++) begin
+          if (rec.fv[f] && (rec.flip[f].bank == BANK_W'(b)) && (rec.flip[f].hi == CW_HI_W'(h))) begin
+            if (rec.flip[f].row) keys[b].row[h] = 1'b1;
+            else                 keys[b].col[h] = 1'b1;
+          end
+        end
+      end
+    end
+    for (int b = 0; b < BANKS; b++) keys[b].tog = rec.tv[b];
   end
 
-  // record register, one cycle after the result
-  logic arr_valid_r;
-  rec_t arr_r;
+  // ---------------------------------------------------------------------------
+  // Record pipeline: admission stage A, decision stage D, then the merge
+  // ---------------------------------------------------------------------------
+  logic                    a_valid_r;
+  logic                    a_ops_r;
+  rec_t                    a_rec_r;
+  bank_keys_t [BANKS-1:0]  a_keys_r;
+  logic [BANKS-1:0]        a_act_r;
+  logic [5:0]              a_cw_r;
+  logic                    d_ops_r;
+  rec_t                    d_rec_r;
+  logic [BANKS-1:0]        d_act_r;
+  logic                    m_valid_r;
+  rec_t                    m_rec_r;
+  logic                    adm_acc;
+  logic                    adm_rej;
+  logic                    m_ops_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      arr_valid_r <= 1'b0;
+      a_valid_r <= 1'b0;
     end else begin
-      arr_valid_r <= rec_store;
+      a_valid_r <= res_cur;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (rec_store) arr_r <= rec;
+    if (res_cur) begin
+      logic [5:0] cw;
+      cw = '0;
+      for (int l = 0; l < BANKS; l++) cw += 6'(act[l]);
+      a_ops_r  <= rec_store;
+      a_rec_r  <= rec;
+      a_keys_r <= keys;
+      a_act_r  <= act;
+      a_cw_r   <= cw;
+    end
+    if (a_valid_r) begin
+      d_ops_r <= a_ops_r;
+      d_rec_r <= a_rec_r;
+      d_act_r <= a_act_r;
+    end
+    m_rec_r <= d_rec_r;
+  end
+
+  logic [NUM_CH-1:0][WIN_SLOTS-1:0] adm_pend;
+  logic [NUM_CH-1:0]                adm_busy;
+  logic [BANKS-1:0][NUM_CH-1:0]     tog_pop;
+  logic [BANKS-1:0][NUM_CH-1:0]     syn_pop;
+  logic [NUM_CH-1:0]                cv_free;
+
+  asb_flip_adm #(
+    .NUM_CH (NUM_CH)
+  ) u_adm (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_map         (map_r),
+    .i_epoch       (i_epoch),
+    .i_arr_blk     (i_arr_blk),
+    .i_sf_cnt      (i_sf_cnt),
+    .i_evt_ticks   (i_evt_ticks),
+    .i_flush       (epoch_chg),
+    .i_valid       (a_valid_r),
+    .i_iss         (a_rec_r.iss),
+    .i_ops         (a_ops_r),
+    .i_has_col     (a_rec_r.has_col),
+    .i_has_row     (a_rec_r.has_row),
+    .i_keys        (a_keys_r),
+    .i_cw          (a_cw_r),
+    .i_tog_pop     (tog_pop),
+    .i_syn_pop     (syn_pop),
+    .i_cv_free     (cv_free),
+    .o_acc         (adm_acc),
+    .o_rej         (adm_rej),
+    .o_late_reject (o_late_reject),
+    .o_pend        (adm_pend),
+    .o_busy        (adm_busy)
+  );
+
+  // the decision is registered, so the record and its clears leave one cycle on
+  always_ff @(posedge i_clk) begin
+    m_ops_r <= d_ops_r;
+  end
+
+  always_comb begin
+    m_valid_r = adm_acc && m_ops_r && !epoch_chg[chx(CHX_W'(m_rec_r.iss.ch))];
   end
 
   // ---------------------------------------------------------------------------
-  // Own clears, applied by the store at the end of the next cycle
+  // Own clears of an admitted record, applied by the store at the end of the
+  // cycle. Busy drops at the same edge for every result of the epoch.
   // ---------------------------------------------------------------------------
+  logic [BANKS-1:0]  m_act_r;
+  logic              a_cnt_r;
+  logic              d_cnt_r;
   logic              cnt_valid_r;
   logic [CHX_W-1:0]  cnt_ch_r;
   logic [SLOT_W-1:0] cnt_slot_r;
@@ -162,22 +257,27 @@ module asb_flip
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_clr_valid <= '0;
+      a_cnt_r     <= 1'b0;
+      d_cnt_r     <= 1'b0;
       cnt_valid_r <= 1'b0;
     end else begin
-      o_clr_valid <= act;
-      cnt_valid_r <= res_cur;
+      a_cnt_r     <= res_cur;
+      d_cnt_r     <= a_cnt_r;
+      cnt_valid_r <= d_cnt_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_clr_ch    <= i_res_iss.ch;
-    o_clr_slot  <= i_res_iss.slot;
-    o_clr_hi    <= i_res_lane_hi;
-    cnt_ch_r    <= res_ch;
-    cnt_slot_r  <= i_res_iss.slot;
-    cnt_epoch_r <= i_res_iss.epoch;
+    m_act_r     <= d_act_r;
+    cnt_ch_r    <= CHX_W'(d_rec_r.iss.ch);
+    cnt_slot_r  <= d_rec_r.iss.slot;
+    cnt_epoch_r <= d_rec_r.iss.epoch;
   end
+
+  assign o_clr_valid = m_act_r & {BANKS{adm_acc && !epoch_chg[chx(cnt_ch_r)]}};
+  assign o_clr_ch    = ch_t'(cnt_ch_r);
+  assign o_clr_slot  = cnt_slot_r;
+  assign o_clr_hi    = m_rec_r.lane_hi;
 
   // ---------------------------------------------------------------------------
   // Merge stage and bank queues
@@ -185,6 +285,7 @@ module asb_flip
   logic [NUM_CH-1:0]                         rec_free;
   logic [NUM_CH-1:0]                         rec_stale;
   logic [NUM_CH-1:0][WIN_SLOTS-1:0]          merge_pend;
+  logic [NUM_CH-1:0]                         merge_busy;
   logic [BANKS-1:0][NUM_CH-1:0][1:0]         tog_room;
   logic [BANKS-1:0][NUM_CH-1:0][1:0]         syn_room;
   ch_t                                       rsv_ch;
@@ -200,8 +301,8 @@ module asb_flip
   logic [PUSH_W-1:0]                         wr_row_cnt;
   logic [PUSH_W-1:0]                         wr_col_cnt;
   logic [CV_DEPTH-1:0][POOL_LANES-1:0][CW_HI_W-1:0] cv;
-  logic [BANKS-1:0]                          cv_pop;
-  logic [BANKS-1:0][CV_W-1:0]                cv_pop_idx;
+  logic [BANKS-1:0][NUM_CH-1:0]              cv_pop;
+  logic [BANKS-1:0][NUM_CH-1:0][CV_W-1:0]    cv_pop_idx;
 
   asb_flip_merge #(
     .NUM_CH (NUM_CH)
@@ -211,8 +312,10 @@ module asb_flip
     .i_map        (map_r),
     .i_cal        (cal_r),
     .i_epoch      (i_epoch),
-    .i_rec_valid  (arr_valid_r),
-    .i_rec        (arr_r),
+    .i_arr_blk    (i_arr_blk),
+    .i_flush      (epoch_chg),
+    .i_rec_valid  (m_valid_r),
+    .i_rec        (m_rec_r),
     .o_rec_free   (rec_free),
     .o_rec_stale  (rec_stale),
     .o_pend       (merge_pend),
@@ -232,14 +335,44 @@ module asb_flip
     .o_wr_col_cnt (wr_col_cnt),
     .o_cv         (cv),
     .i_cv_pop     (cv_pop),
-    .i_cv_pop_idx (cv_pop_idx)
+    .i_cv_pop_idx (cv_pop_idx),
+    .o_cv_free    (cv_free),
+    .o_busy       (merge_busy)
   );
 
-  logic [BANKS-1:0]               dec_valid;
-  ch_t  [BANKS-1:0]               dec_ch;
-  logic [BANKS-1:0][SLOT_W-1:0]   dec_slot;
-  logic [BANKS-1:0][NUM_CH-1:0][1:0] syn_stale;
-  logic [BANKS-1:0][NUM_CH-1:0][1:0] tog_stale;
+  logic [BANKS-1:0][NUM_CH-1:0]              dec_valid;
+  logic [BANKS-1:0][NUM_CH-1:0][SLOT_W-1:0]  dec_slot;
+  logic [BANKS-1:0][NUM_CH-1:0][1:0]         syn_stale;
+  logic [BANKS-1:0][NUM_CH-1:0][1:0]         tog_stale;
+  logic [BANKS-1:0][NUM_CH-1:0]              syn_busy;
+  logic [BANKS-1:0][NUM_CH-1:0]              tog_busy;
+
+  // per-bank views of the channel-major ports
+  logic [BANKS-1:0][NUM_CH-1:0]              upd_valid;
+  logic [BANKS-1:0][NUM_CH-1:0][SLOT_W-1:0]  upd_slot;
+  logic [BANKS-1:0][NUM_CH-1:0][CW_HI_W-1:0] upd_hi;
+  logic [BANKS-1:0][NUM_CH-1:0][SYN_W-1:0]   upd_val;
+  logic [BANKS-1:0][NUM_CH-1:0]              tog_valid;
+  logic [BANKS-1:0][NUM_CH-1:0]              tog_ready;
+  logic [BANKS-1:0][NUM_CH-1:0][SLOT_W-1:0]  tog_slot;
+  logic [BANKS-1:0][NUM_CH-1:0][CW_HI_W-1:0] tog_hi;
+  logic [BANKS-1:0][NUM_CH-1:0][ROW_BITS-1:0] tog_bits;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        o_upd_valid[c][b] = upd_valid[b][c];
+        o_upd_slot[c][b]  = upd_slot[b][c];
+        o_upd_hi[c][b]    = upd_hi[b][c];
+        o_upd_val[c][b]   = upd_val[b][c];
+        o_tog_valid[c][b] = tog_valid[b][c];
+        tog_ready[b][c]   = i_tog_ready[c][b];
+        o_tog_slot[c][b]  = tog_slot[b][c];
+        o_tog_hi[c][b]    = tog_hi[b][c];
+        o_tog_mask[c][b]  = tog_bits[b][c];
+      end
+    end
+  end
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     asb_flip_syn_bank #(
@@ -248,25 +381,25 @@ module asb_flip
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_map         (map_r),
-      .i_cal         (cal_r),
       .i_epoch       (i_epoch),
       .i_sf_cnt      (i_sf_cnt),
       .i_arr_blk     (i_arr_blk),
+      .i_flush       (epoch_chg),
       .i_rsv_ch      (rsv_ch),
       .i_rsv         (syn_rsv[b]),
       .o_room        (syn_room[b]),
       .i_wr_ch       (wr_ch),
       .i_wr          (syn_wr[b]),
       .i_wr_ent      (syn_ent[b]),
-      .o_upd_valid   (o_upd_valid[b]),
-      .o_upd_ch      (o_upd_ch[b]),
-      .o_upd_slot    (o_upd_slot[b]),
-      .o_upd_hi      (o_upd_hi[b]),
-      .o_upd_val     (o_upd_val[b]),
+      .o_upd_valid   (upd_valid[b]),
+      .o_upd_slot    (upd_slot[b]),
+      .o_upd_hi      (upd_hi[b]),
+      .o_upd_val     (upd_val[b]),
+      .o_pop         (syn_pop[b]),
       .o_dec_valid   (dec_valid[b]),
-      .o_dec_ch      (dec_ch[b]),
       .o_dec_slot    (dec_slot[b]),
-      .o_stale       (syn_stale[b])
+      .o_stale       (syn_stale[b]),
+      .o_busy        (syn_busy[b])
     );
 
     asb_flip_tog_bank #(
@@ -278,6 +411,7 @@ module asb_flip
       .i_epoch       (i_epoch),
       .i_sf_cnt      (i_sf_cnt),
       .i_arr_blk     (i_arr_blk),
+      .i_flush       (epoch_chg),
       .i_rsv_ch      (rsv_ch),
       .i_rsv         (tog_rsv[b]),
       .o_room        (tog_room[b]),
@@ -287,13 +421,14 @@ module asb_flip
       .i_cv          (cv),
       .o_cv_pop      (cv_pop[b]),
       .o_cv_pop_idx  (cv_pop_idx[b]),
-      .o_tog_valid   (o_tog_valid[b]),
-      .i_tog_ready   (i_tog_ready[b]),
-      .o_tog_ch      (o_tog_ch[b]),
-      .o_tog_slot    (o_tog_slot[b]),
-      .o_tog_hi      (o_tog_hi[b]),
-      .o_tog_mask    (o_tog_mask[b]),
-      .o_stale       (tog_stale[b])
+      .o_tog_valid   (tog_valid[b]),
+      .i_tog_ready   (tog_ready[b]),
+      .o_tog_slot    (tog_slot[b]),
+      .o_tog_hi      (tog_hi[b]),
+      .o_tog_mask    (tog_bits[b]),
+      .o_pop         (tog_pop[b]),
+      .o_stale       (tog_stale[b]),
+      .o_busy        (tog_busy[b])
     );
   end
 
@@ -329,9 +464,7 @@ module asb_flip
           end
           p_dec = '0;
           for (int b = 0; b < BANKS; b++) begin
-            if (dec_valid[b] && (chx(CHX_W'(dec_ch[b])) == CHX_W'(c)) && (dec_slot[b] == SLOT_W'(s))) begin
-              p_dec += PEND_W'(1);
-            end
+            if (dec_valid[b][c] && (dec_slot[b][c] == SLOT_W'(s))) p_dec += PEND_W'(1);
           end
 
           if (epoch_chg[c]) begin
@@ -350,19 +483,24 @@ module asb_flip
     for (int c = 0; c < NUM_CH; c++) begin
       for (int s = 0; s < WIN_SLOTS; s++) begin
         o_busy[c][s] = (busy_r[c][s] != '0);
-        o_pend[c][s] = (pend_r[c][s] != '0) || merge_pend[c][s];
+        o_pend[c][s] = (pend_r[c][s] != '0) || merge_pend[c][s] || adm_pend[c][s];
       end
     end
   end
 
   // ---------------------------------------------------------------------------
   // Result space reservation: an issue takes a record until its result is
-  // dropped or its record has been merged
+  // dropped or rejected, or its record has been merged
   // ---------------------------------------------------------------------------
   // The merge frees a record late in its cycle, so the free is registered and
   // released one cycle later. The reservation stays one cycle conservative.
   logic [NUM_CH-1:0]         rec_free_r;
   logic [NUM_CH-1:0][RS_W:0] resv_r;
+  logic [CHX_W-1:0]          rej_ch_r;
+
+  always_ff @(posedge i_clk) begin
+    rej_ch_r <= CHX_W'(d_rec_r.iss.ch);
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -375,14 +513,37 @@ module asb_flip
       for (int c = 0; c < NUM_CH; c++) begin
         logic [RS_W:0] n;
         logic [RS_W:0] size;
+        logic          take;
+        take = i_iss_valid && (chx(CHX_W'(i_iss.ch)) == CHX_W'(c)) && (i_iss.epoch == i_epoch[c]);
         size = (RS_W+1)'(part_size(map_r, c, NUM_CH, RS_DEPTH));
         n = resv_r[c]
-            + (RS_W+1)'(i_iss_valid && (chx(CHX_W'(i_iss.ch)) == CHX_W'(c)))
-            - (RS_W+1)'(i_res_valid && (chx(res_ch) == CHX_W'(c)) && !rec_store)
+            + (RS_W+1)'(take)
+            - (RS_W+1)'(res_cur && (chx(res_ch) == CHX_W'(c)) && !rec_store)
+            - (RS_W+1)'(m_ops_r && adm_rej && (rej_ch_r == CHX_W'(c)))
             - (RS_W+1)'(rec_free_r[c]);
+        if (epoch_chg[c]) n = (RS_W+1)'(take);
         resv_r[c]     <= n;
         o_share_ok[c] <= ((RS_W+2)'(n) + (RS_W+2)'(2) <= (RS_W+2)'(size));
         o_stall[c]    <= (size != '0) && ((RS_W+2)'(n) + (RS_W+2)'(2) > (RS_W+2)'(size));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Idle: nothing of the channel's epoch in the pool, the admission stages,
+  // the result space, the column vectors or the queues
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_idle <= '1;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        logic queued;
+        queued = 1'b0;
+        for (int b = 0; b < BANKS; b++) queued |= syn_busy[b][c] || tog_busy[b][c];
+        o_idle[c] <= epoch_chg[c]
+                     || ((resv_r[c] == '0) && !adm_busy[c] && !merge_busy[c] && !queued
+                         && !(m_valid_r && (chx(CHX_W'(m_rec_r.iss.ch)) == CHX_W'(c))));
       end
     end
   end
@@ -439,6 +600,35 @@ module asb_flip
 
   initial stale_ok = $test$plusargs("asb_flip_stale_ok");
 
+  logic [NUM_CH-1:0][SLOT_W-1:0] arr_seen_r;
+  logic [NUM_CH-1:0]             evt;
+  logic [NUM_CH-1:0]             late_stage;
+
+  always_ff @(posedge i_clk) arr_seen_r <= i_arr_blk;
+
+  // A record still in admission at a block event must not carry operations
+  // into the exiting block or the old FROZEN and G1 groups. The same holds
+  // for the merge input register.
+  function automatic logic late_rec(logic [SLOT_W-1:0] slot, logic has_col, logic has_row,
+                                    logic [SLOT_W-1:0] a_now);
+    logic [SLOT_W-1:0] below;
+    logic [SLOT_W-1:0] above;
+    logic [SLOT_W-1:0] old_g1;
+    below    = slot_sub(slot, SLOT_W'(1));
+    above    = slot_add(slot, SLOT_W'(1));
+    old_g1   = slot_sub(a_now, SLOT_W'(ROLE_FROZEN));
+    late_rec = (has_col && ((below == a_now) || (below == old_g1)))
+               || (has_row && ((above == a_now) || (above == old_g1)));
+  endfunction
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      evt[c]        = (i_arr_blk[c] != arr_seen_r[c]);
+      late_stage[c] = m_valid_r && (chx(CHX_W'(m_rec_r.iss.ch)) == CHX_W'(c))
+                      && late_rec(m_rec_r.iss.slot, m_rec_r.has_col, m_rec_r.has_row, i_arr_blk[c]);
+    end
+  end
+
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chk
     for (genvar s = 0; s < WIN_SLOTS; s++) begin : g_slot
       // counts never wrap below zero
@@ -455,10 +645,19 @@ module asb_flip
     // a recycled target slot is a design fault; epoch discards are expected
     a_gen_stale : assert property (@(posedge i_clk) disable iff (!i_rst_n || stale_ok)
       !(i_res_valid && res_cur && !res_live && (chx(res_ch) == CHX_W'(c))));
+
+    // block event: nothing admitted still targets the exiting block or the
+    // FROZEN and G1 groups whose flag is taken
+    a_evt_late : assert property (@(posedge i_clk) disable iff (!i_rst_n || stale_ok)
+      evt[c] |-> !late_stage[c]);
   end
 
   a_one_result : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_res_valid |-> (int'(i_res_iss.ch) < NUM_CH));
+
+  // a decision comes for every record, two cycles after intake
+  a_decision : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (adm_acc || adm_rej) |-> cnt_valid_r);
 `endif
 
 endmodule

@@ -13,6 +13,8 @@ module asb_flip_merge
   input  map_e                                             i_map,
   input  logic [1:0]                                       i_cal,
   input  epoch_t [NUM_CH-1:0]                              i_epoch,
+  input  logic [NUM_CH-1:0][SLOT_W-1:0]                    i_arr_blk,
+  input  logic [NUM_CH-1:0]                                i_flush,
 
   // accepted results, one record per issue cycle
   input  logic                                             i_rec_valid,
@@ -43,8 +45,10 @@ module asb_flip_merge
 
   // column vectors
   output logic [CV_DEPTH-1:0][POOL_LANES-1:0][CW_HI_W-1:0] o_cv,
-  input  logic [BANKS-1:0]                                 i_cv_pop,
-  input  logic [BANKS-1:0][CV_W-1:0]                       i_cv_pop_idx
+  input  logic [BANKS-1:0][NUM_CH-1:0]                    i_cv_pop,
+  input  logic [BANKS-1:0][NUM_CH-1:0][CV_W-1:0]           i_cv_pop_idx,
+  output logic [NUM_CH-1:0]                                o_cv_free,
+  output logic [NUM_CH-1:0]                                o_busy
 );
 
   localparam int CHX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
@@ -55,6 +59,11 @@ module asb_flip_merge
   // where the netlist may return any value.
   function automatic logic [CHX_W-1:0] chx(logic [CHX_W-1:0] ch);
     chx = (NUM_CH == 1) ? '0 : ch;
+  endfunction
+
+  // index i lies in the partition that starts at base and holds size entries
+  function automatic logic in_part(int i, logic [RS_W-1:0] base, logic [RS_W:0] size);
+    in_part = (i >= int'(base)) && (i < int'(base) + int'(size));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -131,11 +140,14 @@ module asb_flip_merge
   assign nxt_rec = rec_t'(rd_data);
 
   // ---------------------------------------------------------------------------
-  // Work record: the one in progress, else the prefetched head of a channel,
-  // else a new arrival whose channel has nothing older waiting
+  // Work record of the calendar owner of the cycle: the one in progress, else
+  // its prefetched head, else a new arrival when nothing older waits. The
+  // engine serves a channel in its own turns only and never lends them.
   // ---------------------------------------------------------------------------
   logic             cur_valid_r;
+  logic [CHX_W-1:0] cur_ch_r;
   rec_t             cur_r;
+  logic             cur_ok;
   logic             nxt_ok;
   logic             arr_ok;
   logic             work_valid;
@@ -143,29 +155,22 @@ module asb_flip_merge
   logic [CHX_W-1:0] m;
   logic             work_new;
 
+  assign m = chx(CHX_W'(slot_owner(i_map, i_cal)));
+
   always_comb begin
-    nxt_ok = nxt_valid_r && !cur_valid_r && rs_any_r[chx(nxt_ch_r)]
-             && (rs_head_r[chx(nxt_ch_r)] == nxt_rel_r);
-    arr_ok = i_rec_valid && !cur_valid_r && !nxt_ok && !rs_any_r[chx(arr_ch)];
-    work_valid = cur_valid_r || nxt_ok || arr_ok;
-    work_new   = !cur_valid_r;
-    if (cur_valid_r) begin
+    cur_ok = cur_valid_r && (cur_ch_r == m) && !i_flush[m];
+    nxt_ok = nxt_valid_r && !cur_ok && (nxt_ch_r == m) && rs_any_r[m]
+             && (rs_head_r[m] == nxt_rel_r) && !i_flush[m];
+    arr_ok = i_rec_valid && !cur_ok && !nxt_ok && (chx(arr_ch) == m) && !rs_any_r[m]
+             && !i_flush[m];
+    work_valid = cur_ok || nxt_ok || arr_ok;
+    work_new   = !cur_ok;
+    if (cur_ok) begin
       work = cur_r;
     end else if (nxt_ok) begin
       work = nxt_rec;
     end else begin
       work = i_rec;
-    end
-
-    // The channel is taken from flops, not from the record, because the
-    // prefetched record comes late out of the RAM and the channel steers the
-    // whole selection.
-    if (cur_valid_r) begin
-      m = CHX_W'(cur_r.iss.ch);
-    end else if (nxt_ok) begin
-      m = nxt_ch_r;
-    end else begin
-      m = arr_ch;
     end
   end
 
@@ -196,6 +201,8 @@ module asb_flip_merge
   logic [BANKS-1:0][BCH_T-1:0][PAIR_W-1:0] e3_tp_r;
 
   logic                                   e3_cv_done;
+  logic                                   e3_flush;
+  logic                                   e3_cv_live;
   logic [CV_W-1:0]                        e3_cv;
   logic [BANKS-1:0][1:0]                  e3_lanes_wr;
 
@@ -266,7 +273,6 @@ module asb_flip_merge
   logic [FLIPS-1:0]      pf_nxt;
   logic [POOL_LANES-1:0] pt_nxt;
   logic                  done;
-  logic                  progress;
 
   always_comb begin
     logic [FLIPS-1:0] clr;
@@ -275,48 +281,26 @@ module asb_flip_merge
     pf_nxt   = pf & ~clr;
     pt_nxt   = pt & ~sel_tog;
     done     = work_valid && (!live || ((&sel_drained) && (pt_nxt == '0)));
-    progress = cv_alloc || (|sel_tog) || (|sel_push);
   end
 
   // ---------------------------------------------------------------------------
-  // Prefetch of the next head record: calendar owner first, else round robin
+  // Prefetch of the head record of the next cycle's owner. While that channel
+  // is being merged now, its next record is read in case this one ends.
   // ---------------------------------------------------------------------------
-  logic [NUM_CH-1:0]           cand;
-  logic [NUM_CH-1:0][RS_W-1:0] cand_rel;
-  logic [NUM_CH-1:0][RS_W-1:0] cand_idx;
-  logic [CHX_W-1:0]            rr_r;
-  logic [CHX_W-1:0]            pick;
-  logic                        pick_lend;
-  ch_t                         owner;
+  logic [CHX_W-1:0] pick;
+  logic [RS_W-1:0]  pick_rel;
 
   always_comb begin
-    for (int c = 0; c < NUM_CH; c++) begin
-      if (work_valid && (chx(m) == CHX_W'(c))) begin
-        cand[c]     = rs_more_r[c];
-        cand_rel[c] = rs_inc(rs_head_r[c], rs_size[c]);
-      end else begin
-        cand[c]     = rs_any_r[c];
-        cand_rel[c] = rs_head_r[c];
-      end
-      cand_idx[c] = rs_base[c] + cand_rel[c];
-    end
-    owner     = slot_owner(i_map, i_cal);
-    rd_en     = 1'b0;
-    pick      = '0;
-    pick_lend = 1'b0;
-    if ((int'(owner) < NUM_CH) && cand[chx(CHX_W'(owner))]) begin
-      rd_en = 1'b1;
-      pick  = CHX_W'(owner);
+    pick = chx(CHX_W'(slot_owner(i_map, i_cal + 2'd1)));
+    if (work_valid && (m == pick)) begin
+      rd_en    = rs_more_r[pick];
+      pick_rel = rs_inc(rs_head_r[pick], rs_size[pick]);
     end else begin
-      for (int k = NUM_CH - 1; k >= 0; k--) begin
-        if (cand[chx(CHX_W'(ring_add(32'(rr_r), k, NUM_CH)))]) begin
-          rd_en     = 1'b1;
-          pick      = CHX_W'(ring_add(32'(rr_r), k, NUM_CH));
-          pick_lend = 1'b1;
-        end
-      end
+      rd_en    = rs_any_r[pick];
+      pick_rel = rs_head_r[pick];
     end
-    rd_idx = cand_idx[chx(pick)];
+    rd_en  = rd_en && !i_flush[pick];
+    rd_idx = rs_base[pick] + pick_rel;
   end
 
   // ---------------------------------------------------------------------------
@@ -337,7 +321,6 @@ module asb_flip_merge
       st_valid_r  <= '0;
       cur_valid_r <= 1'b0;
       nxt_valid_r <= 1'b0;
-      rr_r        <= '0;
       init_r      <= '0;
       cv_asg_r    <= '0;
       cv_head_r   <= '0;
@@ -347,7 +330,7 @@ module asb_flip_merge
       cv_bcnt_r   <= '0;
     end else begin
       // arrivals
-      if (i_rec_valid) begin
+      if (i_rec_valid && !i_flush[chx(arr_ch)]) begin
         rs_tail_r[chx(arr_ch)] <= rs_inc(rs_tail_r[chx(arr_ch)], rs_size[chx(arr_ch)]);
         st_valid_r[arr_idx]    <= 1'b1;
       end
@@ -357,7 +340,7 @@ module asb_flip_merge
         logic [RS_W:0] cnt_arr;
         logic          end_c;
         cnt_arr = rs_cnt_r[c] - (RS_W+1)'(rs_end_r[c])
-                  + (RS_W+1)'(i_rec_valid && (chx(arr_ch) == CHX_W'(c)));
+                  + (RS_W+1)'(i_rec_valid && (chx(arr_ch) == CHX_W'(c)) && !i_flush[c]);
         end_c   = done && (chx(m) == CHX_W'(c));
         rs_cnt_r[c]  <= cnt_arr;
         rs_end_r[c]  <= end_c;
@@ -381,18 +364,18 @@ module asb_flip_merge
           cv_asg_r[chx(m)]     <= 1'b0;
         end
       end
-      cur_valid_r <= work_valid && !done && progress;
+      cur_valid_r <= work_valid && !done;
 
       // prefetch
       nxt_valid_r <= rd_en;
-      if (pick_lend) rr_r <= (int'(pick) == NUM_CH - 1) ? '0 : pick + 1'b1;
 
       // column vectors: count, mark done, free in order
       for (int c = 0; c < NUM_CH; c++) begin
         logic [CV_W-1:0] oldest;
         logic            free;
         oldest = cv_base[c] + cv_head_r[c];
-        free   = (cv_cnt_r[c] != '0) && cv_done_r[oldest] && (cv_bcnt_r[oldest] == '0);
+        free   = (cv_cnt_r[c] != '0) && cv_done_r[oldest] && (cv_bcnt_r[oldest] == '0)
+                 && !i_flush[c];
         if (free) begin
           cv_head_r[c]      <= cv_inc(cv_head_r[c], cv_size[c]);
           cv_done_r[oldest] <= 1'b0;
@@ -403,11 +386,53 @@ module asb_flip_merge
       if (e3_cv_done) cv_done_r[e3_cv] <= 1'b1;
       for (int b = 0; b < BANKS; b++) begin
         for (int v = 0; v < CV_DEPTH; v++) begin
+          logic pop_v;
+          pop_v = 1'b0;
+          for (int c = 0; c < NUM_CH; c++) pop_v |= i_cv_pop[b][c] && (i_cv_pop_idx[b][c] == CV_W'(v));
           cv_bcnt_r[v][b] <= cv_bcnt_r[v][b]
-                             + ((e3_cv == CV_W'(v)) ? (CVCNT_W'(e3_lanes_wr[b][0]) + CVCNT_W'(e3_lanes_wr[b][1])) : '0)
-                             - CVCNT_W'(i_cv_pop[b] && (i_cv_pop_idx[b] == CV_W'(v)));
+                             + ((e3_cv_live && (e3_cv == CV_W'(v)))
+                                ? (CVCNT_W'(e3_lanes_wr[b][0]) + CVCNT_W'(e3_lanes_wr[b][1])) : '0)
+                             - CVCNT_W'(pop_v);
         end
       end
+
+      // epoch change: the channel's records and column vectors are dropped
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (i_flush[c]) begin
+          rs_head_r[c] <= '0;
+          rs_tail_r[c] <= '0;
+          rs_cnt_r[c]  <= '0;
+          rs_end_r[c]  <= 1'b0;
+          rs_any_r[c]  <= 1'b0;
+          rs_more_r[c] <= 1'b0;
+          init_r[c]    <= 1'b0;
+          cv_asg_r[c]  <= 1'b0;
+          cv_head_r[c] <= '0;
+          cv_tail_r[c] <= '0;
+          cv_cnt_r[c]  <= '0;
+          for (int i = 0; i < RS_DEPTH; i++) begin
+            if (in_part(i, rs_base[c], rs_size[c])) st_valid_r[i] <= 1'b0;
+          end
+          for (int v = 0; v < CV_DEPTH; v++) begin
+            if (in_part(v, (RS_W)'(cv_base[c]), (RS_W+1)'(cv_size[c]))) begin
+              cv_done_r[v] <= 1'b0;
+              cv_bcnt_r[v] <= '0;
+            end
+          end
+          if (cur_ch_r == CHX_W'(c)) cur_valid_r <= 1'b0;
+          if (nxt_ch_r == CHX_W'(c)) nxt_valid_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      logic [CV_W-1:0] oldest;
+      oldest       = cv_base[c] + cv_head_r[c];
+      o_cv_free[c] = (cv_cnt_r[c] != '0) && cv_done_r[oldest] && (cv_bcnt_r[oldest] == '0)
+                     && !i_flush[c];
+      o_busy[c]    = (rs_cnt_r[c] != '0) || (cv_cnt_r[c] != '0);
     end
   end
 
@@ -420,9 +445,10 @@ module asb_flip_merge
       st_ch_r[arr_idx]    <= arr_ch;
     end
     if (work_valid && work_new) cur_r <= work;
+    if (work_valid) cur_ch_r <= m;
     if (rd_en) begin
       nxt_ch_r  <= pick;
-      nxt_rel_r <= cand_rel[chx(pick)];
+      nxt_rel_r <= pick_rel;
     end
     if (cv_alloc) cv_data_r[cv_use] <= work.lane_hi;
   end
@@ -441,6 +467,11 @@ module asb_flip_merge
       e3_valid_r <= work_valid;
     end
   end
+
+  // Entries formed in the cycle of an epoch change belong to the old epoch
+  // and are not written.
+  assign e3_flush   = i_flush[chx(e3_ch_r)];
+  assign e3_cv_live = !e3_flush;
 
   always_ff @(posedge i_clk) begin
     if (work_valid) begin
@@ -465,7 +496,7 @@ module asb_flip_merge
     end
   end
 
-  assign e3_cv_done = e3_valid_r && e3_last_r && e3_had_cv_r;
+  assign e3_cv_done = e3_valid_r && e3_last_r && e3_had_cv_r && !e3_flush;
   assign e3_cv      = e3_cv_r;
 
   // lane syndromes of the codewords in flight
@@ -487,7 +518,7 @@ module asb_flip_merge
 
   for (genvar b = 0; b < BANKS; b++) begin : g_ent
     asb_flip_form u_form (
-      .i_valid    (e3_valid_r),
+      .i_valid    (e3_valid_r && !e3_flush),
       .i_slot     (e3_slot_r),
       .i_stamp    (e3_stamp_r),
       .i_cv       (e3_cv_r),
@@ -574,6 +605,43 @@ module asb_flip_merge
   // a prefetched record belongs to the channel whose share it was read from
   a_nxt_ch : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     nxt_ok |-> (nxt_rec.iss.ch == ch_t'(chx(nxt_ch_r))));
+
+  // At a block event no record waiting to merge may still carry operations
+  // into the exiting block or the old FROZEN and G1 groups.
+  logic [NUM_CH-1:0][SLOT_W-1:0] arr_seen_r;
+  logic [NUM_CH-1:0]             late_rec;
+
+  always_ff @(posedge i_clk) arr_seen_r <= i_arr_blk;
+
+  always_comb begin
+    late_rec = '0;
+    for (int i = 0; i < RS_DEPTH; i++) begin
+      logic [SLOT_W-1:0] a_now;
+      logic [SLOT_W-1:0] below;
+      logic [SLOT_W-1:0] above;
+      a_now = i_arr_blk[chx(st_ch_r[i])];
+      below = slot_sub(st_slot_r[i], SLOT_W'(1));
+      above = slot_add(st_slot_r[i], SLOT_W'(1));
+      if (st_valid_r[i] && (st_epoch_r[i] == i_epoch[chx(st_ch_r[i])])
+          && (a_now != arr_seen_r[chx(st_ch_r[i])])
+          && ((st_col_r[i] && ((below == a_now) || (below == slot_sub(a_now, SLOT_W'(ROLE_FROZEN)))))
+              || (st_row_r[i] && ((above == a_now) || (above == slot_sub(a_now, SLOT_W'(ROLE_FROZEN)))))))
+      begin
+        late_rec[chx(st_ch_r[i])] = 1'b1;
+      end
+    end
+  end
+
+  logic stale_ok;
+
+  initial stale_ok = $test$plusargs("asb_flip_stale_ok");
+
+  a_evt_records : assert property (@(posedge i_clk) disable iff (!i_rst_n || stale_ok)
+    late_rec == '0);
+
+  // only the calendar owner of the cycle is merged
+  a_owner : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    work_valid |-> (CHX_W'(work.iss.ch) == m));
 
   // a pushed key always takes at least one flip with it
   a_progress : assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -27,6 +27,23 @@ package asb_flip_pkg;
   localparam int QCNT_W    = 5;
   localparam int CVCNT_W   = 4;                          // lane-mask entries per bank and vector
 
+  // ---------------------------------------------------------------------------
+  // Admission. Times are counted in cycles after the decision cycle. The toggle
+  // service figures follow from a memory that accepts a request presented
+  // continuously within 2 cycles of the previous accept and takes at most 4
+  // cycles of any 16 for the channel's readout and clears (rate 3, latency 9).
+  // ---------------------------------------------------------------------------
+  localparam int TIME_W    = 12;                         // horizons, 0..4095
+  localparam int SLACK_W   = 14;                         // signed slacks
+  localparam int BL_W      = 6;                          // admitted entries per bank
+  localparam int NKEY_W    = 5;                          // entries of one record in one bank
+  localparam int TURN_W    = 4;                          // merge turns of one record
+  localparam int TOG_RATE  = 3;
+  localparam int TOG_LAT   = 9;
+  localparam int BLK_TICKS_MIN = 218;                    // ticks between two block events, at least
+  localparam int DL_MARGIN = 8;                          // event tick and store lag, plus one
+  localparam int E_MAX     = 3;                          // later events are checked as E3
+
   localparam int BUSY_W    = 6;
   localparam int PEND_W    = 11;
   localparam int STALE_W   = 12;
@@ -80,6 +97,16 @@ package asb_flip_pkg;
     stamp_t             stamp;
   } syn_ent_t;
 
+  localparam int HI_N      = (ROW_BITS + POOL_LANES - 1) / POOL_LANES;   // 11 row indices
+  localparam int NKEY_MAX  = 2 * HI_N;
+
+  // keys of one record in one bank, as bitmaps over the row index
+  typedef struct packed {
+    logic [HI_N-1:0] col;                                // column keys: a toggle and an update each
+    logic [HI_N-1:0] row;                                // row keys: an update each
+    logic            tog;                                // the lane's own row-half toggle
+  } bank_keys_t;
+
   // ---------------------------------------------------------------------------
   // Partitions: each channel owns a share of a pool of depth entries in
   // proportion to its weight
@@ -97,9 +124,17 @@ package asb_flip_pkg;
     for (int c = 0; c < ch; c++) part_base += part_size(map, c, num_ch, depth);
   endfunction
 
-  // channel k places after start in a ring of num_ch channels, start below num_ch
-  function automatic int unsigned ring_add(int unsigned start, int unsigned k, int unsigned num_ch);
-    ring_add = (start + k >= num_ch) ? (start + k - num_ch) : (start + k);
+  // log2 of the calendar period of a channel: 0 at weight 4, 1 at 2, 2 at 1
+  function automatic logic [1:0] turn_shift(map_e map, ch_t ch, int num_ch);
+    if (num_ch == 1) begin
+      turn_shift = 2'd0;
+    end else begin
+      case (ch_weight(map, ch))
+        3'd4:    turn_shift = 2'd0;
+        3'd2:    turn_shift = 2'd1;
+        default: turn_shift = 2'd2;
+      endcase
+    end
   endfunction
 
   // ---------------------------------------------------------------------------

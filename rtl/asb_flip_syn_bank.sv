@@ -1,5 +1,5 @@
 // =============================================================================
-// asb_flip_syn_bank.sv : crossing update queue of one syndrome bank
+// asb_flip_syn_bank.sv : crossing update queues of one syndrome bank
 // =============================================================================
 
 module asb_flip_syn_bank
@@ -11,10 +11,10 @@ module asb_flip_syn_bank
   input  logic                                 i_clk,
   input  logic                                 i_rst_n,
   input  map_e                                 i_map,
-  input  logic [1:0]                           i_cal,
   input  epoch_t [NUM_CH-1:0]                  i_epoch,
   input  logic [NUM_CH-1:0][1:0]               i_sf_cnt,
   input  logic [NUM_CH-1:0][SLOT_W-1:0]        i_arr_blk,
+  input  logic [NUM_CH-1:0]                    i_flush,
 
   // reservation by the merge stage
   input  ch_t                                  i_rsv_ch,
@@ -26,18 +26,18 @@ module asb_flip_syn_bank
   input  logic [WR_PORTS-1:0]                  i_wr,
   input  syn_ent_t [WR_PORTS-1:0]              i_wr_ent,
 
-  // update towards the syndrome store
-  output logic                                 o_upd_valid,
-  output ch_t                                  o_upd_ch,
-  output logic [SLOT_W-1:0]                    o_upd_slot,
-  output logic [CW_HI_W-1:0]                   o_upd_hi,
-  output logic [SYN_W-1:0]                     o_upd_val,
+  // one update port per channel towards its store instance
+  output logic [NUM_CH-1:0]                    o_upd_valid,
+  output logic [NUM_CH-1:0][SLOT_W-1:0]        o_upd_slot,
+  output logic [NUM_CH-1:0][CW_HI_W-1:0]       o_upd_hi,
+  output logic [NUM_CH-1:0][SYN_W-1:0]         o_upd_val,
 
-  // bookkeeping of the entry that left in the previous cycle
-  output logic                                 o_dec_valid,
-  output ch_t                                  o_dec_ch,
-  output logic [SLOT_W-1:0]                    o_dec_slot,
-  output logic [NUM_CH-1:0][1:0]               o_stale
+  // bookkeeping: entries that left the queue, landed updates, discards
+  output logic [NUM_CH-1:0]                    o_pop,
+  output logic [NUM_CH-1:0]                    o_dec_valid,
+  output logic [NUM_CH-1:0][SLOT_W-1:0]        o_dec_slot,
+  output logic [NUM_CH-1:0][1:0]               o_stale,
+  output logic [NUM_CH-1:0]                    o_busy
 );
 
   localparam int CHX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
@@ -70,7 +70,6 @@ module asb_flip_syn_bank
   logic [NUM_CH-1:0][Q_W-1:0]     tail_r;
   logic [NUM_CH-1:0][QCNT_W-1:0]  cnt_r;
   logic [NUM_CH-1:0][QCNT_W-1:0]  used_r;
-  logic [CHX_W-1:0]               rr_r;
 
   function automatic logic [Q_W-1:0] wrap_inc(logic [Q_W-1:0] idx, logic [QCNT_W-1:0] sz);
     wrap_inc = (QCNT_W'(idx) + 1'b1 >= sz) ? '0 : idx + 1'b1;
@@ -84,61 +83,40 @@ module asb_flip_syn_bank
   end
 
   // ---------------------------------------------------------------------------
-  // Service: calendar owner first, idle slots lent round robin. An entry
+  // Service: every channel takes its own head entry in every cycle. An entry
   // written into an empty share goes straight to the output.
   // ---------------------------------------------------------------------------
-  logic [NUM_CH-1:0] avail;
-  logic              sel_valid;
-  logic [CHX_W-1:0]  sel;
-  logic              lend;
-  logic              bypass;
-  logic [Q_W-1:0]    pop_idx;
+  logic [CHX_W-1:0]        wch;
+  logic [NUM_CH-1:0]       sel_valid;
+  logic [NUM_CH-1:0]       bypass;
   // kept as one variable to avoid repeating the read in simulation
-  syn_ent_t          pop_ent /* verilator public_flat_rd */;
-  logic              pop_cur;
-  logic              pop_live;
-  logic              pop_ok;
-  ch_t               owner;
+  syn_ent_t [NUM_CH-1:0]   pop_ent /* verilator public_flat_rd */;
+  logic [NUM_CH-1:0]       pop_cur;
+  logic [NUM_CH-1:0]       pop_live;
+
+  assign wch = CHX_W'(i_wr_ch);
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
-      avail[c] = (cnt_r[c] != '0) || (i_wr[0] && (chx(CHX_W'(i_wr_ch)) == CHX_W'(c)));
+      logic own_wr;
+      own_wr       = i_wr[0] && (chx(wch) == CHX_W'(c));
+      bypass[c]    = (cnt_r[c] == '0) && own_wr;
+      sel_valid[c] = ((cnt_r[c] != '0) || own_wr) && !i_flush[c];
+      pop_ent[c]   = bypass[c] ? i_wr_ent[0] : ent_r[base[c] + head_r[c]];
+      pop_cur[c]   = (pop_ent[c].stamp.epoch == i_epoch[c]);
+      pop_live[c]  = pop_cur[c] && !gen_stale(pop_ent[c].stamp.sf_cnt, pop_ent[c].stamp.arr_blk,
+                                              pop_ent[c].slot, i_sf_cnt[c], i_arr_blk[c]);
     end
-    owner     = slot_owner(i_map, i_cal);
-    sel_valid = 1'b0;
-    sel       = '0;
-    lend      = 1'b0;
-    if (avail[chx(CHX_W'(owner))] && (int'(owner) < NUM_CH)) begin
-      sel_valid = 1'b1;
-      sel       = CHX_W'(owner);
-    end else begin
-      for (int k = NUM_CH - 1; k >= 0; k--) begin
-        if (avail[chx(CHX_W'(ring_add(32'(rr_r), k, NUM_CH)))]) begin
-          sel_valid = 1'b1;
-          sel       = CHX_W'(ring_add(32'(rr_r), k, NUM_CH));
-          lend      = 1'b1;
-        end
-      end
-    end
-    bypass  = sel_valid && (cnt_r[chx(sel)] == '0);
-    pop_idx = base[chx(sel)] + head_r[chx(sel)];
-    pop_ent = bypass ? i_wr_ent[0] : ent_r[pop_idx];
-
-    pop_cur  = (pop_ent.stamp.epoch == i_epoch[chx(sel)]);
-    pop_live = pop_cur && !gen_stale(pop_ent.stamp.sf_cnt, pop_ent.stamp.arr_blk, pop_ent.slot, i_sf_cnt[chx(sel)], i_arr_blk[chx(sel)]);
-    pop_ok   = sel_valid && pop_live;
   end
 
   // ---------------------------------------------------------------------------
   // Queue update
   // ---------------------------------------------------------------------------
-  logic [WR_PORTS-1:0] wr_q;
+  logic [WR_PORTS-1:0]     wr_q;
   syn_ent_t [WR_PORTS-1:0] wr_q_ent;
-  logic [CHX_W-1:0]    wch;
 
   always_comb begin
-    wch = CHX_W'(i_wr_ch);
-    if (bypass && (chx(sel) == chx(wch))) begin
+    if (bypass[chx(wch)]) begin
       wr_q     = {1'b0, i_wr[1]};
       wr_q_ent = {i_wr_ent[1], i_wr_ent[1]};
     end else begin
@@ -153,7 +131,6 @@ module asb_flip_syn_bank
       tail_r <= '0;
       cnt_r  <= '0;
       used_r <= '0;
-      rr_r   <= '0;
     end else begin
       for (int c = 0; c < NUM_CH; c++) begin
         logic [QCNT_W-1:0] cnt_n;
@@ -163,11 +140,11 @@ module asb_flip_syn_bank
         used_n = used_r[c];
         tail_n = tail_r[c];
         if (i_rsv_ch == ch_t'(c)) used_n = used_n + QCNT_W'(i_rsv);
-        if (sel_valid && (chx(sel) == CHX_W'(c))) begin
+        if (sel_valid[c]) begin
           used_n = used_n - 1'b1;
-          if (!bypass) begin
-            cnt_n       = cnt_n - 1'b1;
-            head_r[c]  <= wrap_inc(head_r[c], size[c]);
+          if (!bypass[c]) begin
+            cnt_n      = cnt_n - 1'b1;
+            head_r[c] <= wrap_inc(head_r[c], size[c]);
           end
         end
         if (i_wr_ch == ch_t'(c)) begin
@@ -181,8 +158,15 @@ module asb_flip_syn_bank
         cnt_r[c]  <= cnt_n;
         used_r[c] <= used_n;
         tail_r[c] <= tail_n;
+
+        // epoch change: the partition is emptied at once
+        if (i_flush[c]) begin
+          head_r[c] <= '0;
+          tail_r[c] <= '0;
+          cnt_r[c]  <= '0;
+          used_r[c] <= '0;
+        end
       end
-      if (lend) rr_r <= (int'(sel) == NUM_CH - 1) ? '0 : sel + 1'b1;
     end
   end
 
@@ -201,45 +185,50 @@ module asb_flip_syn_bank
   // Output registers. An update whose slot is recycled by a block event, or
   // whose epoch ends, while it waits in the register is withheld.
   // ---------------------------------------------------------------------------
-  logic              upd_r;
-  stamp_t            upd_stamp_r;
-  logic              held_cur;
-  logic              held_stale;
-  logic [CHX_W-1:0]  held_ch;
+  logic [NUM_CH-1:0]   upd_r;
+  stamp_t [NUM_CH-1:0] upd_stamp_r;
+  logic [NUM_CH-1:0]   held_cur;
+  logic [NUM_CH-1:0]   held_stale;
 
   always_comb begin
-    held_ch    = CHX_W'(o_upd_ch);
-    held_cur   = (upd_stamp_r.epoch == i_epoch[chx(held_ch)]);
-    held_stale = upd_r && (!held_cur
-                           || gen_stale(upd_stamp_r.sf_cnt, upd_stamp_r.arr_blk, o_upd_slot,
-                                        i_sf_cnt[chx(held_ch)], i_arr_blk[chx(held_ch)]));
+    for (int c = 0; c < NUM_CH; c++) begin
+      held_cur[c]   = (upd_stamp_r[c].epoch == i_epoch[c]);
+      held_stale[c] = upd_r[c] && (!held_cur[c]
+                                   || gen_stale(upd_stamp_r[c].sf_cnt, upd_stamp_r[c].arr_blk,
+                                                o_upd_slot[c], i_sf_cnt[c], i_arr_blk[c]));
+    end
   end
 
-  assign o_upd_valid = upd_r && !held_stale;
+  assign o_upd_valid = upd_r & ~held_stale;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      upd_r       <= 1'b0;
-      o_dec_valid <= 1'b0;
+      upd_r       <= '0;
+      o_pop       <= '0;
+      o_dec_valid <= '0;
       o_stale     <= '0;
     end else begin
-      upd_r       <= pop_ok;
-      o_dec_valid <= sel_valid && pop_cur;
       for (int c = 0; c < NUM_CH; c++) begin
-        o_stale[c] <= 2'(held_stale && (chx(held_ch) == CHX_W'(c)))
-                      + 2'(sel_valid && !pop_live && (chx(sel) == CHX_W'(c)));
+        upd_r[c]       <= sel_valid[c] && pop_live[c];
+        o_pop[c]       <= sel_valid[c];
+        o_dec_valid[c] <= sel_valid[c] && pop_cur[c];
+        o_stale[c]     <= 2'(held_stale[c] && !i_flush[c]) + 2'(sel_valid[c] && !pop_live[c]);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_upd_ch    <= ch_t'(sel);
-    o_upd_slot  <= pop_ent.slot;
-    o_upd_hi    <= pop_ent.hi;
-    o_upd_val   <= pop_ent.val;
-    upd_stamp_r <= pop_ent.stamp;
-    o_dec_ch    <= ch_t'(sel);
-    o_dec_slot  <= pop_ent.slot;
+    for (int c = 0; c < NUM_CH; c++) begin
+      o_upd_slot[c]     <= pop_ent[c].slot;
+      o_upd_hi[c]       <= pop_ent[c].hi;
+      o_upd_val[c]      <= pop_ent[c].val;
+      upd_stamp_r[c]    <= pop_ent[c].stamp;
+      o_dec_slot[c]     <= pop_ent[c].slot;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) o_busy[c] = (used_r[c] != '0) || upd_r[c];
   end
 
   // ---------------------------------------------------------------------------
@@ -252,12 +241,45 @@ module asb_flip_syn_bank
 
   initial stale_ok = $test$plusargs("asb_flip_stale_ok");
 
-  a_gen_stale : assert property (@(posedge i_clk) disable iff (!i_rst_n || stale_ok)
-    !(sel_valid && pop_cur && !pop_live) && !(held_stale && held_cur));
+  logic [NUM_CH-1:0][SLOT_W-1:0] arr_seen_r;
+  logic [NUM_CH-1:0]             evt;
+  logic [NUM_CH-1:0]             late_entry;
+
+  always_ff @(posedge i_clk) arr_seen_r <= i_arr_blk;
+
+  // At a block event the old FROZEN slot is the new arriving slot and the
+  // old G1 slot the new FROZEN slot. No queued or held update may target them.
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      logic [SLOT_W-1:0] old_frozen;
+      logic [SLOT_W-1:0] old_g1;
+      evt[c]        = (i_arr_blk[c] != arr_seen_r[c]);
+      old_frozen    = i_arr_blk[c];
+      old_g1        = slot_sub(i_arr_blk[c], SLOT_W'(ROLE_FROZEN));
+      late_entry[c] = upd_r[c] && held_cur[c]
+                      && ((o_upd_slot[c] == old_frozen) || (o_upd_slot[c] == old_g1));
+      for (int k = 0; k < SQ_DEPTH; k++) begin
+        logic [Q_W-1:0] idx;
+        idx = base[c] + Q_W'((QCNT_W'(head_r[c]) + QCNT_W'(k) >= size[c])
+                               ? (QCNT_W'(head_r[c]) + QCNT_W'(k) - size[c])
+                               : (QCNT_W'(head_r[c]) + QCNT_W'(k)));
+        if ((QCNT_W'(k) < cnt_r[c]) && (ent_r[idx].stamp.epoch == i_epoch[c])
+            && ((ent_r[idx].slot == old_frozen) || (ent_r[idx].slot == old_g1))) begin
+          late_entry[c] = 1'b1;
+        end
+      end
+    end
+  end
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chk
     a_used : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (used_r[c] <= size[c]) && (cnt_r[c] <= used_r[c]));
+
+    a_gen_stale : assert property (@(posedge i_clk) disable iff (!i_rst_n || stale_ok)
+      !(sel_valid[c] && pop_cur[c] && !pop_live[c]) && !(held_stale[c] && held_cur[c]));
+
+    a_evt_frozen : assert property (@(posedge i_clk) disable iff (!i_rst_n || stale_ok)
+      evt[c] |-> !late_entry[c]);
   end
 
   a_wr_rsv : assert property (@(posedge i_clk) disable iff (!i_rst_n)

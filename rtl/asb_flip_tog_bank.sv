@@ -1,5 +1,5 @@
 // =============================================================================
-// asb_flip_tog_bank.sv : toggle queue of one toggle memory bank
+// asb_flip_tog_bank.sv : toggle queues of one toggle memory bank
 // =============================================================================
 
 module asb_flip_tog_bank
@@ -14,6 +14,7 @@ module asb_flip_tog_bank
   input  epoch_t [NUM_CH-1:0]                             i_epoch,
   input  logic [NUM_CH-1:0][1:0]                          i_sf_cnt,
   input  logic [NUM_CH-1:0][SLOT_W-1:0]                   i_arr_blk,
+  input  logic [NUM_CH-1:0]                               i_flush,
 
   // reservation by the merge stage
   input  ch_t                                             i_rsv_ch,
@@ -27,19 +28,20 @@ module asb_flip_tog_bank
 
   // stored column vectors
   input  logic [CV_DEPTH-1:0][POOL_LANES-1:0][CW_HI_W-1:0] i_cv,
-  output logic                                            o_cv_pop,
-  output logic [CV_W-1:0]                                 o_cv_pop_idx,
+  output logic [NUM_CH-1:0]                               o_cv_pop,
+  output logic [NUM_CH-1:0][CV_W-1:0]                     o_cv_pop_idx,
 
-  // masked read-modify-write request
-  output logic                                            o_tog_valid,
-  input  logic                                            i_tog_ready,
-  output ch_t                                             o_tog_ch,
-  output logic [SLOT_W-1:0]                               o_tog_slot,
-  output logic [CW_HI_W-1:0]                              o_tog_hi,
-  output logic [ROW_BITS-1:0]                             o_tog_mask,
+  // one masked read-modify-write request per channel
+  output logic [NUM_CH-1:0]                               o_tog_valid,
+  input  logic [NUM_CH-1:0]                               i_tog_ready,
+  output logic [NUM_CH-1:0][SLOT_W-1:0]                   o_tog_slot,
+  output logic [NUM_CH-1:0][CW_HI_W-1:0]                  o_tog_hi,
+  output logic [NUM_CH-1:0][ROW_BITS-1:0]                 o_tog_mask,
 
-  // entries discarded in the previous cycle, per channel
-  output logic [NUM_CH-1:0][1:0]                          o_stale
+  // bookkeeping: entries that left the queue, discards
+  output logic [NUM_CH-1:0]                               o_pop,
+  output logic [NUM_CH-1:0][1:0]                          o_stale,
+  output logic [NUM_CH-1:0]                               o_busy
 );
 
   localparam int CHX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
@@ -72,8 +74,6 @@ module asb_flip_tog_bank
   logic [NUM_CH-1:0][Q_W-1:0]     tail_r;
   logic [NUM_CH-1:0][QCNT_W-1:0]  cnt_r;
   logic [NUM_CH-1:0][QCNT_W-1:0]  used_r;
-  logic [CHX_W-1:0]               rr_r;
-  logic [1:0]                     turn_r;
 
   function automatic logic [Q_W-1:0] wrap_inc(logic [Q_W-1:0] idx, logic [QCNT_W-1:0] sz);
     wrap_inc = (QCNT_W'(idx) + 1'b1 >= sz) ? '0 : idx + 1'b1;
@@ -87,73 +87,55 @@ module asb_flip_tog_bank
   end
 
   // ---------------------------------------------------------------------------
-  // Service: one request at a time. The bank keeps its own calendar turn,
-  // advanced at every chance to load, so that each channel gets its weight of
-  // the read-modify-write slots whatever the memory's accept pattern.
+  // Service: each channel loads its own request register whenever it is
+  // empty or taken, so its timing rests on its own memory engine alone
   // ---------------------------------------------------------------------------
-  logic              load;
-  logic              sel_valid;
-  logic [CHX_W-1:0]  sel;
-  logic              lend;
-  logic [Q_W-1:0]    pop_idx;
-  // kept as one variable to avoid repeating the read in simulation
-  tog_ent_t          pop_ent /* verilator public_flat_rd */;
-  logic              pop_cur;
-  logic              pop_live;
-  ch_t               owner;
-
   // A held request whose block slot has been recycled by a block event, or
   // whose epoch has ended, is withdrawn without a handshake, so that it can
   // never reach the block that now occupies the slot.
-  logic              req_r;
-  stamp_t            req_stamp_r;
-  logic              held_cur;
-  logic              held_stale;
-  logic [CHX_W-1:0]  held_ch;
+  logic [NUM_CH-1:0]   req_r;
+  stamp_t [NUM_CH-1:0] req_stamp_r;
+  logic [NUM_CH-1:0]   held_cur;
+  logic [NUM_CH-1:0]   held_stale;
 
   always_comb begin
-    held_ch    = CHX_W'(o_tog_ch);
-    held_cur   = (req_stamp_r.epoch == i_epoch[chx(held_ch)]);
-    held_stale = req_r && (!held_cur
-                           || gen_stale(req_stamp_r.sf_cnt, req_stamp_r.arr_blk, o_tog_slot,
-                                        i_sf_cnt[chx(held_ch)], i_arr_blk[chx(held_ch)]));
-  end
-
-  assign o_tog_valid = req_r && !held_stale;
-
-  always_comb begin
-    load      = !o_tog_valid || i_tog_ready;
-    owner     = slot_owner(i_map, turn_r);
-    sel_valid = 1'b0;
-    sel       = '0;
-    lend      = 1'b0;
-    if ((int'(owner) < NUM_CH) && (cnt_r[chx(CHX_W'(owner))] != '0)) begin
-      sel_valid = load;
-      sel       = CHX_W'(owner);
-    end else begin
-      for (int k = NUM_CH - 1; k >= 0; k--) begin
-        if (cnt_r[chx(CHX_W'(ring_add(32'(rr_r), k, NUM_CH)))] != '0) begin
-          sel_valid = load;
-          sel       = CHX_W'(ring_add(32'(rr_r), k, NUM_CH));
-          lend      = load;
-        end
-      end
+    for (int c = 0; c < NUM_CH; c++) begin
+      held_cur[c]   = (req_stamp_r[c].epoch == i_epoch[c]);
+      held_stale[c] = req_r[c] && (!held_cur[c]
+                                   || gen_stale(req_stamp_r[c].sf_cnt, req_stamp_r[c].arr_blk,
+                                                o_tog_slot[c], i_sf_cnt[c], i_arr_blk[c]));
     end
-    pop_idx  = base[chx(sel)] + head_r[chx(sel)];
-    pop_ent  = ent_r[pop_idx];
-    pop_cur  = (pop_ent.stamp.epoch == i_epoch[chx(sel)]);
-    pop_live = pop_cur && !gen_stale(pop_ent.stamp.sf_cnt, pop_ent.stamp.arr_blk, pop_ent.slot, i_sf_cnt[chx(sel)], i_arr_blk[chx(sel)]);
   end
 
-  assign o_cv_pop     = sel_valid && pop_ent.lanes;
-  assign o_cv_pop_idx = pop_ent.cv;
+  assign o_tog_valid = req_r & ~held_stale;
 
-  // ---------------------------------------------------------------------------
-  // Mask expansion: bit lane + 48 hi
-  // ---------------------------------------------------------------------------
-  logic [ROW_BITS-1:0] mask;
+  logic [NUM_CH-1:0]               load;
+  logic [NUM_CH-1:0]               sel_valid;
+  // kept as one variable to avoid repeating the read in simulation
+  tog_ent_t [NUM_CH-1:0]           pop_ent /* verilator public_flat_rd */;
+  logic [NUM_CH-1:0]               pop_cur;
+  logic [NUM_CH-1:0]               pop_live;
+  logic [NUM_CH-1:0][ROW_BITS-1:0] mask;
 
-  assign mask = tog_mask(pop_ent.lanes, pop_ent.cnt, pop_ent.payload, i_cv[pop_ent.cv]);
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      load[c]      = !o_tog_valid[c] || i_tog_ready[c];
+      sel_valid[c] = load[c] && (cnt_r[c] != '0) && !i_flush[c];
+      pop_ent[c]   = ent_r[base[c] + head_r[c]];
+      pop_cur[c]   = (pop_ent[c].stamp.epoch == i_epoch[c]);
+      pop_live[c]  = pop_cur[c] && !gen_stale(pop_ent[c].stamp.sf_cnt, pop_ent[c].stamp.arr_blk,
+                                              pop_ent[c].slot, i_sf_cnt[c], i_arr_blk[c]);
+      mask[c]      = tog_mask(pop_ent[c].lanes, pop_ent[c].cnt, pop_ent[c].payload,
+                              i_cv[pop_ent[c].cv]);
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      o_cv_pop[c]     = sel_valid[c] && pop_ent[c].lanes;
+      o_cv_pop_idx[c] = pop_ent[c].cv;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Queue update
@@ -168,8 +150,6 @@ module asb_flip_tog_bank
       tail_r <= '0;
       cnt_r  <= '0;
       used_r <= '0;
-      rr_r   <= '0;
-      turn_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CH; c++) begin
         logic [QCNT_W-1:0] cnt_n;
@@ -179,7 +159,7 @@ module asb_flip_tog_bank
         used_n = used_r[c];
         tail_n = tail_r[c];
         if (i_rsv_ch == ch_t'(c)) used_n = used_n + QCNT_W'(i_rsv);
-        if (sel_valid && (chx(sel) == CHX_W'(c))) begin
+        if (sel_valid[c]) begin
           used_n     = used_n - 1'b1;
           cnt_n      = cnt_n - 1'b1;
           head_r[c] <= wrap_inc(head_r[c], size[c]);
@@ -195,9 +175,15 @@ module asb_flip_tog_bank
         cnt_r[c]  <= cnt_n;
         used_r[c] <= used_n;
         tail_r[c] <= tail_n;
+
+        // epoch change: the partition is emptied at once
+        if (i_flush[c]) begin
+          head_r[c] <= '0;
+          tail_r[c] <= '0;
+          cnt_r[c]  <= '0;
+          used_r[c] <= '0;
+        end
       end
-      if (lend) rr_r <= (int'(sel) == NUM_CH - 1) ? '0 : sel + 1'b1;
-      if (load) turn_r <= turn_r + 1'b1;
     end
   end
 
@@ -213,29 +199,36 @@ module asb_flip_tog_bank
   end
 
   // ---------------------------------------------------------------------------
-  // Request register
+  // Request registers
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      req_r   <= 1'b0;
+      req_r   <= '0;
+      o_pop   <= '0;
       o_stale <= '0;
     end else begin
-      if (load) req_r <= sel_valid && pop_live;
       for (int c = 0; c < NUM_CH; c++) begin
-        o_stale[c] <= 2'(held_stale && (chx(held_ch) == CHX_W'(c)))
-                      + 2'(sel_valid && !pop_live && (chx(sel) == CHX_W'(c)));
+        if (load[c]) req_r[c] <= sel_valid[c] && pop_live[c];
+        if (i_flush[c]) req_r[c] <= 1'b0;
+        o_pop[c]   <= sel_valid[c];
+        o_stale[c] <= 2'(held_stale[c] && !i_flush[c]) + 2'(sel_valid[c] && !pop_live[c]);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (load) begin
-      o_tog_ch    <= ch_t'(sel);
-      o_tog_slot  <= pop_ent.slot;
-      o_tog_hi    <= pop_ent.hi;
-      o_tog_mask  <= mask;
-      req_stamp_r <= pop_ent.stamp;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (load[c]) begin
+        o_tog_slot[c]  <= pop_ent[c].slot;
+        o_tog_hi[c]    <= pop_ent[c].hi;
+        o_tog_mask[c]  <= mask[c];
+        req_stamp_r[c] <= pop_ent[c].stamp;
+      end
     end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) o_busy[c] = (used_r[c] != '0) || req_r[c];
   end
 
   // ---------------------------------------------------------------------------
@@ -248,21 +241,54 @@ module asb_flip_tog_bank
 
   initial stale_ok = $test$plusargs("asb_flip_stale_ok");
 
-  a_gen_stale : assert property (@(posedge i_clk) disable iff (!i_rst_n || stale_ok)
-    !(sel_valid && pop_cur && !pop_live) && !(held_stale && held_cur));
+  logic [NUM_CH-1:0][SLOT_W-1:0] arr_seen_r;
+  logic [NUM_CH-1:0]             evt;
+  logic [NUM_CH-1:0]             late_entry;
+
+  always_ff @(posedge i_clk) arr_seen_r <= i_arr_blk;
+
+  // At a block event the exiting block's slot is the new arriving slot, and
+  // its readout starts. No queued or held toggle may target it.
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      evt[c]        = (i_arr_blk[c] != arr_seen_r[c]);
+      late_entry[c] = req_r[c] && held_cur[c] && (o_tog_slot[c] == i_arr_blk[c]);
+      for (int k = 0; k < TQ_DEPTH; k++) begin
+        logic [Q_W-1:0] idx;
+        idx = base[c] + Q_W'((QCNT_W'(head_r[c]) + QCNT_W'(k) >= size[c])
+                               ? (QCNT_W'(head_r[c]) + QCNT_W'(k) - size[c])
+                               : (QCNT_W'(head_r[c]) + QCNT_W'(k)));
+        if ((QCNT_W'(k) < cnt_r[c]) && (ent_r[idx].stamp.epoch == i_epoch[c])
+            && (ent_r[idx].slot == i_arr_blk[c])) begin
+          late_entry[c] = 1'b1;
+        end
+      end
+    end
+  end
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chk
     a_used : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (used_r[c] <= size[c]) && (cnt_r[c] <= used_r[c]));
+
+    a_gen_stale : assert property (@(posedge i_clk) disable iff (!i_rst_n || stale_ok)
+      !(sel_valid[c] && pop_cur[c] && !pop_live[c]) && !(held_stale[c] && held_cur[c]));
+
+    a_evt_exiting : assert property (@(posedge i_clk) disable iff (!i_rst_n || stale_ok)
+      evt[c] |-> !late_entry[c]);
+
+    // no request is presented for the slot under readout and arrival
+    a_readout : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tog_valid[c] |-> (o_tog_slot[c] != i_arr_blk[c]));
+
+    // a request holds still until it is taken or withdrawn as stale
+    a_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush[c])
+      o_tog_valid[c] && !i_tog_ready[c] |=> (o_tog_valid[c] || held_stale[c])
+                                            && $stable(o_tog_mask[c]) && $stable(o_tog_hi[c])
+                                            && $stable(o_tog_slot[c]));
+
+    a_mask : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tog_valid[c] |-> (o_tog_mask[c] != '0));
   end
-
-  // a request holds still until it is taken or withdrawn as stale
-  a_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tog_valid && !i_tog_ready |=> (o_tog_valid || held_stale) && $stable(o_tog_mask)
-                                    && $stable(o_tog_hi) && $stable(o_tog_slot) && $stable(o_tog_ch));
-
-  a_mask : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tog_valid |-> (o_tog_mask != '0));
 `endif
 
 endmodule
