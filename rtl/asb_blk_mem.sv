@@ -31,13 +31,12 @@ module asb_blk_mem
   output logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0]   o_rd_tog,
   output rd_tag_t                                  o_rd_tag,
 
-  // toggle read-modify-write, one request per bank
-  input  logic [BANKS-1:0]                         i_tog_valid,
-  output logic [BANKS-1:0]                         o_tog_ready,
-  input  ch_t  [BANKS-1:0]                         i_tog_ch,
-  input  logic [BANKS-1:0][SLOT_W-1:0]             i_tog_slot,
-  input  logic [BANKS-1:0][CW_HI_W-1:0]            i_tog_hi,
-  input  logic [BANKS-1:0][ROW_BITS-1:0]           i_tog_mask
+  // toggle read-modify-write, one request per channel and bank
+  input  logic [NUM_CH-1:0][BANKS-1:0]                 i_tog_valid,
+  output logic [NUM_CH-1:0][BANKS-1:0]                 o_tog_ready,
+  input  logic [NUM_CH-1:0][BANKS-1:0][SLOT_W-1:0]     i_tog_slot,
+  input  logic [NUM_CH-1:0][BANKS-1:0][CW_HI_W-1:0]    i_tog_hi,
+  input  logic [NUM_CH-1:0][BANKS-1:0][ROW_BITS-1:0]   i_tog_mask
 );
 
   // The rows of one tick and of the tick before it are at most six consecutive
@@ -240,32 +239,34 @@ module asb_blk_mem
   end
 
   // ---------------------------------------------------------------------------
-  // Toggle memory, per bank with every channel inside
+  // Toggle memory, per channel and bank, each with its own engine
   // ---------------------------------------------------------------------------
-  logic [ROW_BITS-1:0] tog_rdata [BANKS];
+  logic [ROW_BITS-1:0] tog_rdata [NUM_CH][BANKS];
+  logic [NUM_CH-1:0][BANKS-1:0] tram_rd;
+  logic [NUM_CH-1:0][BANKS-1:0] tram_wr;
 
-  for (genvar b = 0; b < BANKS; b++) begin : g_tbank
-    asb_blk_mem_tog #(
-      .NUM_CH (NUM_CH)
-    ) u_tog (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_rd        (a_trd_r[b]),
-      .i_rd_ch     (a_ch_r),
-      .i_rd_slot   (a_slot_r),
-      .i_rd_hi     (a_cls_thi_r[b % LANES]),
-      .o_rd_data   (tog_rdata[b]),
-      .i_wr        (b_twr_r[b]),
-      .i_wr_ch     (b_ch_r),
-      .i_wr_slot   (b_slot_r),
-      .i_wr_hi     (b_cls_thi_r[b % LANES]),
-      .i_tog_valid (i_tog_valid[b]),
-      .o_tog_ready (o_tog_ready[b]),
-      .i_tog_ch    (i_tog_ch[b]),
-      .i_tog_slot  (i_tog_slot[b]),
-      .i_tog_hi    (i_tog_hi[b]),
-      .i_tog_mask  (i_tog_mask[b])
-    );
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_tch
+    for (genvar b = 0; b < BANKS; b++) begin : g_tbank
+      assign tram_rd[c][b] = a_trd_r[b] && (a_ch_r == ch_t'(c));
+      assign tram_wr[c][b] = b_twr_r[b] && (b_ch_r == ch_t'(c));
+
+      asb_blk_mem_tog u_tog (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_rd        (tram_rd[c][b]),
+        .i_rd_slot   (a_slot_r),
+        .i_rd_hi     (a_cls_thi_r[b % LANES]),
+        .o_rd_data   (tog_rdata[c][b]),
+        .i_wr        (tram_wr[c][b]),
+        .i_wr_slot   (b_slot_r),
+        .i_wr_hi     (b_cls_thi_r[b % LANES]),
+        .i_tog_valid (i_tog_valid[c][b]),
+        .o_tog_ready (o_tog_ready[c][b]),
+        .i_tog_slot  (i_tog_slot[c][b]),
+        .i_tog_hi    (i_tog_hi[c][b]),
+        .i_tog_mask  (i_tog_mask[c][b])
+      );
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -284,8 +285,10 @@ module asb_blk_mem
         if (b_drd_r[b] && (b_ch_r == ch_t'(c))) cls_rdata[b % LANES] |= dram_rdata[c][b];
       end
     end
-    for (int b = 0; b < BANKS; b++) begin
-      if (b_trd_r[b]) cls_rtog[b % LANES] |= tog_rdata[b];
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (b_trd_r[b] && (b_ch_r == ch_t'(c))) cls_rtog[b % LANES] |= tog_rdata[c][b];
+      end
     end
     lane_rdata = '0;
     lane_rtog  = '0;
@@ -323,7 +326,26 @@ module asb_blk_mem
     (dram_rd & dram_wr) == '0);
 
   a_tog_port : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((a_ch_r == b_ch_r) ? (a_trd_r & b_twr_r) : '0) == '0);
+    (tram_rd & tram_wr) == '0);
+
+  // No toggle is written into the slot that the channel reads out or clears
+  // in the same cycle, in any bank. That slot holds the exiting block, whose
+  // toggles must all have landed at its event.
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_chk_tch
+    logic rd_any;
+    logic wr_any;
+
+    assign rd_any = (tram_rd[c] != '0);
+    assign wr_any = (tram_wr[c] != '0);
+
+    for (genvar b = 0; b < BANKS; b++) begin : g_chk_tbank
+      a_tog_not_readout : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_tch[c].g_tbank[b].u_tog.rmw_wr && rd_any |-> (g_tch[c].g_tbank[b].u_tog.pend_slot_r != a_slot_r));
+
+      a_tog_not_cleared : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_tch[c].g_tbank[b].u_tog.rmw_wr && wr_any |-> (g_tch[c].g_tbank[b].u_tog.pend_slot_r != b_slot_r));
+    end
+  end
 
   a_rows_in_block : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_arr_tick |-> (i_arr_row_valid[0] -> (i_arr_row[0] < ROW_W'(BLK_ROWS)))

@@ -1,32 +1,27 @@
 // =============================================================================
-// asb_blk_mem_tog.sv : toggle memory bank with read-modify-write
+// asb_blk_mem_tog.sv : toggle arrays and read-modify-write of one channel
 // =============================================================================
 
 module asb_blk_mem_tog
   import asb_pkg::*;
-#(
-  parameter int NUM_CH = MAX_CH
-) (
+(
   input  logic                     i_clk,
   input  logic                     i_rst_n,
 
   // readout read, data in the next cycle
   input  logic                     i_rd,
-  input  ch_t                      i_rd_ch,
   input  logic [SLOT_W-1:0]        i_rd_slot,
   input  logic [CW_HI_W-1:0]       i_rd_hi,
   output logic [ROW_BITS-1:0]      o_rd_data,
 
   // arrival clear
   input  logic                     i_wr,
-  input  ch_t                      i_wr_ch,
   input  logic [SLOT_W-1:0]        i_wr_slot,
   input  logic [CW_HI_W-1:0]       i_wr_hi,
 
   // masked read-modify-write
   input  logic                     i_tog_valid,
   output logic                     o_tog_ready,
-  input  ch_t                      i_tog_ch,
   input  logic [SLOT_W-1:0]        i_tog_slot,
   input  logic [CW_HI_W-1:0]       i_tog_hi,
   input  logic [ROW_BITS-1:0]      i_tog_mask
@@ -40,16 +35,6 @@ module asb_blk_mem_tog
   localparam int LO_DEPTH  = LO_SLOTS * STRIDE;                    // 44
   localparam int HI_DEPTH  = HI_SLOTS * STRIDE;                    // 33
   localparam int AW        = $clog2(LO_DEPTH);
-  localparam int CHI_W     = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
-
-  typedef logic [CHI_W-1:0] chi_t;
-
-  // channel numbers beyond NUM_CH never arrive
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic chi_t ch_index(ch_t ch);
-    ch_index = (NUM_CH > 1) ? chi_t'(ch) : '0;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   typedef struct packed {
     logic          half;
@@ -72,32 +57,32 @@ module asb_blk_mem_tog
   assign tog_loc = locate(i_tog_slot, i_tog_hi);
 
   // ---------------------------------------------------------------------------
-  // Read-modify-write state
+  // Read-modify-write engine
   // ---------------------------------------------------------------------------
+  // row_r holds the mask until the read returns and the modified row after
+  // that, so a write held back by readout or a clear needs no second register.
   logic                  pend_r;
-  logic                  held_r;                 // modified row waits in wdata_r
-  ch_t                   pend_ch_r;
-  loc_t                  pend_loc_r;
-  logic [ROW_BITS-1:0]   mask_r;
-  logic [ROW_BITS-1:0]   wdata_r;
+  logic                  held_r;
+  logic [SLOT_W-1:0]     pend_slot_r;
+  logic [CW_HI_W-1:0]    pend_hi_r;
+  logic [ROW_BITS-1:0]   row_r;
+  loc_t                  pend_loc;
 
   logic                  accept;
   logic                  pend_free;
   logic                  rmw_wr;
   logic [ROW_BITS-1:0]   rmw_data;
+  logic [ROW_BITS-1:0]   ram_rdata [HALVES];
 
-  logic [ROW_BITS-1:0]   ram_rdata [NUM_CH][HALVES];
-  ch_t                   rd_ch_r;
-  logic                  rd_half_r;
-
-  // readout and arrival clears own the bank in their cycles
+  // readout and arrival clears own the arrays in their cycles
+  assign pend_loc    = locate(pend_slot_r, pend_hi_r);
   assign o_tog_ready = !pend_r && !i_rd && !i_wr;
   assign accept      = i_tog_valid && o_tog_ready;
 
-  assign pend_free = !(i_rd && (i_rd_ch == pend_ch_r) && (rd_loc.half == pend_loc_r.half))
-                     && !(i_wr && (i_wr_ch == pend_ch_r) && (wr_loc.half == pend_loc_r.half));
+  assign pend_free = !(i_rd && (rd_loc.half == pend_loc.half))
+                     && !(i_wr && (wr_loc.half == pend_loc.half));
   assign rmw_wr    = pend_r && pend_free;
-  assign rmw_data  = held_r ? wdata_r : (ram_rdata[ch_index(pend_ch_r)][pend_loc_r.half] ^ mask_r);
+  assign rmw_data  = held_r ? row_r : (ram_rdata[pend_loc.half] ^ row_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -116,90 +101,89 @@ module asb_blk_mem_tog
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
-      pend_ch_r  <= i_tog_ch;
-      pend_loc_r <= tog_loc;
-      mask_r     <= i_tog_mask;
+      pend_slot_r <= i_tog_slot;
+      pend_hi_r   <= i_tog_hi;
+      row_r       <= i_tog_mask;
+    end else if (pend_r && !held_r) begin
+      row_r       <= rmw_data;
     end
-    if (pend_r && !held_r) wdata_r <= rmw_data;
   end
 
   // ---------------------------------------------------------------------------
   // Arrays
   // ---------------------------------------------------------------------------
-  logic [NUM_CH-1:0][HALVES-1:0] hit_rd;
-  logic [NUM_CH-1:0][HALVES-1:0] hit_wr;
-  logic [NUM_CH-1:0][HALVES-1:0] hit_acc;
-  logic [NUM_CH-1:0][HALVES-1:0] hit_rmw;
+  logic [HALVES-1:0] hit_rd;
+  logic [HALVES-1:0] hit_wr;
+  logic [HALVES-1:0] hit_acc;
+  logic [HALVES-1:0] hit_rmw;
 
-  for (genvar c = 0; c < NUM_CH; c++) begin : g_ch
-    for (genvar h = 0; h < HALVES; h++) begin : g_half
-      logic                en;
-      logic                we;
-      logic [AW-1:0]       addr;
-      logic [ROW_BITS-1:0] wdata;
+  for (genvar h = 0; h < HALVES; h++) begin : g_half
+    logic                en;
+    logic                we;
+    logic [AW-1:0]       addr;
+    logic [ROW_BITS-1:0] wdata;
 
-      assign hit_rd[c][h]  = i_rd && (i_rd_ch == ch_t'(c)) && (rd_loc.half == 1'(h));
-      assign hit_wr[c][h]  = i_wr && (i_wr_ch == ch_t'(c)) && (wr_loc.half == 1'(h));
-      assign hit_acc[c][h] = accept && (i_tog_ch == ch_t'(c)) && (tog_loc.half == 1'(h));
-      assign hit_rmw[c][h] = rmw_wr && (pend_ch_r == ch_t'(c)) && (pend_loc_r.half == 1'(h));
+    assign hit_rd[h]  = i_rd && (rd_loc.half == 1'(h));
+    assign hit_wr[h]  = i_wr && (wr_loc.half == 1'(h));
+    assign hit_acc[h] = accept && (tog_loc.half == 1'(h));
+    assign hit_rmw[h] = rmw_wr && (pend_loc.half == 1'(h));
 
-      assign en    = hit_rd[c][h] || hit_wr[c][h] || hit_acc[c][h] || hit_rmw[c][h];
-      assign we    = hit_wr[c][h] || hit_rmw[c][h];
-      assign wdata = hit_wr[c][h] ? '0 : rmw_data;
+    assign en    = hit_rd[h] || hit_wr[h] || hit_acc[h] || hit_rmw[h];
+    assign we    = hit_wr[h] || hit_rmw[h];
+    assign wdata = hit_wr[h] ? '0 : rmw_data;
 
-      always_comb begin
-        if (hit_wr[c][h]) addr = wr_loc.addr;
-        else if (hit_rmw[c][h]) addr = pend_loc_r.addr;
-        else if (hit_acc[c][h]) addr = tog_loc.addr;
-        else addr = rd_loc.addr;
-      end
-
-      asb_ram_sp #(
-        .DEPTH (h == 0 ? LO_DEPTH : HI_DEPTH),
-        .WIDTH (ROW_BITS),
-        .AW    (AW)
-      ) u_ram (
-        .i_clk   (i_clk),
-        .i_en    (en),
-        .i_we    (we),
-        .i_addr  (addr),
-        .i_wdata (wdata),
-        .o_rdata (ram_rdata[c][h])
-      );
+    always_comb begin
+      if (hit_wr[h]) addr = wr_loc.addr;
+      else if (hit_rmw[h]) addr = pend_loc.addr;
+      else if (hit_acc[h]) addr = tog_loc.addr;
+      else addr = rd_loc.addr;
     end
+
+    asb_ram_sp #(
+      .DEPTH (h == 0 ? LO_DEPTH : HI_DEPTH),
+      .WIDTH (ROW_BITS),
+      .AW    (AW)
+    ) u_ram (
+      .i_clk   (i_clk),
+      .i_en    (en),
+      .i_we    (we),
+      .i_addr  (addr),
+      .i_wdata (wdata),
+      .o_rdata (ram_rdata[h])
+    );
   end
 
   // ---------------------------------------------------------------------------
   // Readout data
   // ---------------------------------------------------------------------------
+  logic rd_half_r;
+
   always_ff @(posedge i_clk) begin
-    if (i_rd) begin
-      rd_ch_r   <= i_rd_ch;
-      rd_half_r <= rd_loc.half;
-    end
+    if (i_rd) rd_half_r <= rd_loc.half;
   end
 
-  assign o_rd_data = ram_rdata[ch_index(rd_ch_r)][rd_half_r];
+  assign o_rd_data = ram_rdata[rd_half_r];
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   // one access per array and cycle
-  for (genvar c = 0; c < NUM_CH; c++) begin : g_chk_ch
-    for (genvar h = 0; h < HALVES; h++) begin : g_chk_half
-      a_one_port : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        $onehot0({hit_rd[c][h], hit_wr[c][h], hit_acc[c][h], hit_rmw[c][h]}));
-    end
+  for (genvar h = 0; h < HALVES; h++) begin : g_chk_half
+    a_one_port : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0({hit_rd[h], hit_wr[h], hit_acc[h], hit_rmw[h]}));
   end
 
   a_tog_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_tog_valid |-> (int'(i_tog_ch) < NUM_CH) && (int'(i_tog_slot) < WIN_SLOTS)
-                    && (int'(i_tog_hi) < STRIDE));
+    i_tog_valid |-> (int'(i_tog_slot) < WIN_SLOTS) && (int'(i_tog_hi) < STRIDE));
 
-  // a modified row is written within a few cycles
+  // A pending row that is cleared now would be written back over the clear.
+  a_rmw_not_cleared : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pend_r && i_wr |-> (i_wr_slot != pend_slot_r) || (i_wr_hi != pend_hi_r));
+
+  // Readout and clears come at most two cycles in a row, so a write waits at most two.
   a_rmw_done : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    accept |-> ##[1:4] rmw_wr);
+    accept |-> ##[1:3] rmw_wr);
 `endif
 
 endmodule

@@ -54,12 +54,11 @@ module asb_syn
   input  logic [SLOT_W-1:0]                               i_clr_slot,
   input  logic [BANKS-1:0][CW_HI_W-1:0]                   i_clr_hi,
 
-  // crossing updates
-  input  logic [BANKS-1:0]                                i_upd_valid,
-  input  ch_t  [BANKS-1:0]                                i_upd_ch,
-  input  logic [BANKS-1:0][SLOT_W-1:0]                    i_upd_slot,
-  input  logic [BANKS-1:0][CW_HI_W-1:0]                   i_upd_hi,
-  input  logic [BANKS-1:0][SYN_W-1:0]                     i_upd_val
+  // crossing updates, one per channel and bank
+  input  logic [NUM_CH-1:0][BANKS-1:0]                    i_upd_valid,
+  input  logic [NUM_CH-1:0][BANKS-1:0][SLOT_W-1:0]        i_upd_slot,
+  input  logic [NUM_CH-1:0][BANKS-1:0][CW_HI_W-1:0]       i_upd_hi,
+  input  logic [NUM_CH-1:0][BANKS-1:0][SYN_W-1:0]         i_upd_val
 );
 
   // ---------------------------------------------------------------------------
@@ -190,7 +189,6 @@ module asb_syn
     .i_clr_slot       (i_clr_slot),
     .i_clr_hi         (i_clr_hi),
     .i_upd_valid      (i_upd_valid),
-    .i_upd_ch         (i_upd_ch),
     .i_upd_slot       (i_upd_slot),
     .i_upd_hi         (i_upd_hi),
     .i_upd_val        (i_upd_val),

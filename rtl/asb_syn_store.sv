@@ -48,12 +48,11 @@ module asb_syn_store
   input  logic [SLOT_W-1:0]                               i_clr_slot,
   input  logic [BANKS-1:0][CW_HI_W-1:0]                   i_clr_hi,
 
-  // crossing updates
-  input  logic [BANKS-1:0]                                i_upd_valid,
-  input  ch_t  [BANKS-1:0]                                i_upd_ch,
-  input  logic [BANKS-1:0][SLOT_W-1:0]                    i_upd_slot,
-  input  logic [BANKS-1:0][CW_HI_W-1:0]                   i_upd_hi,
-  input  logic [BANKS-1:0][SYN_W-1:0]                     i_upd_val,
+  // crossing updates, one per channel and bank
+  input  logic [NUM_CH-1:0][BANKS-1:0]                    i_upd_valid,
+  input  logic [NUM_CH-1:0][BANKS-1:0][SLOT_W-1:0]        i_upd_slot,
+  input  logic [NUM_CH-1:0][BANKS-1:0][CW_HI_W-1:0]       i_upd_hi,
+  input  logic [NUM_CH-1:0][BANKS-1:0][SYN_W-1:0]         i_upd_val,
 
   // flags
   output logic [NUM_CH-1:0][WIN_SLOTS-1:0][BLK_ROWS-1:0]  o_nz,
@@ -114,10 +113,10 @@ module asb_syn_store
         .i_clr       (i_clr_valid[b] && ch_clr),
         .i_clr_slot  (i_clr_slot),
         .i_clr_hi    (i_clr_hi[b]),
-        .i_upd       (i_upd_valid[b] && (i_upd_ch[b] == ch_t'(c))),
-        .i_upd_slot  (i_upd_slot[b]),
-        .i_upd_hi    (i_upd_hi[b]),
-        .i_upd_val   (i_upd_val[b]),
+        .i_upd       (i_upd_valid[c][b]),
+        .i_upd_slot  (i_upd_slot[c][b]),
+        .i_upd_hi    (i_upd_hi[c][b]),
+        .i_upd_val   (i_upd_val[c][b]),
         .i_arr       (i_arr_valid[b] && ch_arr),
         .i_arr_slot  (i_arr_slot),
         .i_arr_hi    (i_arr_hi[b]),
@@ -202,6 +201,14 @@ module asb_syn_store
     (|i_clr_valid) |-> (int'(i_clr_ch) < NUM_CH) && (int'(i_clr_slot) < WIN_SLOTS));
   a_load_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_load_valid |-> (int'(i_load_slot) < WIN_SLOTS));
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_chk_ch
+    for (genvar b = 0; b < BANKS; b++) begin : g_chk_bank
+      a_upd_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_upd_valid[c][b] |-> (int'(i_upd_slot[c][b]) < WIN_SLOTS)
+                              && (int'(i_upd_hi[c][b]) < bank_entries(b)));
+    end
+  end
 `endif
 
 endmodule

@@ -18,16 +18,18 @@ and every channel has its own RAM instances. All arrays are single-port
 For each arrival row the unit reads the exiting block's data and toggle row
 for readout, writes the new data row and a zero toggle row one cycle later,
 and returns the rows read three cycles after the arrival tick. Between these
-accesses each toggle bank performs masked read-modify-writes for the flip
-path.
+accesses every channel has its own read-modify-write engine in each toggle
+bank, which applies the masks of the flip path to that channel's arrays
+only.
 
 .. table:: Modules
 
    =====================  ==============================================================
    Module                 Work
    =====================  ==============================================================
-   ``asb_blk_mem``        address decode, data memory, readout selection
-   ``asb_blk_mem_tog``    one toggle bank: the arrays of every channel and the
+   ``asb_blk_mem``        address decode, data memory, readout selection, one toggle
+                          instance per channel and bank
+   ``asb_blk_mem_tog``    the toggle arrays of one channel in one bank and their
                           read-modify-write engine
    =====================  ==============================================================
 
@@ -86,32 +88,81 @@ written since power-up is undefined.
 4 Toggle read-modify-write
 ==========================
 
-Each toggle bank takes one request at a time on ``i_tog_valid`` and
-``o_tog_ready``: channel, block slot, ``hi`` (row ``b + 48 hi``) and a 510-bit
-mask. The row is read in the cycle of the transfer and written back as row
-XOR mask in the next cycle in which the array is free, and the bank is ready
-again in the cycle after the write. A bank therefore completes at most one
-read-modify-write per two cycles, and two requests to one row are serialized,
-the second reading after the first wrote.
+Each channel has one request port per toggle bank (``i_tog_*[c][b]``). The
+port takes one request at a time on ``i_tog_valid`` and ``o_tog_ready``:
+block slot, ``hi`` (row ``b + 48 hi``) and a 510-bit mask. The row is read in
+the cycle of the transfer and written back as row XOR mask in the next cycle
+in which its array is free, and the port is ready again in the cycle after
+the write. Two requests to one row are serialized, the second reading after
+the first wrote. The engine keeps the mask, and then the modified row, in one
+510-bit register, so the 192 engines of a four-channel build hold about
+100,000 flops.
 
-``o_tog_ready`` is low while a read-modify-write is open and in every cycle
-in which a readout read (stage A) or an arrival clear (stage B) uses the bank
-for any channel. It depends on no input of the request. A request may be
-withdrawn before it is taken. The ordering rules are given below.
+``o_tog_ready[c][b]`` is low while the engine of channel ``c`` has a
+read-modify-write open, and in every cycle in which a readout read (stage A)
+or an arrival clear (stage B) of channel ``c`` uses bank ``b``. It depends on
+nothing else, in particular on no input of the request and on no access of
+another channel. A request may be withdrawn before it is taken. The ordering
+rules are given below.
 
 .. table:: Ordering at a toggle bank
 
-   ==========================================  =========================================
-   Requests                                    Outcome
-   ==========================================  =========================================
-   read-modify-write and readout read          readout first; the caller never targets
-                                               the block being read
-   read-modify-write and arrival clear         clear first; a request presented from the
-                                               cycle in which ``o_evt`` shows the block's
-                                               event follows the block's last clear
-   two read-modify-writes to one row           applied in the order taken; the result is
-                                               the XOR of both masks
-   ==========================================  =========================================
+   ===============================================  ===========================================
+   Requests                                         Outcome
+   ===============================================  ===========================================
+   read-modify-write and readout read, one channel  readout first; the caller never targets
+                                                    the block being read
+   read-modify-write and arrival clear, one         clear first; a request presented from the
+   channel                                          cycle in which ``o_evt`` shows the block's
+                                                    event follows the block's last clear
+   two read-modify-writes to one row                applied in the order taken; the result is
+                                                    the XOR of both masks
+   accesses of two channels                         independent; each channel's arrays and
+                                                    engine serve it alone
+   ===============================================  ===========================================
+
+4.1 Service guarantee
+---------------------
+
+The flip path's admission check relies on the bound below, which holds for
+every channel and bank while the channel's chain runs.
+
+.. table:: Service guarantee of one channel at one toggle bank
+
+   ======  =====  ==================================================================
+   Symbol  Value  Meaning
+   ======  =====  ==================================================================
+   A       2      a request presented continuously is taken within A cycles of the
+                  previous take, plus one cycle for every cycle in between in which
+                  the channel's own readout or clear uses the bank
+   K       2      the channel's own readout and clear accesses of the bank take at
+                  most K cycles in any window of W cycles
+   W       10     window of the bound on K (in 16 cycles there are at most 4)
+   \-      3      a taken request is written within 3 cycles
+   ======  =====  ==================================================================
+
+In general, a request presented from cycle ``p`` is taken by cycle
+``max(p, t0 + 2) + N``, where ``t0`` is the previous take of the port and
+``N`` counts the cycles after ``t0`` in which the channel's own readout or
+clear uses the bank.
+
+A follows from the engine. A take at ``t`` reads the row in ``t``, the write
+needs one cycle in which its array is free and the next take one cycle in
+which the bank is free of the channel's readout and clears. Every cycle lost
+on the way is a cycle of such an access.
+
+K and W follow from the arrival rate. Each row costs its bank a readout read
+and, one cycle later, a clear, so the accesses of one row are two
+consecutive cycles. Rows of one bank are 48 rows apart within a block and 30
+rows apart across a block boundary (510 is 10 times 48 plus 30). A tick
+carries at most three rows and a channel has at most one tick per cycle, so
+two rows of one bank are at least 10 cycles apart. A write therefore waits at
+most the two cycles of one row, which gives the bound of 3 cycles.
+
+After a restart the first rows of the new chain can follow the last rows
+read by a drain more closely. The bound is not needed there, because the flip
+path holds no operation of the channel from its epoch change until decoding
+starts two block times later.
 
 5 Assertions
 ============
@@ -120,17 +171,23 @@ The unit checks the following in simulation.
 
 .. table:: Assertions
 
-   ===================  ================================================================
-   Assertion            Property
-   ===================  ================================================================
-   ``a_data_port``      no data array is read and written in one cycle
-   ``a_tog_port``       no toggle bank is read and cleared for one channel in one cycle
-   ``a_one_port``       each toggle array has at most one access per cycle
-   ``a_rmw_done``       a taken read-modify-write is written within four cycles
-   ``a_tog_range``      a request names a channel, slot and row of the build
-   ``a_rows_in_block``  row indices stay below 510
-   ``a_slot_range``     ticks name a slot and a channel of the build
-   ===================  ================================================================
+   =======================  ============================================================
+   Assertion                Property
+   =======================  ============================================================
+   ``a_data_port``          no data array is read and written in one cycle
+   ``a_tog_port``           no toggle bank is read and cleared for one channel in one
+                            cycle
+   ``a_one_port``           each toggle array has at most one access per cycle
+   ``a_tog_not_readout``    no toggle write of a channel targets the slot that the
+                            channel reads out in the same cycle, in any bank
+   ``a_tog_not_cleared``    no toggle write of a channel targets the slot that the
+                            channel clears in the same cycle, in any bank
+   ``a_rmw_not_cleared``    no row with a read-modify-write open is cleared
+   ``a_rmw_done``           a taken read-modify-write is written within three cycles
+   ``a_tog_range``          a request names a slot and row of the build
+   ``a_rows_in_block``      row indices stay below 510
+   ``a_slot_range``         ticks name a slot and a channel of the build
+   =======================  ============================================================
 
 6 Verification
 ==============
@@ -140,6 +197,31 @@ The unit is tested with ``asb_syn`` in ``dv/unit/syn/test_syn.py`` (see the
 applied, and checks each readout row, data and toggles, against the row
 written one window earlier XOR the masks taken since its arrival, including
 masks into blocks about to leave, back-to-back requests to one row and
-requests that meet readout reads and arrival clears in their bank. The test
-ends by driving the arrival port directly with rows written without a read,
-reads without a write and lanes without a valid row.
+requests that meet readout reads and arrival clears in their bank.
+
+Requests come on every channel and bank at random, and now and then as runs
+of 10 to 60 requests presented back to back. Every take is checked against
+the service guarantee of section 4.1, counting only the channel's own
+accesses, and the run fails if it is late. The run also checks that no
+channel's readout and clears take more than two cycles of a bank in any ten
+cycles, and that requests were taken in cycles in which another channel read
+or cleared the same bank. The test ends by driving the arrival port directly
+with rows written without a read, reads without a write and lanes without a
+valid row.
+
+The results of the last run are given below (``python -m pytest
+dv/unit/syn``, seed 7).
+
+.. table:: Toggle service in the unit test
+
+   ==========================================  =========  ==========
+   Figure                                      One        Four
+                                               channel    channels
+   ==========================================  =========  ==========
+   read-modify-writes taken                    9,509      41,212
+   takes presented back to back                4,997      22,465
+   longest take to take, back to back          4          4
+   taken while another channel used the bank   0          2,667
+   own access cycles in 10 cycles, worst       2          2
+   own access cycles in 16 cycles, worst       4          2
+   ==========================================  =========  ==========

@@ -147,6 +147,13 @@ with ``hi`` from 0 to 10 (banks 0 to 29) or 0 to 9 (banks 30 to 47), for all
 seven slots and the accumulator. A reduced build for layout can take one
 channel and a few bank instances.
 
+Crossing updates arrive on one port per channel and bank
+(``i_upd_valid[c][b]``, with ``i_upd_slot``, ``i_upd_hi`` and ``i_upd_val``
+alike), and each bank instance applies its own channel's update at every
+edge. The port has no ready, so an update never waits, and updates of
+different channels into one bank in one cycle are all applied. Nothing is
+shared between the channels of a bank.
+
 Several operations can reach one codeword at one clock edge. Their outcome is
 given below, in order of precedence.
 
@@ -253,6 +260,7 @@ The unit checks the following in simulation.
    ``a_iss_ch``, ``a_clr_ch``   issue and clears name a channel and slot of the
                                 build
    ``a_load_slot``              the loaded slot exists
+   ``a_upd_range``              an update names a slot and codeword of its bank
    ===========================  ====================================================
 
 9 Verification
@@ -265,8 +273,9 @@ buffers from the interleaver rule, keeps the completed rows in a queue and
 emits them by the emission rule, computes syndromes from its own GF(2^10)
 tables and keeps the store, the accumulator and both memories. It drives
 random own clears (with whole-slot sweeps), crossing updates (with clears and
-updates on one codeword in one cycle), issue reads and toggle
-read-modify-writes, and compares every output in every cycle.
+updates on one codeword in one cycle, and updates of several channels into
+one bank in one cycle), issue reads and toggle read-modify-writes on every
+channel and bank, and compares every output in every cycle.
 
 Each block event of the model also checks the settled group against its
 definition, ``[B(j-1) transposed | B(j)]`` computed from the rows written,

@@ -60,11 +60,10 @@ module tb_syn
   input  logic [BANKS*CW_HI_W-1:0]                   i_clr_hi,
 
   // crossing updates
-  input  logic [BANKS-1:0]                           i_upd_valid,
-  input  logic [BANKS*CH_W-1:0]                      i_upd_ch,
-  input  logic [BANKS*SLOT_W-1:0]                    i_upd_slot,
-  input  logic [BANKS*CW_HI_W-1:0]                   i_upd_hi,
-  input  logic [BANKS*SYN_W-1:0]                     i_upd_val,
+  input  logic [NUM_CH*BANKS-1:0]                    i_upd_valid,
+  input  logic [NUM_CH*BANKS*SLOT_W-1:0]             i_upd_slot,
+  input  logic [NUM_CH*BANKS*CW_HI_W-1:0]            i_upd_hi,
+  input  logic [NUM_CH*BANKS*SYN_W-1:0]              i_upd_val,
 
   // readout
   output logic                                       o_rd_tick,
@@ -76,12 +75,11 @@ module tb_syn
   output logic [$bits(rd_tag_t)-1:0]                 o_rd_tag,
 
   // toggle read-modify-write
-  input  logic [BANKS-1:0]                           i_tog_valid,
-  output logic [BANKS-1:0]                           o_tog_ready,
-  input  logic [BANKS*CH_W-1:0]                      i_tog_ch,
-  input  logic [BANKS*SLOT_W-1:0]                    i_tog_slot,
-  input  logic [BANKS*CW_HI_W-1:0]                   i_tog_hi,
-  input  logic [BANKS*ROW_BITS-1:0]                  i_tog_mask,
+  input  logic [NUM_CH*BANKS-1:0]                    i_tog_valid,
+  output logic [NUM_CH*BANKS-1:0]                    o_tog_ready,
+  input  logic [NUM_CH*BANKS*SLOT_W-1:0]             i_tog_slot,
+  input  logic [NUM_CH*BANKS*CW_HI_W-1:0]            i_tog_hi,
+  input  logic [NUM_CH*BANKS*ROW_BITS-1:0]           i_tog_mask,
 
   // arrival operations driven straight into the block memory
   input  logic                                       i_mem_direct,
@@ -115,16 +113,14 @@ module tb_syn
   logic [CH_W-1:0]                               clr_ch_q;
   logic [SLOT_W-1:0]                             clr_slot_q;
   logic [BANKS*CW_HI_W-1:0]                      clr_hi_q;
-  logic [BANKS-1:0]                              upd_valid_q;
-  logic [BANKS*CH_W-1:0]                         upd_ch_q;
-  logic [BANKS*SLOT_W-1:0]                       upd_slot_q;
-  logic [BANKS*CW_HI_W-1:0]                      upd_hi_q;
-  logic [BANKS*SYN_W-1:0]                        upd_val_q;
-  logic [BANKS-1:0]                              tog_valid_q;
-  logic [BANKS*CH_W-1:0]                         tog_ch_q;
-  logic [BANKS*SLOT_W-1:0]                       tog_slot_q;
-  logic [BANKS*CW_HI_W-1:0]                      tog_hi_q;
-  logic [BANKS*ROW_BITS-1:0]                     tog_mask_q;
+  logic [NUM_CH*BANKS-1:0]                       upd_valid_q;
+  logic [NUM_CH*BANKS*SLOT_W-1:0]                upd_slot_q;
+  logic [NUM_CH*BANKS*CW_HI_W-1:0]               upd_hi_q;
+  logic [NUM_CH*BANKS*SYN_W-1:0]                 upd_val_q;
+  logic [NUM_CH*BANKS-1:0]                       tog_valid_q;
+  logic [NUM_CH*BANKS*SLOT_W-1:0]                tog_slot_q;
+  logic [NUM_CH*BANKS*CW_HI_W-1:0]               tog_hi_q;
+  logic [NUM_CH*BANKS*ROW_BITS-1:0]              tog_mask_q;
   logic                                          mem_direct_q;
   logic                                          mem_tick_q;
   logic [CH_W-1:0]                               mem_ch_q;
@@ -160,12 +156,10 @@ module tb_syn
     clr_slot_q           <= i_clr_slot;
     clr_hi_q             <= i_clr_hi;
     upd_valid_q          <= i_upd_valid;
-    upd_ch_q             <= i_upd_ch;
     upd_slot_q           <= i_upd_slot;
     upd_hi_q             <= i_upd_hi;
     upd_val_q            <= i_upd_val;
     tog_valid_q          <= i_tog_valid;
-    tog_ch_q             <= i_tog_ch;
     tog_slot_q           <= i_tog_slot;
     tog_hi_q             <= i_tog_hi;
     tog_mask_q           <= i_tog_mask;
@@ -261,7 +255,6 @@ module tb_syn
     .i_clr_slot       (clr_slot_q),
     .i_clr_hi         (clr_hi_q),
     .i_upd_valid      (upd_valid_q),
-    .i_upd_ch         (upd_ch_q),
     .i_upd_slot       (upd_slot_q),
     .i_upd_hi         (upd_hi_q),
     .i_upd_val        (upd_val_q)
@@ -314,7 +307,6 @@ module tb_syn
     .o_rd_tag        (rd_tag),
     .i_tog_valid     (tog_valid_q),
     .o_tog_ready     (o_tog_ready),
-    .i_tog_ch        (tog_ch_q),
     .i_tog_slot      (tog_slot_q),
     .i_tog_hi        (tog_hi_q),
     .i_tog_mask      (tog_mask_q)

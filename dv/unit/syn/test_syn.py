@@ -202,14 +202,20 @@ class Bench:
         self.zero_at = {}
         self.sweeps = deque()
         self.rx_rst = 0
-        self.tog_req = [None] * BANKS
-        self.tog_last = [None] * BANKS
-        self.tog_fields = {"valid": 0, "ch": 0, "slot": 0, "hi": 0, "mask": 0}
+        self.tog_req = [None] * (num_ch * BANKS)
+        self.tog_last = [None] * (num_ch * BANKS)
+        self.tog_from = [0] * (num_ch * BANKS)
+        self.tog_taken = [None] * (num_ch * BANKS)
+        self.tog_stream = [0] * (num_ch * BANKS)
+        self.tog_access = {}
+        self.tog_fields = {"valid": 0, "slot": 0, "hi": 0, "mask": 0}
         self.driven = {}
         self.recent_slots = deque()
         self.stats = {"ticks": 0, "rows": 0, "rd_rows": 0, "rd_checked": 0, "tog_rmw": 0, "tog_nonzero": 0,
                       "events": 0, "uncorr0": 0, "uncorr1": 0, "srd": 0, "defchk": 0, "nz": 0,
-                      "drain_rows": 0, "deliver_rows": 0, "clr": 0, "upd": 0, "same_cw": 0, "tog_serial": 0}
+                      "drain_rows": 0, "deliver_rows": 0, "clr": 0, "upd": 0, "same_cw": 0, "tog_serial": 0,
+                      "upd_shared_bank": 0, "tog_back_to_back": 0, "tog_gap_max": 0,
+                      "tog_beside_other": 0}
         self.errors = 0
         self.protect = {}
 
@@ -297,6 +303,7 @@ class Bench:
         arr = {"ch": ch, "slot": slot, "rows": rows, "wr": live_tick, "rd": live_tick or drain_tick,
                "tag": tag, "data": [bits_to_int(b) for _, b in rows]}
         self.at(self.expect_arr, n + LAT_ARR).append(arr)
+        self.record_accesses(ch, n + LAT_ARR, rows, arr["rd"], arr["wr"])
 
         # readout of the exiting block, then the new rows
         rd = {"ch": ch, "rows": [], "tag": tag}
@@ -570,46 +577,50 @@ class Bench:
                     clr_hi |= h << (HI_W * b)
                     ops.append([clr_ch, clr_slot, b + BANKS * h, True, None])
                     self.stats["clr"] += 1
-        upd_valid = upd_ch = upd_slot = upd_hi = upd_val = 0
+        upd_valid = upd_slot = upd_hi = upd_val = 0
         if rng.random() < 0.12:
-            for b in rng.sample(range(BANKS), rng.randint(1, 8)):
+            # now and then every channel updates one bank in the same cycle
+            one_bank = rng.randrange(BANKS) if rng.random() < 0.3 else None
+            for _ in range(rng.randint(1, 8)):
+                b = one_bank if one_bank is not None else rng.randrange(BANKS)
                 ch = rng.randrange(self.num_ch)
+                k = ch * BANKS + b
                 slot = rng.randrange(SLOTS)
                 h = rng.randrange(bank_entries(b))
-                same = [o for o in ops if o[2] == b + BANKS * h and o[0] == ch and o[1] == slot]
-                if self.protected(ch, slot):
+                if (upd_valid >> k) & 1 or self.protected(ch, slot):
                     continue
+                same = [o for o in ops if o[2] == b + BANKS * h and o[0] == ch and o[1] == slot]
                 val = rng.getrandbits(SYN_W)
                 if same:
                     same[0][4] = val
                     self.stats["same_cw"] += 1
                 else:
                     ops.append([ch, slot, b + BANKS * h, False, val])
-                upd_valid |= 1 << b
-                upd_ch |= ch << (CH_W * b)
-                upd_slot |= slot << (SLOT_W * b)
-                upd_hi |= h << (HI_W * b)
-                upd_val |= val << (SYN_W * b)
+                upd_valid |= 1 << k
+                upd_slot |= slot << (SLOT_W * k)
+                upd_hi |= h << (HI_W * k)
+                upd_val |= val << (SYN_W * k)
                 self.stats["upd"] += 1
+                if any((upd_valid >> (c * BANKS + b)) & 1 for c in range(self.num_ch) if c != ch):
+                    self.stats["upd_shared_bank"] += 1
         # a clear and an update on one codeword in one cycle
         if clr_valid and rng.random() < 0.3 and not self.protected(clr_ch, clr_slot):
             b = (clr_valid & -clr_valid).bit_length() - 1
             h = (clr_hi >> (HI_W * b)) & 0xF
-            if not (upd_valid >> b) & 1:
+            k = clr_ch * BANKS + b
+            if not (upd_valid >> k) & 1:
                 val = rng.getrandbits(SYN_W)
                 for o in ops:
                     if o[3] and o[2] == b + BANKS * h:
                         o[4] = val
-                upd_valid |= 1 << b
-                upd_ch |= clr_ch << (CH_W * b)
-                upd_slot |= clr_slot << (SLOT_W * b)
-                upd_hi |= h << (HI_W * b)
-                upd_val |= val << (SYN_W * b)
+                upd_valid |= 1 << k
+                upd_slot |= clr_slot << (SLOT_W * k)
+                upd_hi |= h << (HI_W * k)
+                upd_val |= val << (SYN_W * k)
                 self.stats["same_cw"] += 1
         ops_out.update(clr_valid=clr_valid, clr_ch=clr_ch, clr_slot=clr_slot, clr_hi=clr_hi,
-                       upd_valid=upd_valid, upd_ch=upd_ch, upd_slot=upd_slot, upd_hi=upd_hi, upd_val=upd_val)
+                       upd_valid=upd_valid, upd_slot=upd_slot, upd_hi=upd_hi, upd_val=upd_val)
         return ops
-
     def protected(self, ch, slot):
         return self.protect.get((ch, slot)) == self.chs[ch].narr
 
@@ -661,46 +672,111 @@ class Bench:
         """The request driven last cycle is presented now and taken at this edge when ready."""
         rng = self.rng
         f = self.tog_fields
+        n = self.cycle
         f["valid"] = 0
-        for b in range(BANKS):
-            req = self.tog_req[b]
-            if req is not None and (ready >> b) & 1:
-                ch, slot, h, mask = req
+        for k in range(self.num_ch * BANKS):
+            ch, b = divmod(k, BANKS)
+            req = self.tog_req[k]
+            if req is not None and (ready >> k) & 1:
+                _, slot, h, mask = req
                 m = self.chs[ch]
                 key = (slot, b + BANKS * h)
                 if key in m.tog:
                     m.tog[key] ^= mask
                 self.stats["tog_rmw"] += 1
-                if self.tog_last[b] == (ch, slot, h):
+                if self.tog_last[k] == (slot, h):
                     self.stats["tog_serial"] += 1
-                self.tog_last[b] = (ch, slot, h)
-                req = self.tog_req[b] = None
-            if req is None and rng.random() < 0.04:
-                if self.tog_last[b] is not None and rng.random() < 0.4:
-                    ch, slot, h = self.tog_last[b]
-                else:
-                    ch = rng.randrange(self.num_ch)
-                    slot = rng.randrange(SLOTS)
-                    h = rng.randrange(bank_entries(b))
-                if self.toggle_safe(ch, slot):
-                    if rng.random() < 0.5:
-                        mask = 0
-                        for _ in range(rng.randint(1, 6)):
-                            mask |= 1 << rng.randrange(ROW)
+                self.tog_last[k] = (slot, h)
+                self.check_service(k, n)
+                req = self.tog_req[k] = None
+            if req is None:
+                streaming = self.tog_stream[k] > 0
+                if not streaming and rng.random() < 0.003:
+                    # a run of requests presented back to back
+                    self.tog_stream[k] = rng.randint(10, 60)
+                    streaming = True
+                if streaming or rng.random() < 0.02:
+                    if self.tog_last[k] is not None and rng.random() < 0.4:
+                        slot, h = self.tog_last[k]
                     else:
-                        mask = rng.getrandbits(ROW)
-                    req = self.tog_req[b] = (ch, slot, h, mask)
-                    f["ch"] = (f["ch"] & ~(3 << (CH_W * b))) | (ch << (CH_W * b))
-                    f["slot"] = (f["slot"] & ~(7 << (SLOT_W * b))) | (slot << (SLOT_W * b))
-                    f["hi"] = (f["hi"] & ~(0xF << (HI_W * b))) | (h << (HI_W * b))
-                    f["mask"] = (f["mask"] & ~(ROW_MASK << (ROW * b))) | (mask << (ROW * b))
+                        slot = rng.randrange(SLOTS)
+                        h = rng.randrange(bank_entries(b))
+                    if self.toggle_safe(ch, slot):
+                        if rng.random() < 0.5:
+                            mask = 0
+                            for _ in range(rng.randint(1, 6)):
+                                mask |= 1 << rng.randrange(ROW)
+                        else:
+                            mask = rng.getrandbits(ROW)
+                        req = self.tog_req[k] = (ch, slot, h, mask)
+                        self.tog_from[k] = n + IN_REG
+                        if streaming:
+                            self.tog_stream[k] -= 1
+                        f["slot"] = (f["slot"] & ~(7 << (SLOT_W * k))) | (slot << (SLOT_W * k))
+                        f["hi"] = (f["hi"] & ~(0xF << (HI_W * k))) | (h << (HI_W * k))
+                        f["mask"] = (f["mask"] & ~(ROW_MASK << (ROW * k))) | (mask << (ROW * k))
+                    elif streaming:
+                        self.tog_stream[k] = 0
             if req is not None:
-                f["valid"] |= 1 << b
+                f["valid"] |= 1 << k
         self.drive("i_tog_valid", f["valid"])
-        self.drive("i_tog_ch", f["ch"])
         self.drive("i_tog_slot", f["slot"])
         self.drive("i_tog_hi", f["hi"])
         self.drive("i_tog_mask", f["mask"])
+
+    def own_accesses(self, k, first, last):
+        """Cycles from first to last in which the channel's own readout or clears use the bank."""
+        cycles = self.tog_access.get(k, ())
+        return sum(1 for c in cycles if first <= c <= last)
+
+    def check_service(self, k, taken):
+        """Service guarantee of a toggle bank: a request presented from cycle p
+        is taken by max(p, t0 + 2) + N, t0 being the previous take and N the
+        cycles after t0 in which the channel's own readout or clears use the
+        bank. Accesses of other channels never count."""
+        ch, b = divmod(k, BANKS)
+        presented = self.tog_from[k]
+        before = self.tog_taken[k]
+        if before is None:
+            bound = presented + self.own_accesses(k, presented, taken - 1)
+        else:
+            bound = max(presented, before + 2) + self.own_accesses(k, before + 1, taken - 1)
+        if taken > bound:
+            self.fail(f"ch {ch} bank {b}: toggle request presented at {presented} taken at {taken}, "
+                      f"bound {bound} (previous take {before})")
+        if any(taken in self.tog_access.get(c * BANKS + b, ()) for c in range(self.num_ch) if c != ch):
+            self.stats["tog_beside_other"] += 1
+        if before is not None and presented <= before + 1:
+            self.stats["tog_back_to_back"] += 1
+            self.stats["tog_gap_max"] = max(self.stats["tog_gap_max"], taken - before)
+        self.tog_taken[k] = taken
+
+    def record_accesses(self, ch, arr_cycle, rows, rd, wr):
+        """Readout reads reach the toggle banks one cycle after the arrival
+        port, the clears one cycle later."""
+        for row, _ in rows:
+            k = ch * BANKS + row % BANKS
+            cycles = self.tog_access.setdefault(k, [])
+            if rd:
+                cycles.append(arr_cycle + 1)
+            if wr:
+                cycles.append(arr_cycle + 2)
+
+    def check_access_rate(self):
+        """At most two own readout and clear cycles per bank in any ten cycles."""
+        worst = {10: 0, 16: 0}
+        for k, cycles in self.tog_access.items():
+            cycles = sorted(cycles)
+            for span in worst:
+                j = 0
+                for i, c in enumerate(cycles):
+                    while cycles[j] < c - span + 1:
+                        j += 1
+                    worst[span] = max(worst[span], i - j + 1)
+        self.stats["access_in_10"] = worst[10]
+        self.stats["access_in_16"] = worst[16]
+        if worst[10] > 2:
+            self.fail(f"{worst[10]} readout and clear cycles of one channel in one bank within ten cycles")
 
     # -------------------------------------------------------------------------
     # One cycle
@@ -841,7 +917,7 @@ async def run_bench(dut, num_ch, scripts, weights, cycles, seed):
     bench = Bench(dut, num_ch, seed)
     for name in ("i_valid", "i_rx_rst", "i_iss_valid", "i_iss_ch", "i_iss_slot", "i_iss_lane_valid",
                  "i_iss_lane_hi", "i_clr_valid", "i_clr_ch", "i_clr_slot", "i_clr_hi", "i_upd_valid",
-                 "i_upd_ch", "i_upd_slot", "i_upd_hi", "i_upd_val", "i_tog_valid", "i_tog_ch",
+                 "i_upd_slot", "i_upd_hi", "i_upd_val", "i_tog_valid",
                  "i_tog_slot", "i_tog_hi", "i_tog_mask", "i_tag_live", "i_tag_ch", "i_tag_sf_pos",
                  "i_tag_epoch", "i_info", "i_mem_direct", "i_mem_tick", "i_mem_ch", "i_mem_slot",
                  "i_mem_row_valid", "i_mem_row", "i_mem_data", "i_mem_wr", "i_mem_rd", "i_mem_tag"):
@@ -872,6 +948,7 @@ async def run_bench(dut, num_ch, scripts, weights, cycles, seed):
         if all(s.done for s in scripts) and not bench.expect_rd:
             break
 
+    bench.check_access_rate()
     dut._log.info("coverage of the run: %s", bench.stats)
     assert bench.errors == 0, f"{bench.errors} mismatches"
     return bench
@@ -1013,6 +1090,10 @@ async def test_arrival(dut):
     assert s["rd_checked"] > 0 and s["tog_nonzero"] > 0, "readout not exercised"
     assert s["uncorr0"] > 0 and s["uncorr1"] > 0, "uncorrectable flag not seen both ways"
     assert s["deliver_rows"] > 0, "no delivered rows"
+    assert s["tog_back_to_back"] > 0, "no toggle requests presented back to back"
+    if num_ch > 1:
+        assert s["upd_shared_bank"] > 0, "no updates of two channels in one bank and cycle"
+        assert s["tog_beside_other"] > 0, "no toggle taken while another channel read or cleared the bank"
     if num_ch == 1:
         assert s["drain_rows"] > 0, "no drain after loss of frame"
     counts = await memory_port(dut, bench, num_ch)
