@@ -12,7 +12,6 @@ module asb_sched_fv
   input  logic [1:0][1:0]                       i_sf_cnt,
   input  epoch_t [1:0]                          i_epoch,
   input  logic [1:0][2:0]                       i_nblk,
-  input  logic [1:0][7:0]                       i_evt_ticks,
   input  logic [1:0][WIN_SLOTS-1:0][3:0]        i_nz_few,
   input  logic [1:0][WIN_SLOTS-1:0]             i_busy,
   input  logic [1:0][WIN_SLOTS-1:0]             i_pend,
@@ -69,7 +68,6 @@ module asb_sched_fv
   logic [NUM_CH-1:0]                       lent;
   logic [NUM_CH-1:0]                       borrowed;
   logic [NUM_CH-1:0]                       abandon;
-  logic [NUM_CH-1:0]                       tail_skip;
   logic [NUM_CH-1:0]                       hist_valid;
   logic [NUM_CH-1:0][9:0]                  hist_slots;
 
@@ -85,7 +83,6 @@ module asb_sched_fv
     .i_sf_cnt         (i_sf_cnt),
     .i_epoch          (i_epoch),
     .i_nblk           (i_nblk),
-    .i_evt_ticks      (i_evt_ticks),
     .i_nz             (nz),
     .i_busy           (i_busy),
     .i_pend           (i_pend),
@@ -99,7 +96,6 @@ module asb_sched_fv
     .o_lent           (lent),
     .o_borrowed       (borrowed),
     .o_abandon        (abandon),
-    .o_tail_skip      (tail_skip),
     .o_hist_valid     (hist_valid),
     .o_hist_slots     (hist_slots)
   );
@@ -117,7 +113,6 @@ module asb_sched_fv
   ch_t               owner;
   logic [1:0]        start;
   logic [1:0]        rule_open;
-  logic [1:0]        tail_ok;
   logic [1:0]        owner_kept;
   logic [1:0][WIN_SLOTS-1:0] busy_seen;
 
@@ -149,7 +144,6 @@ module asb_sched_fv
     assign rule_open[c] = !busy_seen[c][s] && !busy_seen[c][slot_add(s, SLOT_W'(1))]
                           && !busy_seen[c][slot_sub(s, SLOT_W'(1))] && !i_pend[c][s] && snap_ok
                           && (s == slot_sub(i_arr_blk[c], SLOT_W'(role)));
-    assign tail_ok[c]   = (role != ROLE_G1) || (i_evt_ticks[c] >= 8'(TAIL_DEADLINE));
     assign owner_kept[c] = !((int'(owner) == c) && u_dut.can[c]) || u_dut.grant[c];
   end
 
@@ -176,8 +170,7 @@ module asb_sched_fv
           default: r = 3'd2;
         endcase
         gs = slot_sub(i_arr_blk[c], r);
-        if ((4'(v) >= u_dut.g_prog[c].u_prog.visit_r) && (i_nblk[c] >= r + 3'd1) && (|nz[c][gs])
-            && ((r != 3'd5) || (i_evt_ticks[c] >= 8'(TAIL_DEADLINE)))) begin
+        if ((4'(v) >= u_dut.g_prog[c].u_prog.visit_r) && (i_nblk[c] >= r + 3'd1) && (|nz[c][gs])) begin
           work_left = 1'b1;
         end
       end
@@ -198,8 +191,6 @@ module asb_sched_fv
   // ---------------------------------------------------------------------------
   f_rule_0     : assert property (@(posedge i_clk) !rst_n || !start[0] || rule_open[0]);
   f_rule_1     : assert property (@(posedge i_clk) !rst_n || !start[1] || rule_open[1]);
-  f_deadline_0 : assert property (@(posedge i_clk) !rst_n || !start[0] || tail_ok[0]);
-  f_deadline_1 : assert property (@(posedge i_clk) !rst_n || !start[1] || tail_ok[1]);
   f_owner_0    : assert property (@(posedge i_clk) !rst_n || owner_kept[0]);
   f_owner_1    : assert property (@(posedge i_clk) !rst_n || owner_kept[1]);
   f_progress_0 : assert property (@(posedge i_clk) !rst_n || (wait_r[0] < 4'(WAIT_BOUND)));
@@ -211,7 +202,6 @@ module asb_sched_fv
 `ifndef FORMAL
   for (genvar c = 0; c < NUM_CH; c++) begin : g_sva
     a_rule     : assert property (@(posedge i_clk) disable iff (!rst_n) start[c] |-> rule_open[c]);
-    a_deadline : assert property (@(posedge i_clk) disable iff (!rst_n) start[c] |-> tail_ok[c]);
     a_owner    : assert property (@(posedge i_clk) disable iff (!rst_n)
       (int'(owner) == c) && u_dut.can[c] |-> u_dut.grant[c]);
     a_progress : assert property (@(posedge i_clk) disable iff (!rst_n)

@@ -300,7 +300,7 @@ module asb_csr
       int_event[EVENTS*c +: EVENTS] = {i_stat[c].stale != '0,
                                        i_stat[c].tx_underrun,
                                        i_stat[c].egr_drop,
-                                       i_stat[c].tail_skip,
+                                       i_stat[c].late_reject != '0,
                                        i_stat[c].abandon,
                                        i_stat[c].uncorr_blk,
                                        i_stat[c].lock,

@@ -18,7 +18,6 @@ module asb_sched
   input  logic [NUM_CH-1:0][1:0]                            i_sf_cnt,
   input  epoch_t [NUM_CH-1:0]                               i_epoch,
   input  logic [NUM_CH-1:0][2:0]                            i_nblk,
-  input  logic [NUM_CH-1:0][7:0]                            i_evt_ticks,
   input  logic [NUM_CH-1:0][WIN_SLOTS-1:0][BLK_ROWS-1:0]    i_nz,
 
   // flip path state
@@ -38,7 +37,6 @@ module asb_sched
   output logic [NUM_CH-1:0]                                 o_lent,
   output logic [NUM_CH-1:0]                                 o_borrowed,
   output logic [NUM_CH-1:0]                                 o_abandon,
-  output logic [NUM_CH-1:0]                                 o_tail_skip,
   output logic [NUM_CH-1:0]                                 o_hist_valid,
   output logic [NUM_CH-1:0][9:0]                            o_hist_slots
 );
@@ -67,7 +65,6 @@ module asb_sched
       .i_arr_blk     (i_arr_blk[c]),
       .i_epoch       (i_epoch[c]),
       .i_nblk        (i_nblk[c]),
-      .i_evt_ticks   (i_evt_ticks[c]),
       .i_nz          (i_nz[c]),
       .i_busy        (i_busy[c]),
       .i_pend        (i_pend[c]),
@@ -82,7 +79,6 @@ module asb_sched
       .i_grant       (grant[c]),
       .o_snap_zero   (o_snap_zero[c]),
       .o_abandon     (o_abandon[c]),
-      .o_tail_skip   (o_tail_skip[c]),
       .o_hist_valid  (o_hist_valid[c]),
       .o_hist_slots  (o_hist_slots[c])
     );

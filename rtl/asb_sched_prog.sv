@@ -14,7 +14,6 @@ module asb_sched_prog
   input  logic [SLOT_W-1:0]                     i_arr_blk,
   input  epoch_t                                i_epoch,
   input  logic [2:0]                            i_nblk,
-  input  logic [7:0]                            i_evt_ticks,
   input  logic [WIN_SLOTS-1:0][BLK_ROWS-1:0]    i_nz,
 
   // flip path state
@@ -34,7 +33,6 @@ module asb_sched_prog
 
   output logic [BLK_ROWS-1:0]                   o_snap_zero,
   output logic                                  o_abandon,
-  output logic                                  o_tail_skip,
   output logic                                  o_hist_valid,
   output logic [9:0]                            o_hist_slots
 );
@@ -84,7 +82,6 @@ module asb_sched_prog
   logic [ROLE_N-1:0]               rule;
   logic [ROLE_N-1:0]               nonempty;
   logic [ROLE_N-1:0]               skip;
-  logic                            deadline;
 
   assign pend_pad = {{(SLOT_N-WIN_SLOTS){1'b1}}, i_pend};
   assign nz_pad   = (SLOT_N*BLK_ROWS)'(i_nz);
@@ -92,7 +89,6 @@ module asb_sched_prog
   always_comb begin
     busy_eff = {{(SLOT_N-WIN_SLOTS){1'b1}}, i_busy};
     if (i_fwd_valid) busy_eff[i_fwd_slot] = 1'b1;
-    deadline  = (i_evt_ticks < 8'(TAIL_DEADLINE));
     decodable = '0;
     rule      = '0;
     nonempty  = '0;
@@ -110,35 +106,26 @@ module asb_sched_prog
       rule[r]      = !busy_eff[s] && !busy_eff[slot_add(s, SLOT_W'(1))]
                      && !busy_eff[slot_sub(s, SLOT_W'(1))] && !pend_pad[s] && snap_ok;
       nonempty[r]  = |nz_pad[s];
-      skip[r]      = !decodable[r] || (rule[r] && !nonempty[r])
-                     || ((r == int'(ROLE_G1)) && deadline);
+      skip[r]      = !decodable[r] || (rule[r] && !nonempty[r]);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Program scan: skip undecodable, refused and empty groups, stop at the
-  // first group that has work or must wait for the issue rule
+  // Program scan: skip undecodable and empty groups, stop at the first group
+  // that has work or must wait for the issue rule
   // ---------------------------------------------------------------------------
   logic [VISIT_W-1:0] stop;
   logic               stop_found;
-  logic               tail_refused;
   role_e              stop_role;
   logic               start_ok;
 
   always_comb begin
-    stop         = VISIT_W'(VISITS);
-    stop_found   = 1'b0;
-    tail_refused = 1'b0;
+    stop       = VISIT_W'(VISITS);
+    stop_found = 1'b0;
     for (int v = 0; v < VISITS; v++) begin
-      if (!stop_found && (VISIT_W'(v) >= visit_r)) begin
-        if (skip[int'(visit_role(v))]) begin
-          if ((visit_role(v) == ROLE_G1) && decodable[ROLE_G1] && deadline && nonempty[ROLE_G1]) begin
-            tail_refused = 1'b1;
-          end
-        end else begin
-          stop       = VISIT_W'(v);
-          stop_found = 1'b1;
-        end
+      if (!stop_found && (VISIT_W'(v) >= visit_r) && !skip[int'(visit_role(v))]) begin
+        stop       = VISIT_W'(v);
+        stop_found = 1'b1;
       end
     end
     stop_role = visit_role(int'(stop));
@@ -197,13 +184,11 @@ module asb_sched_prog
       epoch_r      <= '0;
       hist_r       <= '0;
       o_abandon    <= 1'b0;
-      o_tail_skip  <= 1'b0;
       o_hist_valid <= 1'b0;
       o_hist_slots <= '0;
     end else begin
       epoch_r      <= i_epoch;
       o_abandon    <= i_en && i_evt && unfinished;
-      o_tail_skip  <= i_en && !restart && !active_r && tail_refused;
       o_hist_valid <= i_en && i_evt;
       if (i_evt) o_hist_slots <= hist_r;
 
@@ -248,10 +233,6 @@ module asb_sched_prog
   // a decode starts only under the issue rule
   a_rule : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_grant && !active_r |-> rule[stop_role] && decodable[stop_role]);
-
-  // no tail decode starts past the deadline
-  a_deadline : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_grant && !active_r && (stop_role == ROLE_G1) |-> (i_evt_ticks >= 8'(TAIL_DEADLINE)));
 `endif
 
 endmodule

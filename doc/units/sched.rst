@@ -38,10 +38,9 @@ it only one cycle later. A start also needs ``i_share_ok``, and so does every
 later issue cycle of the decode.
 
 In a cycle with no decode in progress the program looks at the visits from
-its current one. A visit is passed over when its group is not decodable, when
-it is a G1 visit and fewer than 40 ticks remain before the next block event,
-or when the issue rule holds and the group has no nonzero flag. A group that
-is passed over takes no cycle. The first visit that is not passed over is
+its current one. A visit is passed over when its group is not decodable, or
+when the issue rule holds and the group has no nonzero flag. A group that is
+passed over takes no cycle. The first visit that is not passed over is
 the next start. It starts in this cycle if the issue rule holds, the share
 allows and the channel gets the cycle, and otherwise the program waits there.
 
@@ -56,8 +55,6 @@ which holds until the channel's next G1 or G2 start.
    =====================================  ============================================
    Event                                  Action
    =====================================  ============================================
-   G1 visit reached with ``i_evt_ticks``  visit skipped, ``o_tail_skip`` for one
-   below 40, group nonzero                cycle
    block event with the program           ``o_abandon`` for one cycle, program
    unfinished                             restarts
    block event                            ``o_hist_valid`` with the issue cycles of
@@ -66,6 +63,11 @@ which holds until the channel's next G1 or G2 start.
    =====================================  ============================================
 
 No channel issues in the cycle of its own block event or epoch change.
+
+The scheduler applies no deadline. A G1 decode may start however close the
+next block event is, and its operations reach the memories only if the flip
+path's admission check finds that every one of them lands in time. A record
+that cannot is rejected there and counted as a late rejection.
 
 3 Calendar and lending
 ======================
@@ -103,20 +105,22 @@ every cycle. A stand-in for the flip path holds each issue busy for nine
 cycles, then clears most of its flags and sends random crossing updates that
 hold the target slot pending for up to 12 cycles and change its flags when
 they land. Concurrent assertions in the unit check the issue rule, the
-deadline, the owner's priority and lending.
+owner's priority and lending.
 
 .. table:: Unit tests
 
-   ========================  ======================================================
-   Test                      Checks
-   ========================  ======================================================
-   ``test_program_*``        4x100G, 1x200G+2x100G and 1x400G against the model,
-                             with share drops and events every 120 ticks
-   ``test_deadline_abandon`` full groups in short blocks: tail skips and abandoned
-                             programs counted
-   ``test_lend_idle``        idle channels lend, only channels with work borrow
-   ``test_epoch_restart``    epoch change in mid-program
-   ``test_fairness_*``       every channel saturated for eight block times, each
-                             channel's share of issue cycles within 3% of its
-                             weight
-   ========================  ======================================================
+   ==========================  ======================================================
+   Test                        Checks
+   ==========================  ======================================================
+   ``test_program_*``          4x100G, 1x200G+2x100G and 1x400G against the model,
+                               with share drops and events every 120 ticks
+   ``test_late_tail_abandon``  full groups in short blocks with a pending update
+                               into FROZEN until 30 ticks before each event: a G1
+                               decode starts in the last 40 ticks, and abandoned
+                               programs are counted
+   ``test_lend_idle``          idle channels lend, only channels with work borrow
+   ``test_epoch_restart``      epoch change in mid-program
+   ``test_fairness_*``         every channel saturated for eight block times, each
+                               channel's share of issue cycles within 3% of its
+                               weight
+   ==========================  ======================================================

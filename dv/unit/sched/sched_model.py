@@ -5,7 +5,6 @@
 LANES = 48
 ROWS = 510
 WIN_SLOTS = 7
-TAIL_DEADLINE = 40
 ORDER = [5, 3, 1, 4, 2]            # roles of a pass: G1, G3, G5, G2, G4
 VISITS = 15
 ROLE_G1 = 5
@@ -48,13 +47,12 @@ def pick_lanes(src):
 class ChanIn:
     """Inputs of one channel in one cycle."""
 
-    def __init__(self, evt, arr, sf, epoch, nblk, ticks, nz, busy, pend, share_ok):
+    def __init__(self, evt, arr, sf, epoch, nblk, nz, busy, pend, share_ok):
         self.evt = evt
         self.arr = arr
         self.sf = sf
         self.epoch = epoch
         self.nblk = nblk
-        self.ticks = ticks
         self.nz = nz            # list of 7 ints
         self.busy = busy        # 7-bit int
         self.pend = pend        # 7-bit int
@@ -71,7 +69,6 @@ class Program:
         self.epoch = 0
         self.hist = 0
         self.out_abandon = 0
-        self.out_tail = 0
         self.out_hist_valid = 0
         self.out_hist = 0
 
@@ -81,7 +78,6 @@ class Program:
         busy = x.busy
         if fwd_slot is not None:
             busy |= 1 << fwd_slot
-        deadline = x.ticks < TAIL_DEADLINE
         info = {}
         for r in range(1, 6):
             s = slot_of(x.arr, r)
@@ -94,17 +90,11 @@ class Program:
             rule = (not (busy >> s & 1) and not (busy >> ((s + 1) % 7) & 1)
                     and not (busy >> ((s - 1) % 7) & 1) and not (x.pend >> s & 1) and snap_ok)
             nonempty = x.nz[s] != 0
-            skip = (not dec) or (rule and not nonempty) or (r == ROLE_G1 and deadline)
+            skip = (not dec) or (rule and not nonempty)
             info[r] = (dec, rule, nonempty, skip)
         stop = VISITS
-        tail_refused = False
         for v in range(self.visit, VISITS):
-            r = ORDER[v % 5]
-            dec, rule, nonempty, skip = info[r]
-            if skip:
-                if r == ROLE_G1 and dec and deadline and nonempty:
-                    tail_refused = True
-            else:
+            if not info[ORDER[v % 5]][3]:
                 stop = v
                 break
         stop_role = ORDER[stop % 5] if stop < VISITS else ORDER[0]
@@ -117,7 +107,7 @@ class Program:
             src = x.nz[slot_of(x.arr, stop_role)]
         valid, his, left = pick_lanes(src)
         can = en and not restart and x.share_ok and (self.active or start_ok)
-        scan = dict(restart=restart, stop=stop, stop_role=stop_role, tail=tail_refused)
+        scan = dict(restart=restart, stop=stop, stop_role=stop_role)
         return can, slot_of(x.arr, role), role, valid, his, left, scan
 
     def update(self, x, en, grant, ev):
@@ -125,7 +115,6 @@ class Program:
         restart = scan["restart"]
         unfinished = self.active or self.visit != VISITS
         self.out_abandon = int(en and x.evt and unfinished)
-        self.out_tail = int(en and not restart and not self.active and scan["tail"])
         self.out_hist_valid = int(en and x.evt)
         if x.evt:
             self.out_hist = self.hist

@@ -67,13 +67,15 @@ class SchedTb:
         self.pred = None             # issue predicted for this cycle
         self.pred_stats = None
         self.issues = []
-        self.stats = {k: [0] * NUM_CH for k in ("used", "lent", "borrowed", "abandon",
-                                                 "tail_skip", "hist_valid")}
+        self.stats = {k: [0] * NUM_CH for k in ("used", "lent", "borrowed", "abandon", "hist_valid")}
         self.hist = [[] for _ in range(NUM_CH)]
         self.mismatch = []
         self.nz_dirty = True
         self.hold_events = False
         self.refill_fn = None
+        self.pend_hold = None
+        self.g1_open = [False] * NUM_CH
+        self.g1_starts = []
 
     async def start(self):
         dut = self.dut
@@ -99,12 +101,14 @@ class SchedTb:
         ch = self.chans[c]
         busy = sum(1 << s for s in range(WIN_SLOTS) if ch.busy[s])
         pend = sum(1 << s for s in range(WIN_SLOTS) if ch.pend[s])
-        return ChanIn(ch.evt, ch.arr, ch.sf, ch.epoch, ch.nblk, min(ch.ticks, 255),
+        if self.pend_hold and self.pend_hold(c, ch):
+            pend |= 1 << ((ch.arr - 6) % WIN_SLOTS)
+        return ChanIn(ch.evt, ch.arr, ch.sf, ch.epoch, ch.nblk,
                       list(ch.nz), busy, pend, bool(self.share_fn(c, self.cycle)))
 
     def drive_inputs(self):
         dut = self.dut
-        evt = arr = sf = ep = nblk = ticks = busy = pend = share = 0
+        evt = arr = sf = ep = nblk = busy = pend = share = 0
         for c, ch in enumerate(self.chans):
             x = self.chan_in(c)
             evt |= ch.evt << c
@@ -112,7 +116,6 @@ class SchedTb:
             sf |= ch.sf << (2 * c)
             ep |= ch.epoch << (4 * c)
             nblk |= ch.nblk << (3 * c)
-            ticks |= x.ticks << (8 * c)
             busy |= x.busy << (7 * c)
             pend |= x.pend << (7 * c)
             share |= int(x.share_ok) << c
@@ -121,7 +124,6 @@ class SchedTb:
         dut.i_sf_cnt.value = sf
         dut.i_epoch.value = ep
         dut.i_nblk.value = nblk
-        dut.i_evt_ticks.value = ticks
         dut.i_busy.value = busy
         dut.i_pend.value = pend
         dut.i_share_ok.value = share
@@ -161,6 +163,10 @@ class SchedTb:
                        sf_cnt=v >> 3 & 3, arr_blk=v & 7, lane_valid=lv,
                        lane_hi=[field(lh, l, 4) if lv >> l & 1 else 0 for l in range(LANES)])
             self.issues.append((self.cycle, iss))
+            c = iss["ch"]
+            if iss["role"] == 5 and not self.g1_open[c]:
+                self.g1_starts.append((self.cycle, self.chans[c].ticks))
+            self.g1_open[c] = iss["role"] == 5
         if self.pred is not None or iss is not None:
             p = self.pred
             if p is not None:
@@ -172,7 +178,7 @@ class SchedTb:
         stats = {}
         for k, sig in (("used", dut.o_used), ("lent", dut.o_lent),
                        ("borrowed", dut.o_borrowed), ("abandon", dut.o_abandon),
-                       ("tail_skip", dut.o_tail_skip), ("hist_valid", dut.o_hist_valid)):
+                       ("hist_valid", dut.o_hist_valid)):
             v = int(sig.value)
             stats[k] = [v >> c & 1 for c in range(NUM_CH)]
             for c in range(NUM_CH):
@@ -182,8 +188,7 @@ class SchedTb:
                 if stats[k] != self.pred_stats[k]:
                     self.mismatch.append((self.cycle, k, stats[k], self.pred_stats[k]))
         for c, prog in enumerate(self.model.progs):
-            for k, mv in (("abandon", prog.out_abandon), ("tail_skip", prog.out_tail),
-                          ("hist_valid", prog.out_hist_valid)):
+            for k, mv in (("abandon", prog.out_abandon), ("hist_valid", prog.out_hist_valid)):
                 if stats[k][c] != mv:
                     self.mismatch.append((self.cycle, k, c, stats[k][c], mv))
             if stats["hist_valid"][c]:
@@ -218,6 +223,7 @@ class SchedTb:
                 ch.ticks -= 1
                 if ch.ticks <= 0:
                     ch.evt = 1
+                    self.g1_open[c] = False
                     ch.ticks = ch.block_ticks
                     ch.arr = (ch.arr + 1) % 7
                     if ch.arr == 0:
@@ -324,20 +330,25 @@ async def test_program_1x400(dut):
 
 
 @cocotb.test()
-async def test_deadline_abandon(dut):
-    """A program too long for its block: the tail decode past the deadline is
-    skipped and counted, and the unfinished program is abandoned."""
+async def test_late_tail_abandon(dut):
+    """A program too long for its block: tail decodes start however close the
+    block event is, and the unfinished program is abandoned and counted."""
     rng = random.Random(4)
     tb = SchedTb(dut, 0, rng, block_ticks=90, fix_rate=0.0, cross_rate=0.0)
     for ch in tb.chans:
         for s in range(WIN_SLOTS):
             ch.nz[s] = ROW_MASK
     tb.refill_fn = lambda c, ch: [ch.nz.__setitem__(s, ROW_MASK) for s in range(WIN_SLOTS)]
+    # a crossing update pending into FROZEN holds the tail decode back until 30 ticks remain
+    tb.pend_hold = lambda c, ch: ch.ticks > 30
     await tb.start()
     await tb.cycles(90 * 3 + 20)
     tb.check()
     assert sum(tb.stats["abandon"]) > 0
-    assert sum(tb.stats["tail_skip"]) > 0
+    # G1 starts in the last 40 ticks before an event, which the withdrawn
+    # start deadline refused
+    late = [t for t, ticks in tb.g1_starts if ticks < 40]
+    assert late, f"no tail decode started near an event: {tb.g1_starts}"
 
 
 @cocotb.test(skip=not SCHED_EN)
