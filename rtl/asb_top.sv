@@ -197,19 +197,17 @@ module asb_top
   ch_t                                          clr_ch;
   logic [SLOT_W-1:0]                            clr_slot;
   logic [BNK-1:0][CW_HI_W-1:0]                  clr_hi;
-  logic [BNK-1:0]                               upd_valid;
-  ch_t  [BNK-1:0]                               upd_ch;
-  logic [BNK-1:0][SLOT_W-1:0]                   upd_slot;
-  logic [BNK-1:0][CW_HI_W-1:0]                  upd_hi;
-  logic [BNK-1:0][SYN_W-1:0]                    upd_val;
+  logic [NUM_CH-1:0][BNK-1:0]                   upd_valid;
+  logic [NUM_CH-1:0][BNK-1:0][SLOT_W-1:0]       upd_slot;
+  logic [NUM_CH-1:0][BNK-1:0][CW_HI_W-1:0]      upd_hi;
+  logic [NUM_CH-1:0][BNK-1:0][SYN_W-1:0]        upd_val;
 
   // toggle read-modify-write
-  logic [BNK-1:0]                               tog_valid;
-  logic [BNK-1:0]                               tog_ready;
-  ch_t  [BNK-1:0]                               tog_ch;
-  logic [BNK-1:0][SLOT_W-1:0]                   tog_slot;
-  logic [BNK-1:0][CW_HI_W-1:0]                  tog_hi;
-  logic [BNK-1:0][ROW_BITS-1:0]                 tog_mask;
+  logic [NUM_CH-1:0][BNK-1:0]                   tog_valid;
+  logic [NUM_CH-1:0][BNK-1:0]                   tog_ready;
+  logic [NUM_CH-1:0][BNK-1:0][SLOT_W-1:0]       tog_slot;
+  logic [NUM_CH-1:0][BNK-1:0][CW_HI_W-1:0]      tog_hi;
+  logic [NUM_CH-1:0][BNK-1:0][ROW_BITS-1:0]     tog_mask;
 
   // flip-path state towards the scheduler
   logic [NUM_CH-1:0][WIN_SLOTS-1:0]             fl_busy;
@@ -219,13 +217,14 @@ module asb_top
   logic [NUM_CH-1:0][5:0]                       fl_stale;
   logic [NUM_CH-1:0][5:0]                       fl_tail_reject;
   logic [NUM_CH-1:0][5:0]                       fl_dec_fail;
+  logic [NUM_CH-1:0][5:0]                       fl_late_reject;
+  logic [NUM_CH-1:0]                            fl_idle;
 
   // scheduler statistics
   logic [NUM_CH-1:0]                            sc_used;
   logic [NUM_CH-1:0]                            sc_lent;
   logic [NUM_CH-1:0]                            sc_borrowed;
   logic [NUM_CH-1:0]                            sc_abandon;
-  logic [NUM_CH-1:0]                            sc_tail_skip;
 
   asb_syn #(
     .NUM_CH (NUM_CH)
@@ -266,7 +265,6 @@ module asb_top
     .i_clr_slot       (clr_slot),
     .i_clr_hi         (clr_hi),
     .i_upd_valid      (upd_valid),
-    .i_upd_ch         (upd_ch),
     .i_upd_slot       (upd_slot),
     .i_upd_hi         (upd_hi),
     .i_upd_val        (upd_val)
@@ -295,7 +293,6 @@ module asb_top
     .o_rd_tag        (rd_tag),
     .i_tog_valid     (tog_valid),
     .o_tog_ready     (tog_ready),
-    .i_tog_ch        (tog_ch),
     .i_tog_slot      (tog_slot),
     .i_tog_hi        (tog_hi),
     .i_tog_mask      (tog_mask)
@@ -313,7 +310,6 @@ module asb_top
     .i_sf_cnt         (cs_sf_cnt),
     .i_epoch          (cs_epoch),
     .i_nblk           (cs_nblk),
-    .i_evt_ticks      (cs_evt_ticks),
     .i_nz             (cs_nz),
     .i_busy           (fl_busy),
     .i_pend           (fl_pend),
@@ -327,7 +323,6 @@ module asb_top
     .o_lent           (sc_lent),
     .o_borrowed       (sc_borrowed),
     .o_abandon        (sc_abandon),
-    .o_tail_skip      (sc_tail_skip),
     .o_hist_valid     (hist_valid),
     .o_hist_slots     (hist_slots)
   );
@@ -364,6 +359,7 @@ module asb_top
     .i_epoch         (cs_epoch),
     .i_arr_blk       (cs_arr_blk),
     .i_sf_cnt        (cs_sf_cnt),
+    .i_evt_ticks     (cs_evt_ticks),
     .i_iss_valid     (iss_valid),
     .i_iss           (iss),
     .i_res_valid     (pr_valid),
@@ -380,13 +376,11 @@ module asb_top
     .o_clr_slot      (clr_slot),
     .o_clr_hi        (clr_hi),
     .o_upd_valid     (upd_valid),
-    .o_upd_ch        (upd_ch),
     .o_upd_slot      (upd_slot),
     .o_upd_hi        (upd_hi),
     .o_upd_val       (upd_val),
     .o_tog_valid     (tog_valid),
     .i_tog_ready     (tog_ready),
-    .o_tog_ch        (tog_ch),
     .o_tog_slot      (tog_slot),
     .o_tog_hi        (tog_hi),
     .o_tog_mask      (tog_mask),
@@ -396,7 +390,9 @@ module asb_top
     .o_stall         (fl_stall),
     .o_stale         (fl_stale),
     .o_tail_reject   (fl_tail_reject),
-    .o_dec_fail      (fl_dec_fail)
+    .o_dec_fail      (fl_dec_fail),
+    .o_idle          (fl_idle),
+    .o_late_reject   (fl_late_reject)
   );
 
   // ---------------------------------------------------------------------------
@@ -405,6 +401,7 @@ module asb_top
   logic [NUM_CH-1:0][10:0]       eg_corrected;
   logic [NUM_CH-1:0]             eg_uncorr;
   logic [NUM_CH-1:0]             eg_drop;
+  logic                          eg_map_busy;
 
   asb_egress #(
     .NUM_CH (NUM_CH)
@@ -430,8 +427,11 @@ module asb_top
     .o_corrected  (eg_corrected),
     .o_uncorr_blk (eg_uncorr),
     .o_drop       (eg_drop),
-    .o_map_busy   (map_busy)
+    .o_map_busy   (eg_map_busy)
   );
+
+  // a map write also waits for the flip path to drain every channel
+  assign map_busy = eg_map_busy || !(&fl_idle);
 
   // ---------------------------------------------------------------------------
   // Transmit
@@ -481,7 +481,7 @@ module asb_top
       stat[c].tail_reject   = fl_tail_reject[c];
       stat[c].dec_fail      = fl_dec_fail[c];
       stat[c].abandon       = sc_abandon[c];
-      stat[c].tail_skip     = sc_tail_skip[c];
+      stat[c].late_reject   = fl_late_reject[c];
       stat[c].flip_stall    = fl_stall[c];
       stat[c].stale         = fl_stale[c];
       stat[c].egr_drop      = eg_drop[c];
