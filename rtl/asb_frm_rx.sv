@@ -44,6 +44,7 @@ module asb_frm_rx
   logic [3:0]        lock_cnt_r;
   logic [3:0]        unlock_cnt_r;
   logic [NUM_CH-1:0] rx_rst_r;
+  logic [MAX_CH-1:0] search;
 
   // Loaded in every clock, reset included, so that a valid cycle in the first
   // clock after a reset is compared under the configured map and threshold.
@@ -86,6 +87,10 @@ module asb_frm_rx
   // ---------------------------------------------------------------------------
   // Marker compare
   // ---------------------------------------------------------------------------
+  // The compare's last stage uses the soft reset one cycle ahead of the lock
+  // stage, so both see the same value as rx_rst_r.
+  assign search = MAX_CH'(~i_rx_rst);
+
   logic              cmp_valid;
   logic [SYMS-1:0]   cmp_cand;
   ch_t  [SYMS-1:0]   cmp_cand_ch;
@@ -100,6 +105,7 @@ module asb_frm_rx
     .i_hard     (window),
     .i_map      (map_r),
     .i_sync_thr (sync_thr_r),
+    .i_search   (search),
     .o_valid    (cmp_valid),
     .o_cand     (cmp_cand),
     .o_cand_ch  (cmp_cand_ch),

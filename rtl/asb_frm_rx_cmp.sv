@@ -17,6 +17,7 @@ module asb_frm_rx_cmp
   input  logic [WIN_BITS-1:0] i_hard,
   input  map_e                i_map,
   input  logic [3:0]          i_sync_thr,
+  input  logic [MAX_CH-1:0]   i_search,                   // channels whose candidates may be taken
 
   output logic                o_valid,
   output logic [SYMS-1:0]     o_cand,
@@ -162,8 +163,16 @@ module asb_frm_rx_cmp
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: lowest candidate offset
+  // Stage 3: lowest candidate offset of a searching channel
   // ---------------------------------------------------------------------------
+  // Candidates of channels that are not searching are dropped at the leaves,
+  // so they can never hide a higher candidate of a searching channel.
+  logic [SYMS-1:0] s3_take;
+
+  for (genvar o = 0; o < SYMS; o++) begin : g_take
+    assign s3_take[o] = s2_cand_r[o] && i_search[s2_cand_ch_r[o]];
+  end
+
   // Binary tree over 256 leaves, the lower half winning at every node
   for (genvar l = 0; l <= TREE_LV; l++) begin : g_tree
     localparam int NODES = TREE_N >> l;
@@ -177,7 +186,7 @@ module asb_frm_rx_cmp
         assign off[i] = g_tree[l-1].hit[2*i] ? g_tree[l-1].off[2*i] : g_tree[l-1].off[2*i+1];
         assign ch[i]  = g_tree[l-1].hit[2*i] ? g_tree[l-1].ch[2*i]  : g_tree[l-1].ch[2*i+1];
       end else if (i < SYMS) begin : g_leaf
-        assign hit[i] = s2_cand_r[i];
+        assign hit[i] = s3_take[i];
         assign off[i] = OFF_W'(i);
         assign ch[i]  = s2_cand_ch_r[i];
       end else begin : g_pad
@@ -208,14 +217,20 @@ module asb_frm_rx_cmp
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic [SYMS-1:0] take_r;
+
+  always_ff @(posedge i_clk) begin
+    take_r <= s3_take;
+  end
+
   a_off_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && o_found |-> (o_off < OFF_W'(SYMS)) && o_cand[o_off]);
+    o_valid && o_found |-> (o_off < OFF_W'(SYMS)) && o_cand[o_off] && take_r[o_off]);
 
   a_found_any: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |-> (o_found == |o_cand));
+    o_valid |-> (o_found == |take_r));
 
   a_lowest: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && o_found |-> (o_cand & ~({SYMS{1'b1}} << o_off)) == '0);
+    o_valid && o_found |-> (take_r & ~({SYMS{1'b1}} << o_off)) == '0);
 
   a_valid_follows: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_valid == ($past(s2_valid_r) && $past(i_rst_n)));

@@ -81,7 +81,6 @@ module asb_frm_rx_lock
   ch_t  [PAD_N-1:0]    cand_ch_pad;
   lock_e [NUM_CH-1:0]  state_eff;
   logic                hold;
-  logic                search_ok;
   logic                take;
   logic [OFF_W-1:0]    rot_cur;
   logic [1:0]          slot_cur;
@@ -96,15 +95,13 @@ module asb_frm_rx_lock
   assign cand_ch_pad = {{(CH_W*(PAD_N-SYMS)){1'b0}}, i_cand_ch};
 
   always_comb begin
-    hold      = 1'b0;
-    search_ok = 1'b0;
+    hold = 1'b0;
     for (int c = 0; c < NUM_CH; c++) begin
       state_eff[c] = i_rx_rst[c] ? ST_HUNT : state_r[c];
       hold         = hold | (state_eff[c] != ST_HUNT);
-      search_ok    = search_ok | ((i_ch == ch_t'(c)) && !i_rx_rst[c]);
     end
 
-    take     = i_valid && !hold && i_found && search_ok;
+    take     = i_valid && !hold && i_found;
     rot_cur  = take ? i_off : rot_r;
     slot_cur = take ? ch_first_slot(i_map, i_ch) : slot_r;
     owner    = slot_owner(i_map, slot_cur);
@@ -301,6 +298,11 @@ module asb_frm_rx_lock
 
   a_take_search: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take |-> !hold && (owner == i_ch));
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_chk_take
+    a_take_not_reset: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take && (i_ch == ch_t'(c)) |-> !i_rx_rst[c]);
+  end
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chk
     a_pos_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -121,9 +121,12 @@ and counts 16 adjacent lane bits per field and offset. Nine or more votes
 set the field, and eight votes are a tie. C2 adds the halves and marks the
 offset a candidate when the sum is at most SYNC.THR, no field is tied, the
 map fields equal the configured map and the channel fields name a channel
-of that map. C3 takes the lowest candidate offset and its channel with a
+of that map. C3 drops the candidates that name a channel in receive soft
+reset, takes the lowest remaining candidate offset and its channel with a
 binary tree over 256 leaves, and passes the candidate flags and channels of
-all 160 offsets on to the lock stage.
+all 160 offsets on to the lock stage. C3 reads ``i_rx_rst`` as it comes in,
+one cycle ahead of the lock stage, so both stages see the same soft reset
+for one aligned cycle.
 
 4 Search and Held Rotation
 ==========================
@@ -136,12 +139,12 @@ states before the aligned cycle.
    ==========  ==============================  ========================================================
    Mode        When                            Behaviour
    ==========  ==============================  ========================================================
-   search      every channel in HUNT (a        The lowest candidate of the whole window, if any, sets
-               channel in receive soft reset   the rotation to its offset and the slot of this cycle to
-               counts as HUNT)                 the first slot of the channel it names, and is a match
-                                               for that channel. A lowest candidate that names a
-                                               channel in receive soft reset is ignored, and nothing
-                                               changes in this cycle.
+   search      every channel in HUNT (a        The lowest candidate of the whole window that names a
+               channel in receive soft reset   channel out of receive soft reset, if any, sets the
+               counts as HUNT)                 rotation to its offset and the slot of this cycle to the
+                                               first slot of the channel it names, and is a match for
+                                               that channel. Candidates of channels in soft reset are
+                                               ignored wherever they lie.
    held        any channel in PRESYNC or       The rotation and calendar phase are kept. The cycle
                LOCKED                          matches its owner when offset ``rotation`` (its symbol
                                                0) is a candidate naming the owner and, except in
@@ -275,9 +278,12 @@ The assertions below run in every simulation of the unit.
    ======================  ========================================================
    Assertion               Property
    ======================  ========================================================
-   ``a_off_range``         the lowest candidate lies below 160 and is a candidate
-   ``a_found_any``         a candidate is found exactly when any offset is one
-   ``a_lowest``            no candidate lies below the chosen offset
+   ``a_off_range``         the chosen offset lies below 160 and holds a candidate
+                           of a channel out of soft reset
+   ``a_found_any``         a candidate is found exactly when any offset holds one
+                           of a channel out of soft reset
+   ``a_lowest``            no such candidate lies below the chosen offset
+   ``a_take_not_reset``    a search match never names a channel in soft reset
    ``a_rot_range``         the rotation lies below 160 (lock and rotation stages)
    ``a_rot_held``          the rotation does not change while any channel is out
                            of HUNT
@@ -362,6 +368,9 @@ below.
                                     lowest offset taken. Held mode: a marker in the second slot of a
                                     weight-2 channel, away from symbol 0, naming an absent channel or
                                     another channel, then a match
+   ``test_search_past_reset``       2x200G search with channel 1 in soft reset: its candidate at
+                                    offset 40 and the marker of channel 0 at offset 100 in one
+                                    window, channel 0 locks at offset 100
    ``test_core_reset``              core reset with every channel of 4x100G locked and the pipeline
                                     full, no output during the reset, a valid cycle in the first
                                     clock after it, lock of both channels of 2x200G with epoch 1

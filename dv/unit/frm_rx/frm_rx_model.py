@@ -277,14 +277,15 @@ class FrmRxModel:
         if item is None:
             return Expect(valid=False, locked=self._locked())
 
-        # search every offset while all channels hunt, lowest offset first
+        # search every offset while all channels hunt, lowest offset first;
+        # a candidate of a channel in receive soft reset is passed over
         hold = any(s != HUNT for s in self.state)
         take = False
         if not hold:
             for off in range(SYMS):
                 ch = self._candidate(item.window, off)
-                if ch is not None:
-                    take = not in_rst[ch]
+                if ch is not None and not in_rst[ch]:
+                    take = True
                     break
 
         if take:

@@ -578,6 +578,33 @@ async def test_false_markers(dut):
 
 
 @cocotb.test()
+async def test_search_past_reset(dut):
+    """A lower candidate of a channel in soft reset does not hide the marker
+    of a searching channel in the same cycle."""
+    offset = 100
+    bench = Bench(dut, map_=MAP_2X200, thr=4, lock=1, unlock=3, offset=offset, seed=91, gap=0.05)
+    await bench.start()
+    tx_phase = 1
+    stream = Stream(bench.rng, MAP_2X200, tx_phase, {})
+    bench.set_stream(stream)
+    bench.rst_sched[10] = 0b10
+    await bench.run_to(40)
+
+    # aligned symbol 100 of cycle n - 1 lies at line offset 40 of line cycle
+    # n, below the marker of channel 0 at offset 100 of the same line cycle
+    n = 60 + (first_slot(MAP_2X200, 0) - (60 + tx_phase)) % 4
+    stream.extra[n - 1] = Overlay(100, overhead_bits(bench.rng, MAP_2X200, 1))
+    stream.starts = {0: n}
+    bench.tx_checks = False
+    await bench.run_to(n + 8)
+    await bench.drain()
+    i0 = bench.out_of(n)
+    assert [(e.kind, e.ch, e.out_index) for e in bench.events] == [("lock", 0, i0)], bench.events
+    assert bench.model.rot == offset
+    bench.report("search past a channel in soft reset")
+
+
+@cocotb.test()
 async def test_core_reset(dut):
     """Core reset in mid-traffic with every channel locked, a valid cycle in the first clock after it."""
     rng = np.random.default_rng(81)
