@@ -178,8 +178,16 @@ below.
                                                     core cycle in which it is applied
    MAP write while a closing beat is pending        refused, STATUS[8] set
    two flips on one bit                             both applied, in any order; the result is their XOR
-   toggle read-modify-write and readout, one bank   readout first; a write never targets the block being read
-   toggle read-modify-write and arrival clear       clear first; they never target the same block
+   marker candidates of a channel in soft reset     the candidate of the channel in soft reset is ignored, and
+   and of a searching channel, one cycle            the lowest remaining candidate is taken
+   toggle read-modify-write and readout of one      readout first; a write never targets the block being read
+   channel, one bank
+   toggle read-modify-write and arrival clear of    clear first; they never target the same block
+   one channel, one bank
+   toggle traffic of two channels, one bank         independent; each channel has its own arrays and engine, and
+                                                    another channel's readout or clears never delay it
+   crossing updates of two channels, one syndrome   both applied in the same cycle; each channel has its own
+   bank                                             update port
    crossing update and own clear, one codeword      clear, then XOR; the issue rule keeps them apart
    lending and the owner, one pool cycle            the owner issues if it can
    APB access during core reset                     PSLVERR, no effect

@@ -256,9 +256,10 @@ is in HUNT, it compares the marker with the 64 hard decisions starting at each
 of the 160 symbol offsets of every cycle, including offsets whose 24
 symbols of marker and descriptor run into the next cycle. A candidate
 matches when at most ``SYNC.THR`` of the 64 bits differ and its descriptor
-is valid, names the configured map and names a channel of that map. The
-first match (lowest offset) fixes the rotation, and its cycle becomes the
-first slot of the named channel. In 1x400G the phase of the calendar is not
+is valid, names the configured map and names a channel of that map. A match
+that names a channel in receive soft reset is ignored. The first remaining
+match (lowest offset) fixes the rotation, and its cycle becomes the first
+slot of the named channel. In 1x400G the phase of the calendar is not
 checked.
 
 Once any channel leaves HUNT the rotation and the calendar phase are held,
@@ -349,7 +350,9 @@ third cycle. The schedule depends only on ``sf_pos``.
 For each emitted row ``r`` of ``B(n+1)``:
 
 * the row is read from its slot for readout (it holds row ``r`` of the
-  exiting block), then the new row is written and its toggle row cleared;
+  exiting block), then the new row is written and its toggle row cleared.
+  The read and the clear use the channel's own toggle arrays, so they delay
+  only that channel's toggles;
 * its own syndrome is added to codeword ``r`` of the finishing group;
 * ``P(r)`` is added to codeword ``c`` of the accumulator for every set
   column ``c``.
@@ -451,8 +454,13 @@ read-modify-write, and crossing updates of one issue cycle into one
 codeword become one XOR-combined update. The toggle memory has 48 banks by
 row modulo 48, and the syndrome store 48 banks by codeword modulo 48.
 Syndrome updates and toggles travel in separate per-bank queues. Each
-syndrome bank applies one update per cycle, and each toggle bank one
-read-modify-write per two cycles, with readout and arrival clears first.
+channel has its own update port at every syndrome bank, which applies one
+update per cycle and never waits. Each channel also has its own
+read-modify-write engine at every toggle bank, working on its own arrays,
+which completes one read-modify-write per two cycles with the channel's own
+readout and arrival clears first. A channel's readout and clears take at
+most two cycles of a toggle bank in any ten, and nothing at the memories is
+shared or lent between channels.
 
 The flip path is partitioned per channel. Each channel has its own share of
 every queue, reserved when its codewords issue, and each bank serves
@@ -470,6 +478,10 @@ whose current group still has codewords to issue and whose issue rule and
 share allow it. The scheduler counts used, lent and borrowed cycles per
 channel. Without the multi-channel scheduler there is one channel and no
 lending.
+
+The scheduler applies no deadline of its own. A tail decode may start at any
+time before the block event, and the flip path's admission check rejects
+every record whose operations cannot land before their deadlines.
 
 5.9 Readout and egress
 ----------------------
