@@ -74,32 +74,39 @@ module asb_csr
   logic [11:0] apb_addr;
   logic [31:0] apb_wdata;
   logic [3:0]  apb_strb;
+  logic        apb_link_rst;
+  logic        apb_link_echo;
   logic        core_ack_r;
-  logic        core_rdy_r;
+  logic        link_rst_r;
+  logic        link_up_r;
+  logic        link_echo_r;
   logic [31:0] resp_rdata_r;
   logic        resp_err_r;
 
   asb_csr_apb u_apb (
-    .i_pclk    (i_pclk),
-    .i_presetn (i_presetn),
-    .i_psel    (i_psel),
-    .i_penable (i_penable),
-    .i_pwrite  (i_pwrite),
-    .i_paddr   (i_paddr),
-    .i_pwdata  (i_pwdata),
-    .i_pstrb   (i_pstrb),
-    .o_prdata  (o_prdata),
-    .o_pready  (o_pready),
-    .o_pslverr (o_pslverr),
-    .o_req     (apb_req),
-    .o_write   (apb_write),
-    .o_addr    (apb_addr),
-    .o_wdata   (apb_wdata),
-    .o_strb    (apb_strb),
-    .i_ack     (core_ack_r),
-    .i_rdy     (core_rdy_r),
-    .i_rdata   (resp_rdata_r),
-    .i_err     (resp_err_r)
+    .i_pclk      (i_pclk),
+    .i_presetn   (i_presetn),
+    .i_psel      (i_psel),
+    .i_penable   (i_penable),
+    .i_pwrite    (i_pwrite),
+    .i_paddr     (i_paddr),
+    .i_pwdata    (i_pwdata),
+    .i_pstrb     (i_pstrb),
+    .o_prdata    (o_prdata),
+    .o_pready    (o_pready),
+    .o_pslverr   (o_pslverr),
+    .o_req       (apb_req),
+    .o_write     (apb_write),
+    .o_addr      (apb_addr),
+    .o_wdata     (apb_wdata),
+    .o_strb      (apb_strb),
+    .o_link_rst  (apb_link_rst),
+    .o_link_echo (apb_link_echo),
+    .i_ack       (core_ack_r),
+    .i_link_rst  (link_rst_r),
+    .i_link_echo (link_echo_r),
+    .i_rdata     (resp_rdata_r),
+    .i_err       (resp_err_r)
   );
 
   logic unused_pprot;
@@ -108,12 +115,15 @@ module asb_csr
   // ---------------------------------------------------------------------------
   // Core side of the crossing
   // ---------------------------------------------------------------------------
-  typedef enum logic [1:0] {
-    CS_IDLE = 2'd1,
-    CS_EXEC = 2'd2
+  typedef enum logic {
+    CS_IDLE = 1'b0,
+    CS_EXEC = 1'b1
   } core_state_e;
 
   logic        req_s;
+  logic        apb_rst_s;
+  logic        apb_echo_s;
+  logic        active;
   logic        pending;
   core_state_e cs_r;
   logic        cap_write_r;
@@ -122,29 +132,39 @@ module asb_csr
   logic [3:0]  cap_strb_r;
   logic        exec;
 
-  // the request toggle must be seen as it is right after a core reset, so
-  // these flops are not cleared by it
   asb_sync #(
-    .WIDTH  (1),
+    .WIDTH  (3),
     .STAGES (2)
   ) u_sync (
     .i_clk   (i_clk),
-    .i_rst_n (1'b1),
-    .i_d     (apb_req),
-    .o_q     (req_s)
+    .i_rst_n (i_rst_n),
+    .i_d     ({apb_req, apb_link_rst, apb_link_echo}),
+    .o_q     ({req_s, apb_rst_s, apb_echo_s})
   );
 
-  assign pending = (req_s != core_ack_r);
-
-  // A core reset answers a pending request without applying it, by copying
-  // the toggle into the acknowledge, so the APB side ends it with PSLVERR.
+  // link, the mirror of the APB side
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cs_r       <= CS_IDLE;
-      core_ack_r <= req_s;
-      core_rdy_r <= 1'b0;
+      link_rst_r  <= 1'b1;
+      link_up_r   <= 1'b0;
+      link_echo_r <= 1'b0;
     end else begin
-      core_rdy_r <= 1'b1;
+      link_echo_r <= apb_rst_s;
+      if (apb_echo_s) link_rst_r <= 1'b0;
+      if (!link_rst_r && !apb_echo_s) link_up_r <= 1'b1;
+    end
+  end
+
+  // The acknowledge rests at zero while the APB side is in reset, and the
+  // core takes requests again one cycle after it last saw that reset.
+  assign active  = link_up_r && !apb_rst_s && !link_echo_r;
+  assign pending = (req_s != core_ack_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !active) begin
+      cs_r       <= CS_IDLE;
+      core_ack_r <= 1'b0;
+    end else begin
       unique case (cs_r)
         CS_IDLE: begin
           if (pending) cs_r <= CS_EXEC;
@@ -170,7 +190,7 @@ module asb_csr
     end
   end
 
-  assign exec = (cs_r == CS_EXEC);
+  assign exec = (cs_r == CS_EXEC) && active;
 
   // ---------------------------------------------------------------------------
   // Address decode
@@ -243,8 +263,8 @@ module asb_csr
   logic [3:0]        unlock_r;
   logic              map_ok;
 
-  // a map change needs every channel in both soft resets and no closing beat
-  // waiting, judged on the resets in force in this cycle
+  // a map change needs every channel in both soft resets, no closing beat
+  // waiting and an idle flip path, judged on the state of this cycle
   assign map_ok = (&rx_rst_r) && (&tx_rst_r) && !i_map_busy;
 
   always_ff @(posedge i_clk) begin
@@ -300,7 +320,7 @@ module asb_csr
       int_event[EVENTS*c +: EVENTS] = {i_stat[c].stale != '0,
                                        i_stat[c].tx_underrun,
                                        i_stat[c].egr_drop,
-                                       i_stat[c].tail_skip,
+                                       i_stat[c].late_reject != '0,
                                        i_stat[c].abandon,
                                        i_stat[c].uncorr_blk,
                                        i_stat[c].lock,
@@ -370,7 +390,7 @@ module asb_csr
       REG_ID:         global_rdata = ID_VALUE;
       REG_BUILD:      global_rdata = BUILD_VALUE;
       REG_MAP:        global_rdata = 32'(map_r);
-      REG_STATUS:     global_rdata = {23'd0, refused_r, 4'd0, 4'(i_locked)};
+      REG_STATUS:     global_rdata = {22'd0, !i_map_busy, refused_r, 4'd0, 4'(i_locked)};
       REG_RX_RST:     global_rdata = 32'(rx_rst_r);
       REG_TX_RST:     global_rdata = 32'(tx_rst_r);
       REG_SCALE:      global_rdata = 32'(scale_r);
@@ -392,6 +412,9 @@ module asb_csr
     end
   end
 
+  // The response is data, held from one answer to the next. A core reset
+  // clears an acknowledge that may complete a pending request on the APB
+  // side, so that request is answered with an error.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       if (pending) begin
@@ -400,7 +423,7 @@ module asb_csr
       end
     end else if (exec) begin
       resp_rdata_r <= cap_write_r ? 32'd0 : rdata;
-      resp_err_r   <= !mapped;
+      resp_err_r   <= !mapped || (wr_map && !map_ok);
     end
   end
 
@@ -408,9 +431,9 @@ module asb_csr
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // outside reset the acknowledge moves only after the access is applied
+  // with the link open the acknowledge moves only after the access is applied
   property p_ack_after_exec;
-    @(posedge i_clk) disable iff (!i_rst_n) $changed(core_ack_r) && $past(i_rst_n) |-> $past(exec);
+    @(posedge i_clk) disable iff (!i_rst_n) $changed(core_ack_r) && $past(i_rst_n && active) |-> $past(exec);
   endproperty
   a_ack_after_exec: assert property (p_ack_after_exec);
 
@@ -426,6 +449,12 @@ module asb_csr
       $past(i_rst_n) && !pending && $past(!pending) |-> $stable({resp_rdata_r, resp_err_r});
   endproperty
   a_resp_stable: assert property (p_resp_stable);
+
+  // the link opens only through its join step
+  property p_link_order;
+    @(posedge i_clk) disable iff (!i_rst_n) $rose(link_up_r) |-> $past(!link_rst_r);
+  endproperty
+  a_link_order: assert property (p_link_order);
 
   property p_one_exec_per_request;
     @(posedge i_clk) disable iff (!i_rst_n) exec |=> !exec;

@@ -3,7 +3,7 @@
 // =============================================================================
 
 module asb_csr_apb #(
-  parameter int GRACE = 16                               // APB cycles to wait for a core leaving reset
+  parameter int GRACE = 32                               // APB cycles to wait for the link to open
 ) (
   input  logic        i_pclk,
   input  logic        i_presetn,
@@ -25,18 +25,21 @@ module asb_csr_apb #(
   output logic [11:0] o_addr,
   output logic [31:0] o_wdata,
   output logic [3:0]  o_strb,
+  output logic        o_link_rst,
+  output logic        o_link_echo,
 
   // from the core domain
   input  logic        i_ack,
-  input  logic        i_rdy,
+  input  logic        i_link_rst,
+  input  logic        i_link_echo,
   input  logic [31:0] i_rdata,
   input  logic        i_err
 );
 
-  typedef enum logic [2:0] {
-    ST_IDLE = 3'd2,
-    ST_REQ  = 3'd3,
-    ST_DONE = 3'd4                                       // PREADY cycle of a served access
+  typedef enum logic [1:0] {
+    ST_IDLE = 2'd0,
+    ST_REQ  = 2'd1,
+    ST_DONE = 2'd2                                       // PREADY cycle of a served access
   } state_e;
 
   localparam int GRACE_W = $clog2(GRACE + 1);
@@ -44,24 +47,51 @@ module asb_csr_apb #(
   // ---------------------------------------------------------------------------
   // Synchronizers
   // ---------------------------------------------------------------------------
-  // These see through both resets: after an APB reset the slave must read the
-  // core's real handshake state, not a cleared copy of it.
   logic ack_s;
-  logic rdy_s;
-  logic in_step;
+  logic core_rst_s;
+  logic core_echo_s;
 
   asb_sync #(
-    .WIDTH  (2),
+    .WIDTH  (3),
     .STAGES (2)
   ) u_sync (
     .i_clk   (i_pclk),
-    .i_rst_n (1'b1),
-    .i_d     ({i_ack, i_rdy}),
-    .o_q     ({ack_s, rdy_s})
+    .i_rst_n (i_presetn),
+    .i_d     ({i_ack, i_link_rst, i_link_echo}),
+    .o_q     ({ack_s, core_rst_s, core_echo_s})
   );
 
-  // no request in flight
-  assign in_step = (ack_s == o_req);
+  // ---------------------------------------------------------------------------
+  // Link
+  // ---------------------------------------------------------------------------
+  // The reset indication is held until the core echoes it and the echo has
+  // gone again, so a short APB reset is never missed by a slower core clock
+  // and a stale echo of an earlier reset never opens the link. The three
+  // link states are kept in two flops that each change alone, because both
+  // cross to the core.
+  logic link_rst_r;
+  logic link_up_r;
+  logic link_echo_r;
+  logic ready;
+
+  always_ff @(posedge i_pclk) begin
+    if (!i_presetn) begin
+      link_rst_r  <= 1'b1;
+      link_up_r   <= 1'b0;
+      link_echo_r <= 1'b0;
+    end else begin
+      link_echo_r <= core_rst_s;
+      if (core_echo_s) link_rst_r <= 1'b0;
+      if (!link_rst_r && !core_echo_s) link_up_r <= 1'b1;
+    end
+  end
+
+  assign o_link_rst  = link_rst_r;
+  assign o_link_echo = link_echo_r;
+
+  // A request leaves one cycle after the echo of a core reset falls, so the
+  // core sees the echo fall no later than the toggle.
+  assign ready = link_up_r && !core_rst_s && !link_echo_r;
 
   // ---------------------------------------------------------------------------
   // Access state
@@ -69,12 +99,15 @@ module asb_csr_apb #(
   state_e             state_r;
   state_e             state_nxt;
   logic [GRACE_W-1:0] grace_r;
+  logic               step_r;
   logic               access;
+  logic               in_step;
   logic               start;
   logic               done_ok;
   logic               done_err;
 
-  assign access = i_psel && i_penable && !o_pready;
+  assign access  = i_psel && i_penable && !o_pready;
+  assign in_step = (ack_s == o_req);
 
   always_comb begin
     state_nxt = state_r;
@@ -84,17 +117,23 @@ module asb_csr_apb #(
 
     unique case (state_r)
       ST_IDLE: begin
-        if (access && in_step) begin
-          if (rdy_s) begin
+        if (access) begin
+          if (ready && in_step) begin
             start     = 1'b1;
             state_nxt = ST_REQ;
-          end else if (grace_r == GRACE_W'(GRACE)) begin
+          end else if (!ready && (grace_r == GRACE_W'(GRACE))) begin
             done_err = 1'b1;
           end
         end
       end
       ST_REQ: begin
-        if (in_step) begin
+        // A core reset drops the request. The answer is taken only when the
+        // toggles have agreed for two cycles, so an acknowledge cleared by a
+        // core reset one cycle ahead of its reset indication is not taken.
+        if (core_rst_s) begin
+          done_err  = 1'b1;
+          state_nxt = ST_IDLE;
+        end else if (in_step && step_r) begin
           done_ok   = 1'b1;
           state_nxt = ST_DONE;
         end
@@ -112,31 +151,39 @@ module asb_csr_apb #(
     if (!i_presetn) begin
       state_r   <= ST_IDLE;
       grace_r   <= '0;
+      step_r    <= 1'b0;
       o_pready  <= 1'b0;
       o_pslverr <= 1'b0;
       o_prdata  <= '0;
     end else begin
       state_r   <= state_nxt;
+      step_r    <= in_step && !start;
       o_pready  <= done_ok || done_err;
       o_pslverr <= done_err || (done_ok && i_err);
       if (done_ok) o_prdata <= i_rdata;
       else if (done_err) o_prdata <= '0;
 
       // wait a few cycles for a core that is leaving reset
-      if (access && !rdy_s && (grace_r != GRACE_W'(GRACE))) grace_r <= grace_r + GRACE_W'(1);
-      else if (!access || rdy_s || done_err) grace_r <= '0;
+      if (access && !ready && (grace_r != GRACE_W'(GRACE))) grace_r <= grace_r + GRACE_W'(1);
+      else if (!access || ready || done_err) grace_r <= '0;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Request toggle and payload
   // ---------------------------------------------------------------------------
-  // The request toggle and its payload are not reset. An abandoned request
-  // is then still answered exactly once, and the next access waits for that
-  // answer. The core reset aligns the acknowledge with the toggle.
+  // Both toggles rest at zero while either side is in reset. The payload is
+  // data, held from a start until the next one.
+  always_ff @(posedge i_pclk) begin
+    if (!i_presetn || core_rst_s) begin
+      o_req <= 1'b0;
+    end else if (start) begin
+      o_req <= !o_req;
+    end
+  end
+
   always_ff @(posedge i_pclk) begin
     if (i_presetn && start) begin
-      o_req   <= !o_req;
       o_write <= i_pwrite;
       o_addr  <= i_paddr;
       o_wdata <= i_pwdata;
@@ -166,15 +213,21 @@ module asb_csr_apb #(
 
   // a new request only once the last one has been answered
   property p_one_request;
-    @(posedge i_pclk) disable iff (!i_presetn) start |-> (state_r == ST_IDLE) && in_step && rdy_s;
+    @(posedge i_pclk) disable iff (!i_presetn) start |-> (state_r == ST_IDLE) && in_step && ready;
   endproperty
   a_one_request: assert property (p_one_request);
 
-  // the toggle moves only by a start
+  // the toggle moves only by a start or back to rest
   property p_toggle_source;
-    @(posedge i_pclk) $changed(o_req) |-> $past(i_presetn && start);
+    @(posedge i_pclk) $changed(o_req) |-> $past(i_presetn && start) || !o_req;
   endproperty
   a_toggle_source: assert property (p_toggle_source);
+
+  // the link opens only through its join step
+  property p_link_order;
+    @(posedge i_pclk) disable iff (!i_presetn) $rose(link_up_r) |-> $past(!link_rst_r);
+  endproperty
+  a_link_order: assert property (p_link_order);
 `endif
 
 endmodule

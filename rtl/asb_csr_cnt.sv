@@ -28,7 +28,7 @@ module asb_csr_cnt
     CNT_TAIL_REJECT = 4'h8,
     CNT_DEC_FAIL    = 4'h9,
     CNT_ABANDON     = 4'hA,
-    CNT_TAIL_SKIP   = 4'hB,
+    CNT_LATE_REJECT = 4'hB,
     CNT_FLIP_STALL  = 4'hC,
     CNT_EGR_DROP    = 4'hD,
     CNT_TX_UNDERRUN = 4'hE,
@@ -58,7 +58,7 @@ module asb_csr_cnt
   assign inc[4]  = stat_r.tail_reject;
   assign inc[5]  = stat_r.dec_fail;
   assign inc[6]  = 6'(stat_r.abandon);
-  assign inc[7]  = 6'(stat_r.tail_skip);
+  assign inc[7]  = stat_r.late_reject;
   assign inc[8]  = 6'(stat_r.flip_stall);
   assign inc[9]  = 6'(stat_r.egr_drop);
   assign inc[10] = 6'(stat_r.tx_underrun);

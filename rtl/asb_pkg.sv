@@ -297,7 +297,7 @@ package asb_pkg;
     logic [5:0]  tail_reject;                            // decodes rejected by the snapshot rule
     logic [5:0]  dec_fail;                               // decodes the component decoder failed
     logic        abandon;                                // program unfinished at a block event
-    logic        tail_skip;                              // tail group refused by the deadline
+    logic [5:0]  late_reject;                            // codewords rejected by the landing deadline, 0..48
     logic        flip_stall;                             // cycle with the flip-path share full
     logic [5:0]  stale;                                  // operations of an old epoch or slot discarded
     logic        egr_drop;                               // packet cut by egress overflow

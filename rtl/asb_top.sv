@@ -481,7 +481,7 @@ module asb_top
       stat[c].tail_reject   = fl_tail_reject[c];
       stat[c].dec_fail      = fl_dec_fail[c];
       stat[c].abandon       = sc_abandon[c];
-      stat[c].tail_skip     = sc_tail_skip[c];
+      stat[c].late_reject   = 6'd0;
       stat[c].flip_stall    = fl_stall[c];
       stat[c].stale         = fl_stale[c];
       stat[c].egr_drop      = eg_drop[c];
@@ -491,6 +491,10 @@ module asb_top
       stat[c].lock          = fr_lock[c];
     end
   end
+
+  // the scheduler's tail skip no longer reaches a counter
+  logic unused_tail_skip;
+  assign unused_tail_skip = ^sc_tail_skip;
 
   // ---------------------------------------------------------------------------
   // Registers

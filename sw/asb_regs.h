@@ -45,6 +45,7 @@
 #define ASB_STATUS_LOCK(ch)     (1u << (ch))
 #define ASB_STATUS_LOCK_MASK    0xFu
 #define ASB_STATUS_MAP_REFUSED  (1u << 8)
+#define ASB_STATUS_MAP_READY    (1u << 9)
 
 /* RX_RST and TX_RST */
 #define ASB_RST_CH(ch)          (1u << (ch))
@@ -76,7 +77,7 @@
 #define ASB_EVT_LOCK            1
 #define ASB_EVT_UNCORR          2
 #define ASB_EVT_ABANDON         3
-#define ASB_EVT_TAIL_SKIP       4
+#define ASB_EVT_LATE_REJECT     4
 #define ASB_EVT_EGR_DROP        5
 #define ASB_EVT_TX_UNDERRUN     6
 #define ASB_EVT_STALE           7
@@ -100,7 +101,7 @@
 #define ASB_CNT_TAIL_REJECT     0x20u
 #define ASB_CNT_DEC_FAIL        0x24u
 #define ASB_CNT_ABANDON         0x28u
-#define ASB_CNT_TAIL_SKIP       0x2Cu
+#define ASB_CNT_LATE_REJECT     0x2Cu
 #define ASB_CNT_FLIP_STALL      0x30u
 #define ASB_CNT_EGR_DROP        0x34u
 #define ASB_CNT_TX_UNDERRUN     0x38u

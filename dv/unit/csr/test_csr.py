@@ -27,6 +27,11 @@ RX_RST, TX_RST, SCALE, SYNC = 0x010, 0x014, 0x018, 0x01C
 INT_STATUS, INT_ENABLE, SNAPSHOT, MAP_CLR = 0x020, 0x024, 0x028, 0x02C
 CNT_BASE, HIST_BASE = 0x100, 0x200
 
+STATUS_REFUSED, STATUS_READY = 0x100, 0x200
+
+# APB cycles from the setup phase to PREADY of an access during a core reset
+PSLVERR_BOUND = 36
+
 CH_MASK = (1 << NUM_CH) - 1
 INT_MASK = (1 << (8 * NUM_CH)) - 1
 
@@ -34,7 +39,7 @@ INT_MASK = (1 << (8 * NUM_CH)) - 1
 STAT_FIELDS = [
     ("prefec", 6), ("corrected", 11), ("uncorr_blk", 1), ("slot_used", 1),
     ("slot_lent", 1), ("slot_borrowed", 1), ("tail_reject", 6), ("dec_fail", 6),
-    ("abandon", 1), ("tail_skip", 1), ("flip_stall", 1), ("stale", 6),
+    ("abandon", 1), ("late_reject", 6), ("flip_stall", 1), ("stale", 6),
     ("egr_drop", 1), ("tx_underrun", 1), ("tx_discard", 1), ("lof", 1), ("lock", 1),
 ]
 STAT_W = sum(w for _, w in STAT_FIELDS)
@@ -49,12 +54,12 @@ COUNTERS = [
     (0x00, "prefec", 48), (0x08, "corrected", 48), (0x10, "uncorr_blk", 32),
     (0x14, "slot_used", 32), (0x18, "slot_lent", 32), (0x1C, "slot_borrowed", 32),
     (0x20, "tail_reject", 32), (0x24, "dec_fail", 32), (0x28, "abandon", 32),
-    (0x2C, "tail_skip", 32), (0x30, "flip_stall", 32), (0x34, "egr_drop", 32),
+    (0x2C, "late_reject", 32), (0x30, "flip_stall", 32), (0x34, "egr_drop", 32),
     (0x38, "tx_underrun", 32), (0x3C, "tx_discard", 32),
 ]
 
 # interrupt event e of a channel
-EVENTS = ["lof", "lock", "uncorr_blk", "abandon", "tail_skip", "egr_drop", "tx_underrun", "stale"]
+EVENTS = ["lof", "lock", "uncorr_blk", "abandon", "late_reject", "egr_drop", "tx_underrun", "stale"]
 
 
 def core_edge():
@@ -168,9 +173,11 @@ async def setup(dut):
 
 
 # A direct APB driver for accesses whose outcome depends on a reset.
-async def raw_access(dut, write, addr, data=0, strb=0xF, abort=None, max_cycles=400, settle=True):
+async def raw_access(dut, write, addr, data=0, strb=0xF, abort=None, max_cycles=400, settle=True,
+                     info=None):
     """Returns (rdata, pslverr), or None when 'abort' (an awaitable run from the
-    access phase) ended the access first."""
+    access phase) ended the access first. 'info', if given, receives the
+    number of APB cycles from the setup phase to the PREADY cycle."""
     # let a preceding ApbMaster transfer finish its last cycle
     if settle:
         for _ in range(2):
@@ -193,6 +200,8 @@ async def raw_access(dut, write, addr, data=0, strb=0xF, abort=None, max_cycles=
         await FallingEdge(dut.i_pclk)
         if int(dut.o_pready.value):
             result = (int(dut.o_prdata.value), int(dut.o_pslverr.value))
+            if info is not None:
+                info["cycles"] = n + 2
             await RisingEdge(dut.i_pclk)
             break
         await RisingEdge(dut.i_pclk)
@@ -207,7 +216,7 @@ async def raw_access(dut, write, addr, data=0, strb=0xF, abort=None, max_cycles=
 def all_registers():
     regs = {ID: 0x41534246,
             BUILD: (48 << 16) | (NUM_CH << 8) | (HIST_EN << 2) | (SCHED_EN << 1) | CHASE_EN,
-            MAP: 0, STATUS: 0, RX_RST: 0, TX_RST: 0, SCALE: 0x2020, SYNC: 0x00030204,
+            MAP: 0, STATUS: STATUS_READY, RX_RST: 0, TX_RST: 0, SCALE: 0x2020, SYNC: 0x00030204,
             INT_STATUS: 0, INT_ENABLE: 0, SNAPSHOT: 0, MAP_CLR: 0}
     for c in range(NUM_CH):
         for off in range(0, 0x40, 4):
@@ -275,7 +284,7 @@ async def test_access_types(dut):
         before = await b.read(addr)
         await b.write(addr, 0x5A5A5A5A)
         assert await b.read(addr) == before
-    assert await b.read(STATUS) == 0b1010 & CH_MASK
+    assert await b.read(STATUS) == (0b1010 & CH_MASK) | STATUS_READY
 
     # write-only registers read zero
     assert await b.read(SNAPSHOT) == 0
@@ -292,9 +301,9 @@ async def test_unmapped(dut):
     bad += [CNT_BASE + 0x40 * c for c in range(NUM_CH, 4)]
     bad += [HIST_BASE + 0x40 * c + 0x3C for c in range(NUM_CH, 4)]
     if not HIST_EN:
-        bad += [HIST_BASE, HIST_BASE + 0x3C]
+        bad += [HIST_BASE + 0x40 * c + 4 * k for c in range(NUM_CH) for k in range(16)]
     for addr in bad:
-        await b.read(addr, err=True)
+        assert await b.read(addr, err=True) == 0, f"{addr:#x} read data"
         await b.write(addr, 0xFFFFFFFF, err=True)
     # a write at an address whose low bits alias SCALE must not land there
     await b.write(SCALE + 1, 0x2222, err=True)
@@ -320,8 +329,9 @@ async def test_snapshot_counting(dut):
                     f["corrected"] = rng.randrange(1531)
                     f["tail_reject"] = rng.randrange(64)
                     f["dec_fail"] = rng.randrange(64)
+                    f["late_reject"] = rng.randrange(49)
                     for name in ("uncorr_blk", "slot_used", "slot_lent", "slot_borrowed",
-                                 "abandon", "tail_skip", "flip_stall", "egr_drop",
+                                 "abandon", "flip_stall", "egr_drop",
                                  "tx_underrun", "tx_discard"):
                         f[name] = int(rng.random() < 0.5)
                 fields.append(f)
@@ -423,18 +433,21 @@ async def test_histograms(dut):
 
 @cocotb.test()
 async def test_map_write(dut):
-    """MAP writes are refused unless every channel is in both soft resets and
-    no closing beat is pending; MAP_CLR clears the refusal."""
+    """MAP writes are refused unless every channel is in both soft resets, no
+    closing beat is pending and the flip path is idle. A refused write has no
+    effect, sets STATUS[8] and ends with PSLVERR; MAP_CLR clears STATUS[8];
+    STATUS[9] follows the busy input; polling STATUS[9] and then writing MAP
+    succeeds."""
     b = await setup(dut)
     new_map = 3 if SCHED_EN else 0
 
-    await b.write(MAP, 3)
+    await b.write(MAP, 3, err=True)
     assert await b.read(MAP) == 0
-    assert await b.read(STATUS) & 0x100
+    assert await b.read(STATUS) & STATUS_REFUSED
     await b.write(MAP_CLR, 0)
-    assert await b.read(STATUS) & 0x100
+    assert await b.read(STATUS) & STATUS_REFUSED
     await b.write(MAP_CLR, 1)
-    assert not await b.read(STATUS) & 0x100
+    assert not await b.read(STATUS) & STATUS_REFUSED
 
     # only some resets
     for rx, tx in ((CH_MASK, 0), (0, CH_MASK), (CH_MASK & 0x1, CH_MASK), (CH_MASK, CH_MASK >> 1)):
@@ -442,31 +455,64 @@ async def test_map_write(dut):
             continue
         await b.write(RX_RST, rx)
         await b.write(TX_RST, tx)
-        await b.write(MAP, 3)
+        await b.write(MAP, 3, err=True)
         assert await b.read(MAP) == 0 and cfg_fields(dut)["map"] == 0
-        assert await b.read(STATUS) & 0x100
+        assert await b.read(STATUS) & STATUS_REFUSED
         await b.write(MAP_CLR, 1)
 
-    # all resets, closing beat pending
+    # all resets, closing beat pending or flip path busy: refused, STATUS[9] low
     await b.write(RX_RST, 0xF)
     await b.write(TX_RST, 0xF)
     dut.i_map_busy.value = 1
+    status = await b.read(STATUS)
+    assert not status & STATUS_READY and not status & STATUS_REFUSED, f"STATUS {status:#x} while busy"
+    await b.write(MAP, 3, err=True)
+    assert await b.read(MAP) == 0 and cfg_fields(dut)["map"] == 0
+    assert await b.read(STATUS) & STATUS_REFUSED
+    await b.write(MAP_CLR, 1)
+
+    # the busy input of the core cycle in which the write is applied decides
+    def set_busy(value):
+        def hook():
+            dut.i_map_busy.value = value
+        return hook
+
+    b.exec_hooks.append(set_busy(0))
     await b.write(MAP, 3)
-    assert await b.read(MAP) == 0
-    assert await b.read(STATUS) & 0x100
+    assert await b.read(MAP) == new_map
+    assert await b.read(STATUS) == STATUS_READY
+    b.exec_hooks.append(set_busy(1))
+    await b.write(MAP, 0, err=True)
+    assert await b.read(MAP) == new_map
+    assert await b.read(STATUS) == STATUS_REFUSED
     await b.write(MAP_CLR, 1)
     dut.i_map_busy.value = 0
+    await b.write(MAP, 0)
+    assert await b.read(MAP) == 0
+    dut.i_map_busy.value = 1
 
-    # accepted
+    # retry rule: poll STATUS[9], then write MAP
+    async def clear_later():
+        for _ in range(37):
+            await RisingEdge(dut.i_clk)
+        dut.i_map_busy.value = 0
+
+    cocotb.start_soon(clear_later())
+    polls = 0
+    while not await b.read(STATUS) & STATUS_READY:
+        polls += 1
+        assert polls < 100, "STATUS[9] never rose"
+    assert polls > 0
     await b.write(MAP, 3)
     assert await b.read(MAP) == new_map
     assert cfg_fields(dut)["map"] == new_map
-    assert not await b.read(STATUS) & 0x100
+    assert not await b.read(STATUS) & STATUS_REFUSED
+
     # a MAP write without its byte strobe does nothing at all
     await b.write(RX_RST, 0)
     await b.write(MAP, 1, strb=0xE)
     assert await b.read(MAP) == new_map
-    assert not await b.read(STATUS) & 0x100
+    assert not await b.read(STATUS) & STATUS_REFUSED
 
 
 @cocotb.test()
@@ -488,7 +534,7 @@ async def test_interrupts(dut):
     for c in range(NUM_CH):
         for e, name in enumerate(EVENTS):
             bit = 1 << (8 * c + e)
-            await pulse(c, name, 5 if name == "stale" else 1)
+            await pulse(c, name, {"stale": 5, "late_reject": 48}.get(name, 1))
             assert await b.read(INT_STATUS) == bit, f"ch{c} event {name}"
             assert int(dut.o_irq.value) == 0
             await b.write(INT_ENABLE, bit)
@@ -570,13 +616,20 @@ async def test_core_reset(dut):
         assert val == 0x2020, f"delay {delay}: SCALE {val:#x} after core reset"
         dut._log.info(f"core reset {delay} APB cycles into an access: {res}")
 
-    # accesses wholly inside the reset
+    # accesses wholly inside the reset, each ended with PSLVERR within the
+    # bound, the first one set up in the cycle the reset starts
+    await FallingEdge(dut.i_pclk)
     dut.i_rst_n.value = 0
-    for _ in range(4):
-        await RisingEdge(dut.i_pclk)
+    info = {}
+    res = await raw_access(dut, True, SCALE, 0x1234, settle=False, info=info)
+    assert res == (0, 1) and info["cycles"] <= PSLVERR_BOUND, f"access as the core reset starts: {res}, {info}"
     for addr in (SCALE, ID, MAP):
-        await b.write(addr, 0x1234, err=True)
-        await b.read(addr, err=True)
+        for write in (True, False):
+            info = {}
+            res = await raw_access(dut, write, addr, 0x1234, info=info)
+            assert res == (0, 1), f"{addr:#x} during the core reset: {res}"
+            assert info["cycles"] <= PSLVERR_BOUND, f"PSLVERR after {info['cycles']} APB cycles"
+    dut._log.info(f"PSLVERR {info['cycles']} APB cycles after the setup phase during a core reset")
 
     # an access in the first APB cycle after the reset ends
     await FallingEdge(dut.i_pclk)
@@ -763,11 +816,85 @@ async def test_apb_reset_startup(dut):
     assert cases == 28
 
 
+@cocotb.test()
+async def test_both_resets(dut):
+    """Core and APB resets close together, in both orders, cutting an access
+    at two points: the cut access is applied at most once, the core
+    registers return to their defaults, and an access set up in the first
+    APB cycle after the later reset ends completes."""
+    b = await setup(dut)
+
+    async def core_pulse(cycles):
+        await RisingEdge(dut.i_clk)
+        dut.i_rst_n.value = 0
+        for _ in range(cycles):
+            await RisingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+
+    async def apb_pulse(cycles):
+        await FallingEdge(dut.i_pclk)
+        dut.i_presetn.value = 0
+        for _ in range(cycles):
+            await RisingEdge(dut.i_pclk)
+        await FallingEdge(dut.i_pclk)
+        dut.i_presetn.value = 1
+
+    cases = 0
+    for first in ("core", "apb"):
+        for gap in (0, 1, 3):
+            for delay in (0, 2):
+                label = f"{first} first, gap {gap}, cut at {delay}"
+                await b.write(SCALE, 0x1111)
+                snaps = len(b.snap_edges)
+                pulses = {"core": lambda: core_pulse(6), "apb": lambda: apb_pulse(2)}
+                tasks = []
+
+                async def resets(first=first, gap=gap):
+                    tasks.append(cocotb.start_soon(pulses[first]()))
+                    for _ in range(gap):
+                        await RisingEdge(dut.i_pclk)
+                    tasks.append(cocotb.start_soon(pulses["apb" if first == "core" else "core"]()))
+
+                # The master holds the access until PREADY or until it is reset
+                # with the slave.
+                await FallingEdge(dut.i_pclk)
+                dut.i_psel.value = 1
+                dut.i_pwrite.value = 1
+                dut.i_paddr.value = SNAPSHOT
+                dut.i_pwdata.value = 1
+                dut.i_pstrb.value = 0xF
+                await RisingEdge(dut.i_pclk)
+                dut.i_penable.value = 1
+                starter = None
+                for n in range(200):
+                    if n == delay:
+                        starter = cocotb.start_soon(resets())
+                    await FallingEdge(dut.i_pclk)
+                    if not int(dut.i_presetn.value) or int(dut.o_pready.value):
+                        break
+                    await RisingEdge(dut.i_pclk)
+                dut.i_psel.value = 0
+                dut.i_penable.value = 0
+                assert starter is not None, f"{label}: access ended before the resets"
+                await starter
+                for task in tasks:
+                    await task
+                await FallingEdge(dut.i_pclk)
+                res = await raw_access(dut, False, SCALE, settle=False)
+                assert res == (0x2020, 0), f"{label}: first access after the resets {res}"
+                assert len(b.snap_edges) - snaps <= 1, f"{label}: cut access applied twice"
+                res = await raw_access(dut, True, SNAPSHOT, 1)
+                assert res == (0, 0), f"{label}: second access {res}"
+                cases += 1
+    assert cases == 12
+
+
 # -----------------------------------------------------------------------------
 # Runner
 # -----------------------------------------------------------------------------
 BUILDS = {
     "full": ({"NUM_CH": 4, "CHASE_EN": 1, "SCHED_EN": 1, "HIST_EN": 1}, 7.3),
+    "no_hist": ({"NUM_CH": 4, "CHASE_EN": 1, "SCHED_EN": 1, "HIST_EN": 0}, 7.3),
     "single": ({"NUM_CH": 1, "CHASE_EN": 0, "SCHED_EN": 0, "HIST_EN": 0}, 1.9),
 }
 
@@ -821,17 +948,21 @@ def test_regs_header():
             "ASB_INT_STATUS": INT_STATUS, "ASB_INT_ENABLE": INT_ENABLE,
             "ASB_SNAPSHOT": SNAPSHOT, "ASB_MAP_CLR": MAP_CLR,
             "ASB_ID_VALUE": 0x41534246, "ASB_SCALE_RESET": 0x2020, "ASB_SYNC_RESET": 0x00030204}
+    bits = {m.group(1): 1 << int(m.group(2))
+            for m in re.finditer(r"#define\s+(ASB_\w+)\s+\(1u << (\d+)\)", text)}
+    assert bits.get("ASB_STATUS_MAP_REFUSED") == STATUS_REFUSED
+    assert bits.get("ASB_STATUS_MAP_READY") == STATUS_READY
     names = {"prefec": "PREFEC_LO", "corrected": "CORR_LO", "uncorr_blk": "UNCORR",
              "slot_used": "SLOT_USED", "slot_lent": "SLOT_LENT",
              "slot_borrowed": "SLOT_BORROWED", "tail_reject": "TAIL_REJECT",
-             "dec_fail": "DEC_FAIL", "abandon": "ABANDON", "tail_skip": "TAIL_SKIP",
+             "dec_fail": "DEC_FAIL", "abandon": "ABANDON", "late_reject": "LATE_REJECT",
              "flip_stall": "FLIP_STALL", "egr_drop": "EGR_DROP",
              "tx_underrun": "TX_UNDERRUN", "tx_discard": "TX_DISCARD"}
     for off, field, _ in COUNTERS:
         regs["ASB_CNT_" + names[field]] = off
     for name, value in regs.items():
         assert defs.get(name) == value, f"{name}: header {defs.get(name)}, map {value:#x}"
-    for e, name in enumerate(("LOF", "LOCK", "UNCORR", "ABANDON", "TAIL_SKIP", "EGR_DROP",
+    for e, name in enumerate(("LOF", "LOCK", "UNCORR", "ABANDON", "LATE_REJECT", "EGR_DROP",
                               "TX_UNDERRUN", "STALE")):
         m = re.search(rf"#define\s+ASB_EVT_{name}\s+(\d+)", text)
         assert m and int(m.group(1)) == e, f"ASB_EVT_{name}"
