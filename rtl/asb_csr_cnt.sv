@@ -28,7 +28,7 @@ module asb_csr_cnt
     CNT_TAIL_REJECT = 4'h8,
     CNT_DEC_FAIL    = 4'h9,
     CNT_ABANDON     = 4'hA,
-    CNT_TAIL_SKIP   = 4'hB,
+    CNT_LATE_REJECT = 4'hB,
     CNT_FLIP_STALL  = 4'hC,
     CNT_EGR_DROP    = 4'hD,
     CNT_TX_UNDERRUN = 4'hE,
