@@ -492,10 +492,6 @@ module asb_top
     end
   end
 
-  // the scheduler's tail skip no longer reaches a counter
-  logic unused_tail_skip;
-  assign unused_tail_skip = ^sc_tail_skip;
-
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
