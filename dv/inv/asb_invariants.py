@@ -1,51 +1,29 @@
 # =============================================================================
 # asb_invariants.py : staircase decoder invariant checkers of asb_top
 # =============================================================================
-"""Invariant checkers that read the internal state of asb_top.
+"""Invariant checkers that watch the unit ports and memories of asb_top.
 
 Start them with ``Invariants(dut).start()`` before the first clock edge, in a
 build made with --public. Every check runs in the read-only phase of a clock
-edge, and the first violation fails the test.
+edge, and the first violation fails the test. The checkers read the ports of
+asb_bch_pool, asb_syn and asb_blk_mem, the arrays of the memories and the
+syndrome store, and the ABANDON counter. Decisions of the scheduler and the
+flip path are never read.
 
-Syndromes are checked one cycle after each block event of a channel, when
-the last rows of the completed block have been written and no row of the
-next block has. For arriving block A, the groups G(A-1) to G(A-5) (G5 to G1)
-and the FROZEN group G(A-6) are recomputed from the data and toggle
-memories and compared with the syndrome store, leaving out groups older
-than the restart. G(0) is recomputed with a zero predecessor. The finishing
-group is never checked, because its rows are still arriving. A group is
-also left out while a correction into it or into one of its two blocks is in
-flight, from the pool result until its own clear, crossing update and toggle
-have been seen at the store and memory ports, and for six cycles after any
-of them. The full check stays well inside the slowdown budget of a 1x400G
-run, so every event is checked and no subset is taken.
-
-Each accepted pool result is expanded into the own clears, the crossing
-updates (one per codeword and issue cycle) and the toggle masks (one per row
-and issue cycle) that the flip path must apply. Each operation seen at the
-store and memory ports must match one outstanding expectation. At readout
-the toggle row read must equal the XOR of the toggles applied to that row,
-and no toggle of the row may be outstanding.
-
-At every block event the program must be finished, or else abandoned with
-the ABANDON counter incremented. Events of a channel must be 218 or 219 of
-its ticks apart. A tail decode must start at least TAIL_DEADLINE - 2 ticks
-before the event, because the emitter counts ticks two cycles ahead of the
-program.
-
-After an epoch change without a restart, a channel is not checked until its
-next restart.
+Both forms of the update and toggle ports are accepted: one port per bank
+with a channel field, or one port per channel and bank. Neither form fails at
+the start.
 """
 
 import logging
-from collections import defaultdict
+from collections import defaultdict, deque
 
 import cocotb
 import numpy as np
 from cocotb.triggers import ReadOnly, RisingEdge
 
 # -----------------------------------------------------------------------------
-# Code constants
+# Code and window constants
 # -----------------------------------------------------------------------------
 GF_POLY        = 0x409          # x^10 + x^3 + 1
 GF_ORDER       = 1023
@@ -58,13 +36,22 @@ DATA_BANKS     = 15
 DATA_ROWS      = BLK_ROWS // DATA_BANKS
 TOG_STRIDE     = 11
 TOG_LO_SLOTS   = 4
-TAIL_DEADLINE  = 40
-ROLE_G1        = 5
-SETTLE         = 6              # cycles from a store or memory port to the array
-PIPE_TICKS     = 2              # emitter ticks ahead of the program's count
-BLOCK_TICKS    = (218, 219)
 SYN_TICK_EPOCH = 8              # lsb of the epoch in the arrival tick record
-ISSUE_GAP      = 4              # owner issue spacing inside one group decode
+BLOCK_TICKS    = (218, 219)
+VISITS         = (1, 3, 5, 2, 4) * 3
+
+# -----------------------------------------------------------------------------
+# Timing
+# -----------------------------------------------------------------------------
+SETTLE         = 6              # toggle port to array, read-modify-write included
+POOL_IN_LAG    = 2              # issue decision to the pool input
+FLAG_LEAD      = 7              # last update cycle before o_evt that the flag still sees
+CLEAR_LIMIT    = 8              # pool result to its own clear or late rejection
+EPOCH_LAG      = 2              # operations already on a port when the epoch changes
+IDLE_BOUND     = 12             # epoch change to o_idle
+QUIET          = 10             # pool input to the issue rule seeing the clears
+NZ_HISTORY     = 8
+
 
 class InvariantError(AssertionError):
     pass
@@ -96,6 +83,7 @@ def pos_syndrome(i):
 P = [pos_syndrome(i) for i in range(BCH_N)]
 P_BITS = np.array([[(p >> k) & 1 for k in range(30)] for p in P], dtype=np.int32)
 WEIGHTS = np.array([1 << k for k in range(30)], dtype=np.int64)
+ROW_MASK = (1 << ROW_BITS) - 1
 
 
 def codeword_syndrome(bits):
@@ -120,6 +108,25 @@ def row_bits(value):
     return np.unpackbits(raw, bitorder="little")[:ROW_BITS]
 
 
+def flip_ops(group, lanes):
+    """Toggles and crossing updates of the accepted lanes of one issue cycle.
+
+    lanes maps codeword to its error positions. Toggles into one row and
+    updates into one codeword are merged, as the flip path merges them.
+    """
+    upd = defaultdict(int)
+    tog = defaultdict(int)
+    for cw, positions in lanes.items():
+        for i in positions:
+            if i >= ROW_BITS:
+                tog[(group, cw)] |= 1 << (i - ROW_BITS)
+                upd[(group + 1, i - ROW_BITS)] ^= P[cw]
+            else:
+                tog[(group - 1, i)] |= 1 << cw
+                upd[(group - 1, i)] ^= P[ROW_BITS + cw]
+    return dict(upd), dict(tog)
+
+
 # -----------------------------------------------------------------------------
 # Signal access
 # -----------------------------------------------------------------------------
@@ -128,8 +135,12 @@ def val(handle):
     return int(value.to_unsigned()) if hasattr(value, "to_unsigned") else int(value)
 
 
-def field(word, lsb, width):
-    return (word >> lsb) & ((1 << width) - 1)
+def width(handle):
+    return len(handle.value)
+
+
+def field(word, lsb, bits):
+    return (word >> lsb) & ((1 << bits) - 1)
 
 
 def slot_sub(a, d):
@@ -161,68 +172,214 @@ def ram_words(ram):
             words = [0] * len(part)
         for a, v in enumerate(part):
             words[a] |= v << shift
-    mask = (1 << ROW_BITS) - 1
-    return [w & mask for w in words]
+    return [w & ROW_MASK for w in words]
+
+
+def find_below(handle, name, want, depth=4):
+    """First instance called `name` below handle whose path contains every
+    string of want, searched breadth first."""
+    queue = deque([(handle, "", 0)])
+    while queue:
+        h, path, level = queue.popleft()
+        try:
+            children = list(h)
+        except TypeError:
+            continue
+        for child in children:
+            cname = child._name
+            cpath = f"{path}.{cname}"
+            if cname == name and all(w in cpath for w in want):
+                return child
+            if level + 1 < depth and cname.startswith(("g_", "u_", "g")):
+                queue.append((child, cpath, level + 1))
+    return None
+
+
+# -----------------------------------------------------------------------------
+# Program of one block interval, rebuilt from the pool input
+# -----------------------------------------------------------------------------
+class Decode:
+    """Work list of one group decode: lane to its codeword rows, ascending."""
+
+    def __init__(self, group, role, codewords):
+        self.group = group
+        self.role = role
+        self.left = defaultdict(list)
+        for cw in sorted(codewords):
+            self.left[cw % BANKS].append(cw // BANKS)
+        self.count = len(codewords)
+
+    def expected(self):
+        return {lane: his[0] for lane, his in self.left.items() if his}
+
+    def take(self, issued):
+        for lane, hi in issued.items():
+            his = self.left.get(lane)
+            if his and his[0] == hi:
+                his.pop(0)
+
+    def complete(self):
+        return not any(self.left.values())
+
+    def remaining(self):
+        return sum(len(h) for h in self.left.values())
+
+
+class Program:
+    def __init__(self, arr):
+        self.arr = arr
+        self.ptr = 0
+        self.decode = None
+        self.tail_skips = 0
+        self.verdict = None
+
+    def group(self, role):
+        return self.arr - 6 + role
+
+    def decodable(self, role):
+        return self.group(role) >= 1
 
 
 # -----------------------------------------------------------------------------
 # Channel state
 # -----------------------------------------------------------------------------
+class Record:
+    def __init__(self, group, cycle, lanes):
+        self.group = group
+        self.cycle = cycle
+        self.codewords = set(lanes)
+        self.upd, self.tog = flip_ops(group, lanes)
+
+
 class Channel:
     def __init__(self, ch):
         self.ch = ch
-        self.live = False
+        self.chain = False                # live chain of the current epoch
+        self.drain = False                # epoch changed, rows of the exiting block may still be read
         self.epoch = None
         self.epoch_seen = False
+        self.changed = None               # cycle of the last epoch change or restart
         self.arr = 0                      # arriving block since restart
         self.ticks = 0
         self.evt_tick = None
-        self.tail_start = None
-        self.last_role = None
-        self.last_issue = 0
-        self.read_pos = (-1, -1)          # last readout (block, row)
-        self.exp_clr = {}
-        self.exp_upd = defaultdict(list)
-        self.exp_tog = defaultdict(list)
-        self.tog = {}
-        self.recent = {}
+        self.read_pos = (-1, -1)
+        self.records = []                 # pool results waiting for their clears
+        self.pending_clear = {}
+        self.exp_upd = defaultdict(list)  # (group, codeword) to values not yet applied
+        self.exp_tog = defaultdict(list)  # (block, row) to masks not yet taken
+        self.tog = {}                     # (block, row) to the XOR of the masks taken
+        self.tog_cycle = {}
+        self.upd_cycle = {}
+        self.prog = None
+        self.prog_old = None
+        self.old_until = None
+        self.last_issue = -1000
+        self.busy_prev = False
 
-    def restart(self, epoch):
+    def restart(self, epoch, cycle):
         self.__init__(self.ch)
-        self.live = True
+        self.chain = True
         self.epoch = epoch
+        self.changed = cycle
+        self.prog = Program(0)
 
     def group_of_slot(self, slot):
         return self.arr - slot_sub(self.arr % WIN, slot)
 
-    def busy(self, group, cycle):
-        for key in (("G", group), ("B", group), ("B", group - 1)):
-            if cycle - self.recent.get(key, -SETTLE - 1) <= SETTLE:
-                return True
-        if any(k[0] == group for k in self.exp_clr):
-            return True
-        if any(k[0] == group and v for k, v in self.exp_upd.items()):
-            return True
-        return any(k[0] in (group, group - 1) and v for k, v in self.exp_tog.items())
+    def outstanding(self):
+        return bool(self.records or self.exp_upd or self.exp_tog)
+
+    def discard(self):
+        n = len(self.records) + sum(len(v) for v in self.exp_upd.values()) \
+            + sum(len(v) for v in self.exp_tog.values())
+        self.records = []
+        self.pending_clear = {}
+        self.exp_upd = defaultdict(list)
+        self.exp_tog = defaultdict(list)
+        return n
+
+
+# -----------------------------------------------------------------------------
+# Port forms
+# -----------------------------------------------------------------------------
+class Ports:
+    """Handles of the unit ports, in whichever form the build has."""
+
+    def __init__(self, dut, nch):
+        self.syn = dut.u_syn
+        self.mem = dut.u_blk_mem
+        self.pool = dut.u_bch_pool
+        self.flip = dut.u_flip
+        self.sched = dut.u_sched
+        self.csr = dut.u_csr
+        self.nch = nch
+        self.upd_form = self._form(self.syn, "i_upd", "i_upd_ch", "crossing update")
+        self.tog_form = self._form(self.mem, "i_tog", "i_tog_ch", "toggle")
+        self.late_reject = getattr(self.flip, "o_late_reject", None)
+        self.idle = getattr(self.flip, "o_idle", None)
+        self.tail_skip = getattr(self.sched, "o_tail_skip", None)
+        self.nz = self.syn.o_nz
+        self.nz_slots = width(self.nz) // (nch * BLK_ROWS)
+        if self.nz_slots * nch * BLK_ROWS != width(self.nz) or self.nz_slots < WIN:
+            raise InvariantError(f"asb_syn o_nz has {width(self.nz)} bits, not a whole number of "
+                                 f"channels and slots of 510 codewords")
+
+    def _form(self, unit, prefix, chan_port, what):
+        valid = getattr(unit, f"{prefix}_valid")
+        n = width(valid)
+        form = None
+        if hasattr(unit, chan_port) and n == BANKS:
+            form = "bank"
+        elif not hasattr(unit, chan_port) and n == self.nch * BANKS:
+            form = "channel"
+        if form is not None:
+            sizes = {"_slot": 3, "_hi": 4, "_val" if prefix == "i_upd" else "_mask":
+                     30 if prefix == "i_upd" else ROW_BITS}
+            for suffix, bits in sizes.items():
+                got = width(getattr(unit, prefix + suffix))
+                if got != n * bits:
+                    raise InvariantError(f"{what} port of {unit._name}: {prefix}{suffix} has "
+                                         f"{got} bits, {n * bits} expected")
+            return form
+        raise InvariantError(f"{what} port of {unit._name}: {prefix}_valid has {n} bits and "
+                             f"{chan_port} is {'present' if hasattr(unit, chan_port) else 'absent'}, "
+                             f"which is neither one port per bank with a channel field nor one "
+                             f"port per channel and bank")
+
+    def describe(self):
+        return (f"update ports per {self.upd_form}, toggle ports per {self.tog_form}, "
+                f"late rejection {'read' if self.late_reject is not None else 'absent'}, "
+                f"flip-path idle {'read' if self.idle is not None else 'absent'}, "
+                f"tail skip {'read' if self.tail_skip is not None else 'absent'}")
 
 
 # -----------------------------------------------------------------------------
 # Checker
 # -----------------------------------------------------------------------------
 class Invariants:
-    def __init__(self, dut, raise_on_error=True, max_errors=20):
+    def __init__(self, dut, raise_on_error=True, max_errors=20, landing=None):
         self.dut = dut
         self.log = logging.getLogger("cocotb.invariants")
         self.raise_on_error = raise_on_error
         self.max_errors = max_errors
         self.nch = int(dut.u_syn.NUM_CH.value.to_unsigned())
+        self.ports = Ports(dut, self.nch)
+        # The landing rule is the admission check's guarantee, so a build
+        # without the late-rejection port only has its misses counted.
+        self.landing = (self.ports.late_reject is not None) if landing is None else landing
         self.chs = [Channel(c) for c in range(self.nch)]
         self.errors = []
         self.cycle = 0
         self.stats = defaultdict(int)
         self.snap_due = {}
+        self.verdict_due = {}
         self.abandon_due = {}
+        self.nz_hist = {}
+        self.nz_checked = False
+        self.tog_halves = {}
         self._task = None
+        self.log.info("invariants: %s, landing rule %s", self.ports.describe(),
+                      "enforced" if self.landing else "counted only")
 
     # -------------------------------------------------------------------------
     # Control
@@ -237,8 +394,7 @@ class Invariants:
             self._task = None
 
     def summary(self):
-        keys = sorted(self.stats)
-        return ", ".join(f"{k} {self.stats[k]}" for k in keys)
+        return ", ".join(f"{k} {self.stats[k]}" for k in sorted(self.stats))
 
     def finish(self):
         """Stop and fail on any error, or on a run in which nothing was checked."""
@@ -269,216 +425,337 @@ class Invariants:
             self.cycle += 1
             if not d.i_rst_n.value:
                 self.chs = [Channel(c) for c in range(self.nch)]
+                self.snap_due.clear()
+                self.verdict_due.clear()
+                self.abandon_due.clear()
                 continue
             self._restarts()
+            self._nz()
+            self._snapshots()
             self._ticks()
             self._results()
+            self._late_rejects()
             self._clears()
             self._updates()
             self._toggles()
             self._readout()
+            self._verdicts()
             self._issues()
+            self._tail_skips()
             self._events()
-            self._due()
+            self._abandons()
+            self._idle()
 
     # -------------------------------------------------------------------------
     # Restarts and epochs
     # -------------------------------------------------------------------------
     def _restarts(self):
-        d = self.dut
-        wipe = val(d.u_syn.wipe)
-        epochs = val(d.cs_epoch)
+        syn = self.ports.syn
+        wipe = val(syn.wipe)
+        epochs = val(syn.o_epoch)
         for c, st in enumerate(self.chs):
+            epoch = field(epochs, 4 * c, 4)
             if (wipe >> c) & 1:
                 # the epoch output follows the restart tick by one cycle
-                st.restart(field(val(d.u_syn.sy_tick), SYN_TICK_EPOCH, 4))
+                st.restart(field(val(syn.sy_tick), SYN_TICK_EPOCH, 4), self.cycle)
+                self.snap_due.pop(c, None)
+                self.verdict_due.pop(c, None)
+                self.abandon_due.pop(c, None)
                 self.stats["restarts"] += 1
-            elif st.live and st.epoch_seen and field(epochs, 4 * c, 4) != st.epoch:
-                st.live = False
+            elif st.epoch is not None and st.epoch_seen and epoch != st.epoch:
+                if st.chain:
+                    self.stats["operations discarded at an epoch change"] += st.discard()
+                    st.drain = True
+                st.chain = False
+                st.epoch = epoch
+                st.changed = self.cycle
+                st.prog = st.prog_old = None
+                self.snap_due.pop(c, None)
+                self.verdict_due.pop(c, None)
+                self.abandon_due.pop(c, None)
                 self.stats["epoch changes"] += 1
-            elif st.live:
-                st.epoch_seen = field(epochs, 4 * c, 4) == st.epoch
+            elif st.epoch is not None:
+                st.epoch_seen = epoch == st.epoch
+
+    def in_lag(self, st):
+        return st.changed is not None and self.cycle <= st.changed + EPOCH_LAG
 
     def _ticks(self):
-        d = self.dut
-        if d.arr_tick.value:
-            self.chs[val(d.arr_ch) % self.nch].ticks += 1
+        syn = self.ports.syn
+        if syn.o_arr_tick.value:
+            self.chs[val(syn.o_arr_ch) % self.nch].ticks += 1
+
+    def _nz(self):
+        self.nz_hist[self.cycle] = val(self.ports.nz)
+        self.nz_hist.pop(self.cycle - NZ_HISTORY, None)
+
+    def nz_group(self, c, group, cycle):
+        nz = self.nz_hist.get(cycle)
+        if nz is None:
+            raise InvariantError(f"no nonzero flags kept for cycle {cycle}")
+        base = (c * self.ports.nz_slots + group % WIN) * BLK_ROWS
+        return (nz >> base) & ROW_MASK
 
     # -------------------------------------------------------------------------
     # Pool results: the operations each accepted decode must cause
     # -------------------------------------------------------------------------
     def _results(self):
-        d = self.dut
-        if not d.pr_valid.value:
+        pool = self.ports.pool
+        if not pool.o_valid.value:
             return
-        iss = val(d.pr_iss)
-        c = field(iss, 15, 2)
+        iss = val(pool.o_iss)
+        c = field(iss, 15, 2) % self.nch
         slot = field(iss, 12, 3)
         epoch = field(iss, 5, 4)
         arr_iss = field(iss, 0, 3)
-        st = self.chs[c % self.nch]
-        if not st.live or epoch != st.epoch:
+        st = self.chs[c]
+        if not st.chain or epoch != st.epoch:
             self.stats["results of an old epoch"] += 1
             return
-        act = val(d.pr_lane_valid) & val(d.pr_accept) & ~val(d.pr_fail) & ~val(d.pr_reject)
+        act = val(pool.o_lane_valid) & val(pool.o_accept) & ~val(pool.o_fail) & ~val(pool.o_reject)
         if not act:
             return
-        his = val(d.pr_lane_hi)
-        nerr = val(d.pr_nerr)
-        pos = val(d.pr_pos)
+        his = val(pool.o_lane_hi)
+        nerr = val(pool.o_nerr)
+        pos = val(pool.o_pos)
         arr_at_issue = st.arr - slot_sub(st.arr % WIN, arr_iss)
         group = arr_at_issue - slot_sub(arr_iss, slot)
-        upd = defaultdict(int)
-        tog = defaultdict(int)
+        lanes = {}
         for lane in range(BANKS):
-            if not (act >> lane) & 1:
-                continue
-            cw = lane + BANKS * field(his, 4 * lane, 4)
-            st.exp_clr[(group, cw)] = self.cycle
-            for k in range(field(nerr, 2 * lane, 2)):
-                i = field(pos, 10 * (3 * lane + k), 10)
-                if i >= ROW_BITS:
-                    tog[(group, cw)] |= 1 << (i - ROW_BITS)
-                    upd[(group + 1, i - ROW_BITS)] ^= P[cw]
-                else:
-                    tog[(group - 1, i)] |= 1 << cw
-                    upd[(group - 1, i)] ^= P[ROW_BITS + cw]
-                self.stats["flips"] += 1
-        for key, value in upd.items():
+            if (act >> lane) & 1:
+                cw = lane + BANKS * field(his, 4 * lane, 4)
+                lanes[cw] = [field(pos, 10 * (3 * lane + k), 10)
+                             for k in range(field(nerr, 2 * lane, 2))]
+        rec = Record(group, self.cycle, lanes)
+        st.records.append(rec)
+        for cw in lanes:
+            st.pending_clear[(group, cw)] = rec
+
+    def _late_rejects(self):
+        handle = self.ports.late_reject
+        if handle is not None:
+            word = val(handle)
+            for c, st in enumerate(self.chs):
+                n = field(word, 6 * c, 6)
+                if not n or not st.chain:
+                    continue
+                rec = next((r for r in st.records if len(r.codewords) == n), None)
+                if rec is None:
+                    self.error(f"ch{c}: late rejection of {n} codewords matches no pool result "
+                               f"waiting for its clears")
+                    continue
+                self._drop_record(st, rec)
+                self.stats["records rejected late"] += 1
+        for st in self.chs:
+            for rec in [r for r in st.records if self.cycle - r.cycle > CLEAR_LIMIT]:
+                self._drop_record(st, rec)
+                self.error(f"ch{st.ch}: accepted decode of G({rec.group}) at cycle {rec.cycle} "
+                           f"neither cleared nor rejected within {CLEAR_LIMIT} cycles")
+
+    def _drop_record(self, st, rec):
+        st.records.remove(rec)
+        for cw in rec.codewords:
+            st.pending_clear.pop((rec.group, cw), None)
+
+    def _accept(self, st, rec):
+        st.records.remove(rec)
+        for key, value in rec.upd.items():
             st.exp_upd[key].append(value)
-        for (blk, row), mask in tog.items():
+        for (blk, row), mask in rec.tog.items():
             if (blk, row) <= st.read_pos:
-                self.error(f"ch{c}: flip into block {blk} row {row} decided after its readout")
+                self.error(f"ch{st.ch}: flip into block {blk} row {row} applied after its readout")
             st.exp_tog[(blk, row)].append(mask)
-        st.recent[("G", group)] = self.cycle
+        self.stats["flips"] += sum(bin(m).count("1") for m in rec.tog.values())
 
     # -------------------------------------------------------------------------
     # Store ports: own clears and crossing updates
     # -------------------------------------------------------------------------
     def _clears(self):
-        d = self.dut
-        valid = val(d.clr_valid)
+        syn = self.ports.syn
+        valid = val(syn.i_clr_valid)
         if not valid:
             return
-        c = val(d.clr_ch) % self.nch
+        c = val(syn.i_clr_ch) % self.nch
         st = self.chs[c]
-        if not st.live:
+        if not st.chain:
+            if not self.in_lag(st):
+                self.error(f"ch{c}: own clear at the store with no live chain of its epoch")
             return
-        group = st.group_of_slot(val(d.clr_slot))
-        his = val(d.clr_hi)
+        group = st.group_of_slot(val(syn.i_clr_slot))
+        his = val(syn.i_clr_hi)
+        accepted = set()
         for b in range(BANKS):
             if (valid >> b) & 1:
                 cw = b + BANKS * field(his, 4 * b, 4)
-                if st.exp_clr.pop((group, cw), None) is None:
+                rec = st.pending_clear.pop((group, cw), None)
+                if rec is None:
                     self.error(f"ch{c}: own clear of G({group}) codeword {cw} without an "
                                f"outstanding accepted decode")
+                    continue
+                accepted.add(rec)
                 self.stats["clears"] += 1
-        st.recent[("G", group)] = self.cycle
+        for rec in accepted:
+            left = [cw for cw in rec.codewords if (rec.group, cw) in st.pending_clear]
+            if left:
+                self.error(f"ch{c}: G({rec.group}) record cleared without codewords {left[:4]}")
+            self._accept(st, rec)
 
     def _updates(self):
-        d = self.dut
-        valid = val(d.upd_valid)
+        syn = self.ports.syn
+        valid = val(syn.i_upd_valid)
         if not valid:
             return
-        chs = val(d.upd_ch)
-        slots = val(d.upd_slot)
-        his = val(d.upd_hi)
-        vals = val(d.upd_val)
-        for b in range(BANKS):
-            if not (valid >> b) & 1:
-                continue
-            c = field(chs, 2 * b, 2) % self.nch
-            st = self.chs[c]
-            if not st.live:
-                continue
-            group = st.group_of_slot(field(slots, 3 * b, 3))
-            cw = b + BANKS * field(his, 4 * b, 4)
-            value = field(vals, 30 * b, 30)
-            pend = st.exp_upd.get((group, cw), [])
-            if value in pend:
+        slots = val(syn.i_upd_slot)
+        his = val(syn.i_upd_hi)
+        vals = val(syn.i_upd_val)
+        chs = val(syn.i_upd_ch) if self.ports.upd_form == "bank" else None
+        k = 0
+        while valid:
+            if valid & 1:
+                b = k % BANKS
+                c = field(chs, 2 * b, 2) if chs is not None else k // BANKS
+                self._update(c % self.nch, b, field(slots, 3 * k, 3), field(his, 4 * k, 4),
+                             field(vals, 30 * k, 30))
+            valid >>= 1
+            k += 1
+
+    def _update(self, c, b, slot, hi, value):
+        st = self.chs[c]
+        cw = b + BANKS * hi
+        if st.chain:
+            group = st.group_of_slot(slot)
+            pend = st.exp_upd.get((group, cw))
+            if pend and value in pend:
                 pend.remove(value)
-            else:
-                self.error(f"ch{c}: crossing update {value:#010x} into G({group}) codeword {cw} "
-                           f"matches no outstanding flip (outstanding {[hex(p) for p in pend]})")
-            st.recent[("G", group)] = self.cycle
-            self.stats["updates"] += 1
+                if not pend:
+                    del st.exp_upd[(group, cw)]
+                st.upd_cycle[group] = self.cycle
+                self.stats["updates"] += 1
+                return
+        if self.in_lag(st):
+            self.stats["operations landing at an epoch change"] += 1
+            return
+        for other in self.chs:
+            if other is st or not other.chain:
+                continue
+            g = other.group_of_slot(slot)
+            if value in other.exp_upd.get((g, cw), []):
+                self.error(f"crossing update of ch{other.ch} into G({g}) codeword {cw} applied "
+                           f"on the port of ch{c}")
+                return
+        where = f"G({st.group_of_slot(slot)})" if st.chain else f"slot {slot}"
+        self.error(f"ch{c}: crossing update {value:#010x} into {where} codeword {cw} matches no "
+                   f"outstanding flip{'' if st.chain else ' (no live chain of its epoch)'}")
 
     # -------------------------------------------------------------------------
-    # Toggle memory port
+    # Toggle memory ports
     # -------------------------------------------------------------------------
     def _toggles(self):
-        d = self.dut
-        acc = val(d.tog_valid) & val(d.tog_ready)
+        mem = self.ports.mem
+        acc = val(mem.i_tog_valid) & val(mem.o_tog_ready)
         if not acc:
             return
-        for b in range(BANKS):
-            if not (acc >> b) & 1:
-                continue
-            u = d.u_blk_mem.g_tbank[b].u_tog
-            c = val(u.i_tog_ch) % self.nch
-            st = self.chs[c]
-            if not st.live:
-                continue
-            slot = val(u.i_tog_slot)
-            row = b + BANKS * val(u.i_tog_hi)
-            mask = val(u.i_tog_mask)
-            if slot == st.arr % WIN:
-                self.error(f"ch{c}: toggle into the arriving slot {slot}, row {row}")
-                continue
-            blk = st.group_of_slot(slot)
-            self._consume_toggle(st, blk, row, mask)
-            st.tog[(blk, row)] = st.tog.get((blk, row), 0) ^ mask
-            st.recent[("B", blk)] = self.cycle
-            self.stats["toggle writes"] += 1
+        slots = val(mem.i_tog_slot)
+        his = val(mem.i_tog_hi)
+        masks = val(mem.i_tog_mask)
+        chs = val(mem.i_tog_ch) if self.ports.tog_form == "bank" else None
+        k = 0
+        while acc:
+            if acc & 1:
+                b = k % BANKS
+                c = field(chs, 2 * b, 2) if chs is not None else k // BANKS
+                self._toggle(c % self.nch, field(slots, 3 * k, 3), b + BANKS * field(his, 4 * k, 4),
+                             field(masks, ROW_BITS * k, ROW_BITS))
+            acc >>= 1
+            k += 1
+
+    def _toggle(self, c, slot, row, mask):
+        st = self.chs[c]
+        if not st.chain:
+            if self.in_lag(st):
+                if st.drain:
+                    blk = st.group_of_slot(slot)
+                    st.tog[(blk, row)] = st.tog.get((blk, row), 0) ^ mask
+                self.stats["operations landing at an epoch change"] += 1
+                return
+            self.error(f"ch{c}: toggle of slot {slot} row {row} with no live chain of its epoch")
+            return
+        if slot == st.arr % WIN:
+            self.error(f"ch{c}: toggle into the arriving slot {slot}, row {row}")
+            return
+        blk = st.group_of_slot(slot)
+        if not self._consume_toggle(st, blk, row, mask):
+            if self.in_lag(st):
+                self.stats["operations landing at an epoch change"] += 1
+                return
+            for other in self.chs:
+                if other is st or not other.chain:
+                    continue
+                ob = other.group_of_slot(slot)
+                if any(m & mask for m in other.exp_tog.get((ob, row), [])):
+                    self.error(f"toggle of ch{other.ch} block {ob} row {row} applied on the port "
+                               f"of ch{c}")
+                    return
+            bits = [i for i in range(ROW_BITS) if (mask >> i) & 1][:6]
+            self.error(f"ch{c}: toggle of block {blk} row {row} bits {bits} taken with no "
+                       f"outstanding flip of those bits")
+            return
+        st.tog[(blk, row)] = st.tog.get((blk, row), 0) ^ mask
+        st.tog_cycle[(blk, row)] = self.cycle
+        self.stats["toggle writes"] += 1
 
     def _consume_toggle(self, st, blk, row, mask):
-        pend = st.exp_tog.get((blk, row), [])
+        pend = st.exp_tog.get((blk, row))
+        if not pend:
+            return False
         if mask in pend:
             pend.remove(mask)
-            return
-        left = mask
-        for k, m in enumerate(pend):
-            take = m & left
-            if take:
-                pend[k] = m & ~take
-                left &= ~take
-        pend[:] = [m for m in pend if m]
-        if left:
-            bits = [i for i in range(ROW_BITS) if (left >> i) & 1][:6]
-            self.error(f"ch{st.ch}: toggle of block {blk} row {row} bits {bits} written with no "
-                       f"outstanding flip of those bits")
+        else:
+            left = mask
+            for k, m in enumerate(pend):
+                take = m & left
+                if take:
+                    pend[k] = m & ~take
+                    left &= ~take
+            if left:
+                return False
+            pend[:] = [m for m in pend if m]
+        if not pend:
+            del st.exp_tog[(blk, row)]
+        return True
 
     # -------------------------------------------------------------------------
     # Readout: toggles read equal the flips applied, all landed in time
     # -------------------------------------------------------------------------
     def _readout(self):
-        d = self.dut
-        if not d.rd_tick.value:
+        mem = self.ports.mem
+        if not mem.o_rd_tick.value:
             return
-        valid = val(d.rd_valid)
+        valid = val(mem.o_rd_valid)
         if not valid:
             return
-        c = val(d.rd_ch) % self.nch
+        c = val(mem.o_rd_ch) % self.nch
         st = self.chs[c]
-        if not st.live:
+        if not (st.chain or st.drain):
             return
-        tag_blk = field(val(d.rd_tag), 6, 3)
+        tag_blk = field(val(mem.o_rd_tag), 6, 3)
         if tag_blk == st.arr % WIN:
             blk = st.arr - WIN
-        elif tag_blk == (st.arr - 1) % WIN:
+        elif st.chain and tag_blk == (st.arr - 1) % WIN:
             blk = st.arr - 1 - WIN
         else:
             self.error(f"ch{c}: readout of slot {tag_blk} with arriving block {st.arr}")
             return
-        rows = val(d.rd_row)
-        togs = val(d.rd_tog)
+        rows = val(mem.o_rd_row)
+        togs = val(mem.o_rd_tog)
         for k in range(3):
             if not (valid >> k) & 1:
                 continue
             row = field(rows, 9 * k, 9)
             got = field(togs, ROW_BITS * k, ROW_BITS)
             want = st.tog.pop((blk, row), 0)
-            pend = [m for m in st.exp_tog.pop((blk, row), []) if m]
+            st.tog_cycle.pop((blk, row), None)
+            pend = st.exp_tog.pop((blk, row), [])
             st.read_pos = max(st.read_pos, (blk, row))
             if blk < 0:
                 continue
@@ -490,44 +767,153 @@ class Invariants:
                 bits = [i for i in range(ROW_BITS) if (diff >> i) & 1][:6]
                 self.error(f"ch{c}: block {blk} row {row} toggles read {bin(got).count('1')} bits, "
                            f"applied flips give {bin(want).count('1')}, differing at {bits}")
-            self.stats["rows read"] += 1
+            self.stats["rows read" if st.chain else "rows read after an epoch change"] += 1
             self.stats["toggles read"] += bin(got).count("1")
 
     # -------------------------------------------------------------------------
-    # Issues: tail decode starts
+    # Pool input: the program rebuilt from the issues and the nonzero flags
     # -------------------------------------------------------------------------
     def _issues(self):
-        d = self.dut
-        if not d.iss_valid.value:
+        pool = self.ports.pool
+        if not pool.i_valid.value:
             return
-        iss = val(d.iss)
+        iss = val(pool.i_iss)
         c = field(iss, 15, 2) % self.nch
-        role = field(iss, 9, 3)
+        slot = field(iss, 12, 3)
+        epoch = field(iss, 5, 4)
+        arr_iss = field(iss, 0, 3)
         st = self.chs[c]
-        # A decode's issues are at most one calendar round apart, and the next
-        # decode of the same group waits for the pool, so a gap marks a start.
-        start = role != st.last_role or self.cycle - st.last_issue > ISSUE_GAP
-        if role == ROLE_G1 and start:
-            st.tail_start = st.ticks
-        st.last_role = role
+        if not st.chain or epoch != st.epoch:
+            if self.cycle <= (st.changed or -1000) + POOL_IN_LAG + 1:
+                self.stats["issues at an epoch change"] += 1
+                return
+            self.error(f"ch{c}: issue of epoch {epoch} at the pool input with no live chain of "
+                       f"that epoch")
+            return
         st.last_issue = self.cycle
+        old = st.prog_old is not None and self.cycle <= st.old_until
+        prog = st.prog_old if old else st.prog
+        lanes = val(pool.i_lane_valid)
+        his = val(pool.i_lane_hi)
+        issued = {l: field(his, 4 * l, 4) for l in range(BANKS) if (lanes >> l) & 1}
+        arr_at_issue = st.arr - slot_sub(st.arr % WIN, arr_iss)
+        group = arr_at_issue - slot_sub(arr_iss, slot)
+        if arr_at_issue != prog.arr:
+            self.error(f"ch{c}: issue names arriving block {arr_at_issue}, the program runs for "
+                       f"arriving block {prog.arr}")
+            return
+        role = group - (prog.arr - 6)
+        self.stats["issue cycles"] += 1
+        dec = prog.decode
+        if dec is not None and not dec.complete() and dec.group == group:
+            want = dec.expected()
+            if issued != want:
+                self.error(f"ch{c}: issue cycle of G({group}) takes {self._lanes(issued)}, the "
+                           f"lowest remaining codewords are {self._lanes(want)}")
+            dec.take(issued)
+            return
+        if dec is not None and not dec.complete():
+            self.error(f"ch{c}: decode of G({dec.group}) left {dec.remaining()} codewords of its "
+                       f"start flags unissued when G({group}) started")
+        if not 1 <= role <= 5 or not prog.decodable(role):
+            self.error(f"ch{c}: decode of G({group}), which is no decodable window group of "
+                       f"arriving block {prog.arr}")
+            return
+        then = self.cycle - POOL_IN_LAG
+        while prog.ptr < len(VISITS) and VISITS[prog.ptr] != role:
+            passed = VISITS[prog.ptr]
+            if not self._passable(st, prog, passed, then):
+                count = bin(self.nz_group(c, prog.group(passed), then)).count("1")
+                self.error(f"ch{c}: visit {prog.ptr} (G{passed}, G({prog.group(passed)})) passed "
+                           f"over with {count} nonzero codewords")
+            prog.ptr += 1
+        if prog.ptr == len(VISITS):
+            self.error(f"ch{c}: decode of G({group}) after the last visit of the program")
+            return
+        prog.ptr += 1
+        flags = self.nz_group(c, group, then)
+        dec = Decode(group, role, [cw for cw in range(BLK_ROWS) if (flags >> cw) & 1])
+        prog.decode = dec
+        want = dec.expected()
+        if issued != want:
+            self.error(f"ch{c}: first issue cycle of G({group}) takes {self._lanes(issued)}, the "
+                       f"start flags give {self._lanes(want)}")
+        dec.take(issued)
+        self.stats["group decodes"] += 1
+
+    @staticmethod
+    def _lanes(lanes):
+        cws = sorted(l + BANKS * h for l, h in lanes.items())
+        return f"{len(cws)} codewords {cws[:5]}"
+
+    def _passable(self, st, prog, role, cycle):
+        if not prog.decodable(role):
+            return True
+        if role == 1 and prog.tail_skips:
+            prog.tail_skips -= 1
+            return True
+        return self.nz_group(st.ch, prog.group(role), cycle) == 0
+
+    def _tail_skips(self):
+        handle = self.ports.tail_skip
+        if handle is None:
+            return
+        word = val(handle)
+        for c, st in enumerate(self.chs):
+            if (word >> c) & 1 and st.chain and st.prog is not None:
+                st.prog.tail_skips += 1
+                self.stats["tail skips"] += 1
+
+    def _quiet(self, st, group, evt):
+        if st.records or st.last_issue > evt - QUIET:
+            return False
+        return not any(k[0] in (group, group - 1) for k in st.exp_upd)
+
+    def _verdicts(self):
+        for c, due in list(self.verdict_due.items()):
+            if self.cycle < due:
+                continue
+            del self.verdict_due[c]
+            st = self.chs[c]
+            prog = st.prog_old
+            st.prog_old = None
+            if prog is None:
+                continue
+            evt = due - 2
+            dec = prog.decode
+            verdict = "finished"
+            if dec is not None and not dec.complete():
+                verdict = "unfinished"
+            else:
+                for role in VISITS[prog.ptr:]:
+                    if not prog.decodable(role):
+                        continue
+                    if role == 1 and prog.tail_skips:
+                        prog.tail_skips -= 1
+                        continue
+                    if self.nz_group(c, prog.group(role), evt - 1):
+                        verdict = "unfinished"
+                        break
+                    if not self._quiet(st, prog.group(role), evt):
+                        verdict = "undecided"
+            prog.verdict = verdict
+            if c in self.abandon_due:
+                self.abandon_due[c] = self.abandon_due[c][:2] + (verdict,)
 
     # -------------------------------------------------------------------------
-    # Block events
+    # Block events: landing rule and the start of the next program
     # -------------------------------------------------------------------------
     def _events(self):
-        d = self.dut
-        evt = val(d.cs_evt)
+        syn = self.ports.syn
+        evt = val(syn.o_evt)
         if not evt:
             return
-        arr_blk = val(d.cs_arr_blk)
+        arr_blk = val(syn.o_arr_blk)
         for c, st in enumerate(self.chs):
             if not (evt >> c) & 1:
                 continue
-            prog = d.u_sched.g_prog[c].u_prog
-            unfinished = bool(prog.active_r.value) or val(prog.visit_r) != 15
-            self.abandon_due[c] = (self.cycle + 4, self._abandon_count(c), unfinished)
-            if not st.live:
+            if not st.chain:
+                self.error(f"ch{c}: block event with no live chain")
                 continue
             st.arr += 1
             if st.arr % WIN != field(arr_blk, 3 * c, 3):
@@ -537,87 +923,196 @@ class Invariants:
                 span = st.ticks - st.evt_tick
                 if span not in BLOCK_TICKS:
                     self.error(f"ch{c}: {span} ticks between block events")
-            if st.tail_start is not None:
-                left = st.ticks - st.tail_start
-                if left < TAIL_DEADLINE - PIPE_TICKS:
-                    self.error(f"ch{c}: tail decode started {left} ticks before the block event")
-                self.stats["tail starts"] += 1
             st.evt_tick = st.ticks
-            st.tail_start = None
-            st.last_role = None
-            self._expire(st)
+            self._landing(st)
+            st.prog_old = st.prog
+            st.old_until = self.cycle + POOL_IN_LAG - 1
+            st.prog = Program(st.arr)
+            self.verdict_due[c] = self.cycle + POOL_IN_LAG
+            self.abandon_due[c] = (self.cycle + 4, self._abandon_count(c), None)
             self.snap_due[c] = self.cycle + 1
             self.stats["events"] += 1
 
-    def _expire(self, st):
-        oldest = st.arr - 6
-        for (group, cw) in [k for k in st.exp_clr if k[0] < oldest]:
-            del st.exp_clr[(group, cw)]
-            self.error(f"ch{st.ch}: own clear of G({group}) codeword {cw} never applied")
-        for (group, cw), pend in st.exp_upd.items():
-            if group < oldest and pend:
-                self.error(f"ch{st.ch}: crossing update into G({group}) codeword {cw} never applied")
-        st.exp_upd = defaultdict(list, {k: v for k, v in st.exp_upd.items() if v and k[0] >= oldest})
+    def _landing(self, st):
+        a = st.arr
+        late = []
+        for (blk, row), pend in st.exp_tog.items():
+            if blk == a - WIN and pend:
+                late.append(f"toggle of exiting block {blk} row {row} not taken")
+        for g, role in ((a - 7, "FROZEN"), (a - 6, "G1")):
+            for (group, cw), pend in st.exp_upd.items():
+                if group == g and pend:
+                    late.append(f"update into {role} G({g}) codeword {cw} not applied")
+            last = st.upd_cycle.get(g)
+            if last is not None:
+                lead = self.cycle - last
+                key = "least lead of a FROZEN or G1 update"
+                self.stats[key] = min(self.stats.get(key, lead), lead)
+                if lead < FLAG_LEAD:
+                    late.append(f"update into {role} G({g}) applied {lead} cycles before o_evt, "
+                                f"after the flag was taken")
+        for key in [k for k in st.exp_upd if k[0] <= a - 7]:
+            del st.exp_upd[key]
+        if late:
+            self.stats["landing misses"] += len(late)
+            if self.landing:
+                self.error(f"ch{st.ch}: block event of arriving block {a}: " + "; ".join(late[:3]))
+            else:
+                self.log.warning("ch%d: landing rule missed at arriving block %d: %s", st.ch, a,
+                                 "; ".join(late[:3]))
 
     def _abandon_count(self, c):
-        narrow = val(self.dut.u_csr.g_ch[c].u_cnt.narrow_r)
+        narrow = val(self.ports.csr.g_ch[c].u_cnt.narrow_r)
         return field(narrow, 32 * 6, 32)
 
-    def _due(self):
-        for c, (when, before, unfinished) in list(self.abandon_due.items()):
+    def _abandons(self):
+        for c, (when, before, verdict) in list(self.abandon_due.items()):
             if self.cycle < when:
                 continue
             del self.abandon_due[c]
+            if verdict is None:
+                continue
             counted = self._abandon_count(c) - before
-            if counted != int(unfinished):
-                self.error(f"ch{c}: program {'unfinished' if unfinished else 'finished'} at the "
-                           f"block event, ABANDON counted {counted}")
-            self.stats["programs abandoned" if unfinished else "programs finished"] += 1
+            if verdict == "undecided":
+                if counted not in (0, 1):
+                    self.error(f"ch{c}: ABANDON counted {counted} at one block event")
+                self.stats["program verdicts undecided"] += 1
+                self.stats["programs abandoned" if counted else "programs finished"] += 1
+                continue
+            if counted != int(verdict == "unfinished"):
+                self.error(f"ch{c}: program {verdict} at the block event by the pool input and "
+                           f"the flags, ABANDON counted {counted}")
+            self.stats["programs abandoned" if verdict == "unfinished" else "programs finished"] += 1
+
+    # -------------------------------------------------------------------------
+    # Flip-path idle flag
+    # -------------------------------------------------------------------------
+    def _idle(self):
+        handle = self.ports.idle
+        if handle is None:
+            return
+        word = val(handle)
+        for c, st in enumerate(self.chs):
+            idle = (word >> c) & 1
+            busy = st.outstanding() or self.cycle - st.last_issue <= 6
+            if idle and busy and st.busy_prev:
+                self.error(f"ch{c}: o_idle high with {len(st.records)} results and "
+                           f"{len(st.exp_upd) + len(st.exp_tog)} operations outstanding")
+            st.busy_prev = busy
+            if not st.chain and st.changed is not None and not idle \
+                    and self.cycle > st.changed + IDLE_BOUND:
+                self.error(f"ch{c}: o_idle low {self.cycle - st.changed} cycles after the epoch "
+                           f"change")
+            self.stats["idle cycles checked"] += 1
+
+    # -------------------------------------------------------------------------
+    # Syndrome recomputation from the memories, operations in flight included
+    # -------------------------------------------------------------------------
+    def _snapshots(self):
         for c, when in list(self.snap_due.items()):
             if self.cycle >= when:
                 del self.snap_due[c]
                 self._check_syndromes(self.chs[c])
 
-    # -------------------------------------------------------------------------
-    # Syndrome recomputation from the memories
-    # -------------------------------------------------------------------------
     def _check_syndromes(self, st):
-        if not st.live:
+        if not st.chain:
             return
+        c = st.ch
         groups = [st.arr - r for r in range(1, 7) if st.arr - r >= 0]
-        todo = [g for g in groups if not st.busy(g, self.cycle)]
-        self.stats["groups skipped in flight"] += len(groups) - len(todo)
-        if not todo:
+        if not groups:
             return
-        data, tog = self._read_blocks(st.ch)
-        store = self._read_store(st.ch)
-        zero = np.zeros((BLK_ROWS, ROW_BITS), dtype=np.uint8)
+        data, tog = self._read_blocks(c)
+        store = self._read_store(c)
+        if not self.nz_checked:
+            self._check_nz_layout(c, store)
+
+        pend_tog = defaultdict(int)
+        for (blk, row), masks in st.exp_tog.items():
+            for m in masks:
+                pend_tog[(blk, row)] ^= m
+        stale = []
+        recent = set()
 
         def block(j):
             if j < 0:
-                return zero
+                return np.zeros((BLK_ROWS, ROW_BITS), dtype=np.uint8)
             s = j % WIN
-            return np.stack([row_bits(data[s][r] ^ tog[s][r]) for r in range(BLK_ROWS)])
+            rows = []
+            for r in range(BLK_ROWS):
+                applied = st.tog.get((j, r), 0)
+                if self.cycle - st.tog_cycle.get((j, r), -1000) <= SETTLE:
+                    recent.add(j)
+                    t = applied
+                else:
+                    t = tog[s][r]
+                    if t != applied:
+                        stale.append((j, r, bin(t).count("1"), bin(applied).count("1")))
+                rows.append(row_bits(data[s][r] ^ t ^ pend_tog.get((j, r), 0)))
+            return np.stack(rows)
 
         blocks = {}
-        for g in todo:
+        for g in groups:
             for j in (g - 1, g):
                 if j not in blocks:
                     blocks[j] = block(j)
+        if stale:
+            j, r, got, want = stale[0]
+            self.error(f"ch{c}: {len(stale)} toggle rows differ from the toggles taken, first "
+                       f"block {j} row {r} holds {got} bits, the toggles taken give {want}")
+        tog_blocks = {blk for (blk, _), m in pend_tog.items() if m}
+        for g in groups:
             want = group_syndromes(blocks[g - 1], blocks[g])
-            got = store[g % WIN]
+            got = list(store[g % WIN])
+            upd_in = 0
+            for (group, cw), values in st.exp_upd.items():
+                if group == g:
+                    for v in values:
+                        got[cw] ^= v
+                        upd_in += 1
             bad = [cw for cw in range(BLK_ROWS) if int(want[cw]) != got[cw]]
             self.stats["groups checked"] += 1
+            moving = upd_in or {g - 1, g} & (tog_blocks | recent)
+            if moving:
+                self.stats["groups checked with operations in flight"] += 1
+                self.stats["updates in flight at a check"] += upd_in
+                self.stats["toggle rows in flight at a check"] += sum(
+                    1 for (blk, _), m in pend_tog.items() if m and blk in (g - 1, g))
             self.stats["nonzero syndromes"] += sum(1 for v in got if v)
             if bad:
                 cw = bad[0]
-                self.error(f"ch{st.ch}: G({g}) in slot {g % WIN}: {len(bad)} stored syndromes differ "
+                self.error(f"ch{c}: G({g}) in slot {g % WIN}: {len(bad)} stored syndromes differ "
                            f"from the memories, codeword {cw} stored {got[cw]:#010x} recomputed "
-                           f"{int(want[cw]):#010x}")
+                           f"{int(want[cw]):#010x}" + (" (operations in flight included)"
+                                                       if moving else ""))
+
+    def _check_nz_layout(self, c, store):
+        for s in range(WIN):
+            flags = self.nz_group(c, s, self.cycle)
+            for cw in range(BLK_ROWS):
+                if bool((flags >> cw) & 1) != bool(store[s][cw]):
+                    raise InvariantError(f"asb_syn o_nz does not follow [channel][slot][codeword]: "
+                                         f"ch{c} slot {s} codeword {cw}")
+        self.nz_checked = True
+
+    def _tog_halves(self, b, c):
+        key = (b, c)
+        if key not in self.tog_halves:
+            mem = self.ports.mem
+            try:
+                halves = mem.g_tbank[b].u_tog.g_ch[c].g_half
+                halves = [halves[h].u_ram for h in range(2)]
+            except AttributeError:
+                halves = [find_below(mem, "u_ram", [f"[{b}]", f"g_ch[{c}]", f"g_half[{h}]"], 6)
+                          for h in range(2)]
+            if any(h is None for h in halves):
+                raise InvariantError(f"toggle arrays of bank {b} channel {c} not found below "
+                                     f"u_blk_mem")
+            self.tog_halves[key] = halves
+        return self.tog_halves[key]
 
     def _read_blocks(self, c):
         """Data and toggle rows of every slot of a channel, [slot][row]."""
-        mem = self.dut.u_blk_mem
+        mem = self.ports.mem
         data = [[0] * BLK_ROWS for _ in range(WIN)]
         tog = [[0] * BLK_ROWS for _ in range(WIN)]
         for b in range(DATA_BANKS):
@@ -626,8 +1121,7 @@ class Invariants:
                 for q in range(DATA_ROWS):
                     data[s][b + DATA_BANKS * q] = words[s * DATA_ROWS + q]
         for b in range(BANKS):
-            halves = mem.g_tbank[b].u_tog.g_ch[c].g_half
-            words = [ram_words(halves[h].u_ram) for h in range(2)]
+            words = [ram_words(h) for h in self._tog_halves(b, c)]
             for s in range(WIN):
                 h = int(s >= TOG_LO_SLOTS)
                 base = (s - TOG_LO_SLOTS * h) * TOG_STRIDE
@@ -639,7 +1133,7 @@ class Invariants:
 
     def _read_store(self, c):
         """Stored syndromes of every group slot of a channel, [slot][codeword]."""
-        banks = self.dut.u_syn.u_store.g_ch[c].g_bank
+        banks = self.ports.syn.u_store.g_ch[c].g_bank
         store = [[0] * BLK_ROWS for _ in range(WIN)]
         for b in range(BANKS):
             entries = banks[b].u_bank.syn_r.value
