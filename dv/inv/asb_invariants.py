@@ -16,6 +16,7 @@ the start.
 """
 
 import logging
+import os
 from collections import defaultdict, deque
 
 import cocotb
@@ -366,6 +367,8 @@ class Invariants:
         self.ports = Ports(dut, self.nch)
         # The landing rule is the admission check's guarantee, so a build
         # without the late-rejection port only has its misses counted.
+        if landing is None and os.environ.get("ASB_INV_LANDING") in ("0", "1"):
+            landing = os.environ["ASB_INV_LANDING"] == "1"
         self.landing = (self.ports.late_reject is not None) if landing is None else landing
         self.chs = [Channel(c) for c in range(self.nch)]
         self.errors = []

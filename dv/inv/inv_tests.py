@@ -3,10 +3,15 @@
 # =============================================================================
 
 import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles
 
+import asb_stim as stim
 import top_tests
-from asb_env import AsbEnv
-from top_tests import WATCHDOG_NS
+from asb_env import AsbEnv, record_result
+from asb_invariants import BANKS, BLK_ROWS, ROW_BITS
+from asb_model import line, transmit
+from top_tests import SEED, WATCHDOG_NS
 
 
 async def run_checked(dut, flow):
@@ -64,3 +69,90 @@ async def target_isolation_inv(dut):
 @cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def every_map_2_inv(dut):
     await run_checked(dut, top_tests.every_map.func(dut, chmap=2))
+
+
+# -----------------------------------------------------------------------------
+# Operations in flight at block events
+# -----------------------------------------------------------------------------
+# A noiseless 1x400G line whose block B(3) carries three errors in every
+# column, all in the eleven rows of toggle bank 5. Rows keep far more than
+# three errors, so G(3) leaves them, and the G5 decode of G(4) after event 5
+# sends up to eleven toggles into bank 5 in each of its issue cycles. The
+# bank drains them at one per two cycles, more slowly than a block time, so
+# they are still queued at event 6 and the syndrome check must count them in.
+# The run goes on until B(3) has been read out with every toggle.
+INFLIGHT_BLOCK = 3
+INFLIGHT_BANK = 5
+INFLIGHT_EVENTS = 11
+
+
+def bank_burst_line(seed, superframes=2):
+    tx = transmit.LineTx(0)
+    chan = tx.channels[0]
+    build = chan.build_superframe
+
+    def build_with_errors(underrun=None):
+        rows, cycles = build(underrun)
+        if chan.superframes == 1:
+            rows = rows.copy()
+            base = INFLIGHT_BLOCK * BLK_ROWS
+            bank_rows = list(range(INFLIGHT_BANK, BLK_ROWS, BANKS))
+            for col in range(ROW_BITS):
+                for k in (0, 4, 7):
+                    rows[base + bank_rows[(col + k) % len(bank_rows)], col] ^= 1
+            cycles = transmit.superframe_cycles(rows)
+        return rows, cycles
+
+    chan.build_superframe = build_with_errors
+    transmit.feed_random(tx, np.random.default_rng(seed), superframes + 1)
+    bits, meta = tx.cycles(stim.cycles_for(0, superframes) + 2)
+    samples = line.map_bits(bits)
+    return stim.offset(stim.LineStimulus(0, samples, samples, meta, tx), 0, 0, seed)
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def inflight_at_event_inv(dut):
+    env = await top_tests.bring_up(dut, 0)
+    s = bank_burst_line(SEED + 1200)
+    env.rx.load(s.packed)
+    inv = env.invariants
+    await env.run_until(lambda: inv.chs[0].arr >= INFLIGHT_EVENTS, len(s.packed),
+                        what="in flight", poll=50)
+    inv.finish()
+    record_result("inflight_at_event_inv", inv.summary())
+    assert inv.stats["groups checked with operations in flight"] > 0, \
+        "no group was checked with an operation in flight"
+
+
+async def noisy_line(dut, chmap, sigmas, seed, superframes):
+    env = await top_tests.bring_up(dut, chmap)
+    s = stim.build_line(chmap, superframes, seed, sigma_per_channel=sigmas, clean_markers=True)
+    env.rx.load(s.packed)
+    return env, s
+
+
+# -----------------------------------------------------------------------------
+# Epoch change with operations outstanding
+# -----------------------------------------------------------------------------
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def rx_reset_busy_inv(dut):
+    """Receive soft reset of a channel whose programs run to the block events,
+    released after 300 cycles; checked until the channel has restarted and
+    decoded again."""
+    chmap, target = 1, 1
+    env, s = await noisy_line(dut, chmap, {0: stim.SIGMA_MODERATE, 1: stim.SIGMA_TWICE_THRESHOLD},
+                              SEED + 1300, 4)
+    inv = env.invariants
+    await env.run_until(lambda: inv.chs[target].arr >= 7 and inv.chs[target].outstanding(),
+                        len(s.packed), what="before reset", poll=1)
+    events = inv.stats["events"]
+    await env.regs.write("RX_RST", 1 << target)
+    await ClockCycles(dut.i_clk, 300)
+    await env.regs.write("RX_RST", 0)
+    await env.run_until(lambda: inv.stats["restarts"] >= 3 and inv.chs[target].arr >= 3,
+                        len(s.packed), what="after reset", poll=50)
+    inv.finish()
+    record_result("rx_reset_busy_inv", inv.summary())
+    assert inv.stats["epoch changes"] >= 1 and inv.stats["events"] > events
+    assert inv.stats["operations discarded at an epoch change"] > 0, \
+        "no operation was outstanding at the epoch change"

@@ -22,8 +22,8 @@ for p in (HERE, TOP, ROOT / "dv" / "model", ROOT / "dv"):
 
 import asb_paths  # noqa: E402
 import test_top  # noqa: E402
-from asb_invariants import (BCH_N, P, SETTLE, Channel, codeword_syndrome,  # noqa: E402
-                            group_syndromes)
+from asb_invariants import (BCH_N, P, Decode, Program, codeword_syndrome,  # noqa: E402
+                            flip_ops, group_syndromes)
 
 SEED = int(os.environ.get("ASB_SEED", "1"))
 BUILD = asb_paths.build_dir("inv")
@@ -39,7 +39,9 @@ SCENARIOS = ["awgn_4x100g_inv", "rx_reset_one_channel_inv", "window_edges_inv",
 
 # -----------------------------------------------------------------------------
 # Deliberate test bugs, each applied to a copy of rtl/ and never to the
-# product: file, original text, faulty text
+# product. A replacement names its file, original text and faulty text. A
+# port fault reroutes one connection of an instance in asb_top through an
+# expression or a delay line of its own.
 # -----------------------------------------------------------------------------
 FAULTS = {
     "abandon_inverted": (
@@ -69,6 +71,69 @@ FAULTS = {
         "^ mask_r ^ (pend_loc_r.addr[0] ? mask_r : '0));",
     ),
 }
+
+# instance, port, faulty expression of the net ({net}) or a delay in cycles
+PORT_FAULTS = {
+    "upd_channel_swapped": ("asb_syn", ["i_upd_ch"], "~({net})"),
+    "upd_late":            ("asb_syn", ["i_upd_valid", "i_upd_ch", "i_upd_slot", "i_upd_hi",
+                                        "i_upd_val"], 150),
+    "nz_bit_masked":       ("asb_sched", ["i_nz"],
+                            "({net}) & ~{{{{($bits({net}) - 1){{1'b0}}}}, 1'b1}}"),
+    "flip_epoch_late":     ("asb_flip", ["i_epoch"], 40),
+}
+
+# scenario that each fault runs, where it is not the 1x400G AWGN run
+FAULT_SCENARIO = {
+    "upd_channel_swapped": "awgn_4x100g_inv",
+    "flip_epoch_late": "rx_reset_busy_inv",
+}
+# faults found by a check that a build without the admission check only counts
+FAULT_LANDING = {"upd_late"}
+
+DELAY_MODULE = """
+module asb_fault_delay #(
+  parameter int W = 1,
+  parameter int D = 1
+) (
+  input  logic         i_clk,
+  input  logic         i_rst_n,
+  input  logic [W-1:0] i_d,
+  output logic [W-1:0] o_q
+);
+  logic [D-1:0][W-1:0] line_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) line_r <= '0;
+    else          line_r <= {line_r[D-2:0], i_d};
+  end
+  assign o_q = line_r[D-1];
+endmodule
+"""
+
+
+def plant_port_fault(text, fault):
+    """asb_top text with one or more connections of an instance rerouted."""
+    unit, ports, change = PORT_FAULTS[fault]
+    head = re.search(rf"\b{unit}\b[^;]*?\(", text)
+    assert head, f"fault {fault}: no instance of {unit} in asb_top"
+    body_end = text.index(");", head.end())
+    body = text[head.end():body_end]
+    added = []
+    for port in ports:
+        found = list(re.finditer(rf"\.{port}\s*\(\s*([^()]*?)\s*\)", body))
+        assert len(found) == 1, f"fault {fault}: port {port} of {unit} not connected once"
+        net = found[0].group(1)
+        if isinstance(change, int):
+            wire = f"fault_{port}"
+            added.append(f"  logic [$bits({net})-1:0] {wire};\n"
+                         f"  asb_fault_delay #(.W($bits({net})), .D({change})) u_{wire} "
+                         f"(.i_clk(i_clk), .i_rst_n(i_rst_n), .i_d({net}), .o_q({wire}));\n")
+            expr = wire
+        else:
+            expr = change.format(net=net)
+        body = body[:found[0].start(1)] + expr + body[found[0].end(1):]
+    text = text[:head.end()] + body + text[body_end:]
+    end = text.rindex("endmodule")
+    return text[:end] + "".join(added) + text[end:] + DELAY_MODULE
 
 
 # -----------------------------------------------------------------------------
@@ -105,23 +170,48 @@ def test_group_syndromes_match_codewords():
         assert int(got[c]) == codeword_syndrome(bits)
 
 
-def test_in_flight_rules():
-    """Groups touched by an outstanding or recent operation are left out."""
-    st = Channel(0)
-    st.arr = 10
-    assert not st.busy(5, 100)
-    st.exp_upd[(5, 3)].append(0x1)
-    assert st.busy(5, 100) and not st.busy(4, 100)
-    st.exp_upd[(5, 3)].clear()
-    st.exp_tog[(5, 7)].append(1 << 4)
-    assert st.busy(5, 100) and st.busy(6, 100) and not st.busy(4, 100)
-    st.exp_tog[(5, 7)].clear()
-    st.exp_clr[(4, 9)] = 90
-    assert st.busy(4, 100) and not st.busy(5, 100)
-    del st.exp_clr[(4, 9)]
-    st.recent[("B", 3)] = 100
-    assert st.busy(3, 100 + SETTLE) and st.busy(4, 100 + SETTLE)
-    assert not st.busy(3, 101 + SETTLE)
+def test_decode_work_list():
+    """Each issue cycle takes the lowest remaining codeword of every lane."""
+    dec = Decode(4, 2, [0, 48, 96, 5, 53, 509])
+    assert dec.expected() == {0: 0, 5: 0, 29: 10}
+    dec.take({0: 0, 5: 0, 29: 10})
+    assert dec.expected() == {0: 1, 5: 1}
+    dec.take({0: 1, 5: 1})
+    assert dec.expected() == {0: 2} and not dec.complete()
+    dec.take({0: 2})
+    assert dec.complete() and dec.remaining() == 0
+
+
+def test_program_groups():
+    prog = Program(6)
+    assert [prog.group(r) for r in range(1, 6)] == [1, 2, 3, 4, 5]
+    assert prog.decodable(1)
+    assert not Program(5).decodable(1) and Program(5).decodable(2)
+
+
+def test_operations_in_flight():
+    """Stored syndromes XOR the updates not yet applied equal the syndromes of
+    the bits XOR the toggles not yet taken, once an own clear is applied."""
+    rng = np.random.default_rng(SEED + 2)
+    zero = np.zeros((510, 510), dtype=np.uint8)
+    blocks = {-1: zero, 0: zero.copy(), 1: zero.copy(), 2: zero.copy()}
+    cw, row_pos, col_pos = 17, 510 + int(rng.integers(0, 510)), int(rng.integers(0, 510))
+    blocks[1][cw, row_pos - 510] ^= 1
+    blocks[0][col_pos, cw] ^= 1
+    store = {g: group_syndromes(blocks[g - 1], blocks[g]).copy() for g in (0, 1, 2)}
+    assert store[1][cw] == P[row_pos] ^ P[col_pos]
+    upd, tog = flip_ops(1, {cw: [row_pos, col_pos]})
+    store[1][cw] = 0
+    pend = {j: blocks[j].copy() for j in blocks}
+    for (j, row), mask in tog.items():
+        pend[j][row] ^= np.array([(mask >> i) & 1 for i in range(510)], dtype=np.uint8)
+    for g in (0, 1, 2):
+        got = store[g].copy()
+        for (group, c), value in upd.items():
+            if group == g:
+                got[c] ^= value
+        assert np.array_equal(got, group_syndromes(pend[g - 1], pend[g])), g
+    assert not np.array_equal(store[1], group_syndromes(blocks[0], blocks[1]))
 
 
 # -----------------------------------------------------------------------------
@@ -131,14 +221,19 @@ def test_in_flight_rules():
 def built(monkeypatch, fault=None, variant="default"):
     """asb_top built under build/<tag>/inv and locked from the build to the end of the runs."""
     if fault is not None:
-        name, old, new = FAULTS[fault]
         rtl = BUILD / "rtl" / fault
         if rtl.exists():
             shutil.rmtree(rtl)
         shutil.copytree(asb_paths.rtl_dir(), rtl)
-        text = (rtl / name).read_text()
-        assert text.count(old) == 1, f"fault {fault}: the original line is not found once in {name}"
-        (rtl / name).write_text(text.replace(old, new))
+        if fault in PORT_FAULTS:
+            top = rtl / "asb_top.sv"
+            top.write_text(plant_port_fault(top.read_text(), fault))
+        else:
+            name, old, new = FAULTS[fault]
+            text = (rtl / name).read_text()
+            assert text.count(old) == 1, \
+                f"fault {fault}: the original line is not found once in {name}"
+            (rtl / name).write_text(text.replace(old, new))
         monkeypatch.setenv("ASB_RTL_DIR", str(rtl))
         monkeypatch.setenv("ASB_FILELIST", str(rtl / f"asb_{variant}.f"))
     monkeypatch.setattr(test_top, "BUILD", BUILD / (f"fault/{fault}" if fault else "clean"))
@@ -147,7 +242,7 @@ def built(monkeypatch, fault=None, variant="default"):
         yield test_top.top_build(variant)
 
 
-def run(runner, build_dir, label, invariants=True, scenario=SCENARIO):
+def run(runner, build_dir, label, invariants=True, scenario=SCENARIO, landing=None):
     test_dir = BUILD / "runs" / label
     test_dir.mkdir(parents=True, exist_ok=True)
     xml = test_dir / "results.xml"
@@ -159,6 +254,8 @@ def run(runner, build_dir, label, invariants=True, scenario=SCENARIO):
         "ASB_SEED": str(SEED),
         "ASB_INV": "1" if invariants else "0",
     }
+    if landing is not None:
+        env["ASB_INV_LANDING"] = landing
     start = time.time()
     try:
         runner.test(test_module="inv_tests", hdl_toplevel="asb_top",
@@ -184,7 +281,7 @@ def scenario_time(log, scenario):
 def test_clean_awgn_1x400g(variant, monkeypatch):
     """The invariants hold on a 1x400G AWGN run."""
     with built(monkeypatch, variant=variant) as (runner, build_dir):
-        passed, failed, wall, log = run(runner, build_dir, f"clean_{variant}")
+        passed, failed, wall, log = run(runner, build_dir, f"clean_{variant}", landing="1")
     summary = re.findall(r"invariants: (.*)", log)
     print(f"with invariants: {wall:.1f} s, {summary[-1] if summary else 'no summary'}")
     assert passed == 1 and failed == 0, "clean run failed under the invariants, see " \
@@ -227,13 +324,39 @@ def test_more_scenarios(scenario, monkeypatch):
         + str(BUILD / "runs" / scenario / "sim.log")
 
 
-@pytest.mark.parametrize("fault", sorted(FAULTS) if LONG else ["tog_port_twice", "upd_dropped"])
+def run_scenario(monkeypatch, scenario, label=None):
+    label = label or scenario
+    with built(monkeypatch) as (runner, build_dir):
+        passed, failed, wall, log = run(runner, build_dir, label, scenario=scenario)
+    summary = re.findall(r"invariants: (.*)", log)
+    print(f"{scenario}: {passed} passed, {failed} failed, {wall:.1f} s")
+    print(summary[-1] if summary else "no summary")
+    assert passed == 1 and failed == 0, f"{scenario} failed, see " \
+        + str(BUILD / "runs" / label / "sim.log")
+
+
+def test_inflight_at_event(monkeypatch):
+    """Operations queued at block events are counted into the syndrome check."""
+    run_scenario(monkeypatch, "inflight_at_event_inv")
+
+
+def test_epoch_change_busy(monkeypatch):
+    """A soft reset with operations outstanding: old operations never land after
+    the epoch change, and checking goes on through the restart."""
+    run_scenario(monkeypatch, "rx_reset_busy_inv")
+
+
+@pytest.mark.parametrize("fault", sorted(FAULTS) + sorted(PORT_FAULTS) if LONG
+                         else ["tog_port_twice", "upd_dropped"])
 def test_fault_caught(fault, monkeypatch):
-    """A planted flip-path fault fails the run through an invariant."""
+    """A planted fault fails its scenario through an invariant."""
+    scenario = FAULT_SCENARIO.get(fault, SCENARIO)
+    landing = "1" if fault in FAULT_LANDING else None
     with built(monkeypatch, fault) as (runner, build_dir):
-        passed, failed, wall, log = run(runner, build_dir, f"fault_{fault}")
+        passed, failed, wall, log = run(runner, build_dir, f"fault_{fault}", scenario=scenario,
+                                        landing=landing)
     caught = [line.strip() for line in log.splitlines() if "invariant, cycle" in line]
-    print(f"{fault}: {passed} passed, {failed} failed, {wall:.1f} s")
+    print(f"{fault} on {scenario}: {passed} passed, {failed} failed, {wall:.1f} s")
     print(caught[0] if caught else "no invariant error")
     assert failed == 1, f"fault {fault} not detected"
     assert caught, f"fault {fault} failed the run, but not through an invariant"
