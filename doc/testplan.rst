@@ -242,3 +242,164 @@ reference at Es/N0 13.2, 13.9 and 14.4 dB (1,071,000, 1,428,000 and
 3,094,000 bits: +1.43%, +1.29% and +1.92%) with the scale set from the
 noise as round(1.5 * 2^14 / sigma^2). With the reset scale 0x20 it is
 17.6%, 33.7% and 48.0% above the reference.
+
+8 Invariant checkers
+====================
+
+8.1 Design
+----------
+
+The invariant checkers (``dv/inv/asb_invariants.py``) run inside every
+top-level test unless ``ASB_INV=0`` is set. They read the ports of
+``asb_bch_pool``, ``asb_syn`` and ``asb_blk_mem``, the arrays of the data
+memory, the toggle memory and the syndrome store, and the ABANDON counter.
+They never read the state of the scheduler or of the flip path, so a unit
+that reports its own work wrongly is caught by what reaches the memories.
+The first violation fails the test with the cycle and the channel.
+
+Each accepted pool result is expanded into the own clears, the merged
+crossing updates and the merged toggle masks that the specification
+requires. The result waits until its own clears reach the store, which
+accepts it, or until the flip path reports a late rejection of the same
+number of codewords, which drops it. Either must happen within 8 cycles.
+From then on each update and toggle seen at a port must match exactly one
+outstanding operation of the channel that owns the port.
+
+8.2 Checks
+----------
+
+The checks are listed below with the cycle at which each is made. ``a`` is
+the arriving block after the event.
+
+.. table:: Invariant checks
+
+   ==================  ===============================================================  ==========================
+   Check               Rule                                                             When
+   ==================  ===============================================================  ==========================
+   syndromes           every codeword of G(a-1) to G(a-6): the stored syndrome XOR      one cycle after each
+                       the updates not yet applied equals the syndrome recomputed from  block event
+                       the data XOR the toggle rows XOR the toggles not yet taken
+   toggle memory       every toggle row not written in the last 6 cycles equals the     same
+                       XOR of the masks taken since its arrival clear
+   exactly once        each clear, update and toggle mask matches one outstanding       every cycle
+                       operation of an accepted decode of its channel; one that
+                       belongs to another channel fails as such; a row read out
+                       carries exactly the toggles taken and none is outstanding
+   landing rule        no toggle into the exiting block and no update into the          each block event
+                       FROZEN or G1 group outstanding, and no such update applied
+                       less than 7 cycles before ``o_evt``
+   decode program      a group decode issues exactly the codewords flagged at its       every issue cycle at the
+                       start, the lowest remaining one of each lane per issue cycle;    pool input
+                       a visit passed over finds its group clean or not decodable
+   program finished    the program has issued all its visits, or ABANDON counts one     four cycles after each
+                                                                                        block event
+   block spacing       218 or 219 ticks of the channel between block events             each block event
+   epoch change        no clear, update or toggle of the channel after the first 2      from the epoch change to
+                       cycles, no issue, rows of a draining block equal to the          the restart
+                       toggles taken, ``o_idle`` high within 12 cycles
+   flip path idle      ``o_idle`` never high for two cycles while an operation of the   every cycle
+                       channel is outstanding
+   ==================  ===============================================================  ==========================
+
+The flag of an exiting block is taken from the store as it stood six cycles
+before ``o_evt`` (asb_syn unit document, section Latencies), so an update
+into the FROZEN or G1 group must be applied at least 7 cycles before
+``o_evt``. The decode start flags are taken from ``o_nz`` two cycles before
+the issue reaches the pool input (Specification, section Decode loop). A
+program whose remaining visits find clean groups while operations of the
+channel are still pending may be either finished or abandoned, so either
+count is accepted and the verdict is counted as undecided.
+
+The syndromes, the toggle memory and the program are not checked between
+an epoch change and the restart, because the window of the old epoch is
+discarded and the store is wiped at the restart. The checks of the ports and
+of a draining readout go on through that time.
+
+8.3 Port forms
+--------------
+
+The update and toggle ports have two forms, and the checkers take either.
+The form is read from the port widths at the start, and a build with neither
+form fails before the first clock edge.
+
+.. table:: Port forms read by the checkers
+
+   =====================================  ========================================  =====================================
+   Port                                   One port per bank                         One port per channel and bank
+   =====================================  ========================================  =====================================
+   crossing updates at ``asb_syn``        ``i_upd_valid`` [48] with ``i_upd_ch``    ``i_upd_valid`` [channel][48]
+   toggles at ``asb_blk_mem``             ``i_tog_valid`` [48] with ``i_tog_ch``    ``i_tog_valid`` [channel][48]
+   late rejection of ``asb_flip``         absent, nothing is rejected late          ``o_late_reject``
+   flip path idle of ``asb_flip``         absent, the idle checks do not run       ``o_idle``
+   tail skip of ``asb_sched``             ``o_tail_skip`` excuses a G1 visit        absent
+   =====================================  ========================================  =====================================
+
+Only the per-bank form has been simulated. In that build the landing rule
+is counted and not enforced, because nothing in it guarantees the rule,
+unless ``ASB_INV_LANDING=1`` is set, as ``test_clean_awgn_1x400g`` does.
+A build with ``o_late_reject`` enforces it.
+
+8.4 Tests
+---------
+
+The tests of ``dv/inv/test_inv.py`` are listed below. The scenarios run the
+cocotb tests of ``dv/inv/inv_tests.py`` under the checkers.
+
+.. table:: Invariant checker tests
+
+   ==========================  ===============================================================  =========
+   Test                        Stimulus and check                                               List
+   ==========================  ===============================================================  =========
+   ``test_syndrome_of_*``,     syndromes of encoded rows and of single errors, group            test
+   ``test_group_syndromes_*``  syndromes against codeword syndromes
+   ``test_decode_work_list``,  lane order of a group decode, groups of each role                test
+   ``test_program_groups``
+   ``test_operations_in_*``    a decode whose clear is applied and whose toggles and            test
+                               updates are not: the check with them included holds
+   ``test_clean_awgn_1x400g``  1x400G AWGN run, landing rule enforced                          test
+   ``test_inflight_at_event``  noiseless 1x400G line with three errors in every column of      test
+                               B(3), all in the rows of toggle bank 5; the G5 decode of G(4)
+                               leaves toggles and updates queued at the next event, groups
+                               are checked with them included, and B(3) is read out with
+                               every toggle
+   ``test_epoch_change_busy``  2x200G with channel 1 at twice the full-budget BER, receive     test
+                               soft reset of channel 1 while its operations are outstanding,
+                               checked through the restart and three more block events
+   ``test_slowdown_12_blocks``  12-block 1x400G target run at most 3 times slower with the      long
+                               checkers
+   ``test_more_scenarios``     other maps, idle cycles, resets, loss of frame and bursts       long
+   ``test_fault_caught``       deliberate test bugs of section 8.5                              test (2),
+                                                                                                long (all)
+   ==========================  ===============================================================  =========
+
+8.5 Deliberate test bugs
+------------------------
+
+The faults below are deliberate test bugs. Each is applied by
+``test_fault_caught`` to a copy of ``rtl/`` under ``build/inv/rtl`` (the
+testbench reaches the copy through ``ASB_RTL_DIR``), never to the product,
+and must fail its scenario through an invariant. A port fault reroutes one
+connection of ``asb_top`` through an expression or a delay line of its own.
+
+.. table:: Deliberate test bugs
+
+   ========================  ====================================================  ========================  ======================
+   Fault                     Change in the copy                                    Scenario                  Caught by
+   ========================  ====================================================  ========================  ======================
+   ``abandon_inverted``      the scheduler reports a finished program as           ``awgn_1x400g_inv``       program finished
+                             abandoned and the reverse
+   ``upd_dropped``           a store bank ignores updates of codeword row 5        ``awgn_1x400g_inv``       syndromes
+   ``rd_tog_lost``           readout drops the toggles of some rows                ``awgn_1x400g_inv``       exactly once (readout)
+   ``tog_port_twice``        a toggle bank presents some masks twice               ``awgn_1x400g_inv``       exactly once
+   ``tog_twice``             the toggle memory applies some masks twice            ``awgn_1x400g_inv``       toggle memory
+   ``upd_channel_swapped``   the channel field of the updates inverted at the      ``awgn_4x100g_inv``       exactly once (other
+                             store                                                                           channel's port)
+   ``upd_late``              every update reaches the store 150 cycles late        ``awgn_1x400g_inv``       landing rule
+   ``nz_bit_masked``         the scheduler never sees codeword 0 of channel 0      ``awgn_1x400g_inv``       decode program
+                             slot 0 as nonzero
+   ``flip_epoch_late``       the flip path sees each epoch change 40 cycles late   ``rx_reset_busy_inv``     epoch change
+   ========================  ====================================================  ========================  ======================
+
+``upd_channel_swapped`` and the delay of ``upd_late`` are written for the
+per-bank port form, and a copy in which the connection is not found once
+fails the run before it builds.

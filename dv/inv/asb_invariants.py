@@ -472,6 +472,8 @@ class Invariants:
                 st.chain = False
                 st.epoch = epoch
                 st.changed = self.cycle
+                st.last_issue = -1000
+                st.busy_prev = False
                 st.prog = st.prog_old = None
                 self.snap_due.pop(c, None)
                 self.verdict_due.pop(c, None)
