@@ -9,6 +9,7 @@ import sys
 import time
 from contextlib import contextmanager
 from pathlib import Path
+from types import SimpleNamespace
 
 import numpy as np
 import pytest
@@ -22,8 +23,8 @@ for p in (HERE, TOP, ROOT / "dv" / "model", ROOT / "dv"):
 
 import asb_paths  # noqa: E402
 import test_top  # noqa: E402
-from asb_invariants import (BCH_N, P, Decode, Program, codeword_syndrome,  # noqa: E402
-                            flip_ops, group_syndromes)
+from asb_invariants import (BANKS, BCH_N, P, Decode, InvariantError, Invariants,  # noqa: E402
+                            Ports, Program, codeword_syndrome, flip_ops, group_syndromes)
 
 SEED = int(os.environ.get("ASB_SEED", "1"))
 BUILD = asb_paths.build_dir("inv")
@@ -212,6 +213,95 @@ def test_operations_in_flight():
                 got[c] ^= value
         assert np.array_equal(got, group_syndromes(pend[g - 1], pend[g])), g
     assert not np.array_equal(store[1], group_syndromes(blocks[0], blocks[1]))
+
+
+class FakeValue(int):
+    def __new__(cls, value, bits):
+        obj = super().__new__(cls, value)
+        obj.bits = bits
+        return obj
+
+    def to_unsigned(self):
+        return int(self)
+
+    def __len__(self):
+        return self.bits
+
+
+class FakeHandle:
+    def __init__(self, name, bits, value=0):
+        self._name = name
+        self.value = FakeValue(value, bits)
+
+
+def fake_unit(name, prefix, lanes, payload, with_channel):
+    unit = type("Unit", (), {})()
+    unit._name = name
+    fields = {"valid": 1, "slot": 3, "hi": 4, payload[0]: payload[1]}
+    for suffix, bits in fields.items():
+        setattr(unit, f"{prefix}_{suffix}", FakeHandle(f"{prefix}_{suffix}", lanes * bits))
+    if with_channel:
+        setattr(unit, f"{prefix}_ch", FakeHandle(f"{prefix}_ch", lanes * 2))
+    return unit
+
+
+@pytest.mark.parametrize("form", ["bank", "channel"])
+def test_update_port_forms(form):
+    """Updates are taken from either port form with the right channel and bank."""
+    nch = 4
+    lanes = BANKS if form == "bank" else nch * BANKS
+    syn = fake_unit("u_syn", "i_upd", lanes, ("val", 30), form == "bank")
+    inv = object.__new__(Invariants)
+    inv.nch = nch
+    inv.ports = SimpleNamespace(syn=syn, upd_form=Ports._form(SimpleNamespace(nch=nch), syn,
+                                                               "i_upd", "i_upd_ch", "update"))
+    assert inv.ports.upd_form == form
+    seen = []
+    inv._update = lambda c, b, slot, hi, value: seen.append((c, b, slot, hi, value))
+    c, b = 2, 7
+    k = b if form == "bank" else c * BANKS + b
+    syn.i_upd_valid.value = FakeValue(1 << k, lanes)
+    syn.i_upd_slot.value = FakeValue(5 << (3 * k), 3 * lanes)
+    syn.i_upd_hi.value = FakeValue(9 << (4 * k), 4 * lanes)
+    syn.i_upd_val.value = FakeValue(0x2ABCDEF1 << (30 * k), 30 * lanes)
+    if form == "bank":
+        syn.i_upd_ch.value = FakeValue(c << (2 * b), 2 * lanes)
+    inv._updates()
+    assert seen == [(c, b, 5, 9, 0x2ABCDEF1)]
+
+
+@pytest.mark.parametrize("form", ["bank", "channel"])
+def test_toggle_port_forms(form):
+    """Toggles are taken from either port form, only where ready is high."""
+    nch = 4
+    lanes = BANKS if form == "bank" else nch * BANKS
+    mem = fake_unit("u_blk_mem", "i_tog", lanes, ("mask", 510), form == "bank")
+    mem.o_tog_ready = FakeHandle("o_tog_ready", lanes)
+    inv = object.__new__(Invariants)
+    inv.nch = nch
+    inv.ports = SimpleNamespace(mem=mem, tog_form=Ports._form(SimpleNamespace(nch=nch), mem,
+                                                               "i_tog", "i_tog_ch", "toggle"))
+    seen = []
+    inv._toggle = lambda c, slot, row, mask: seen.append((c, slot, row, mask))
+    c, b, other = 3, 40, 41
+    k = b if form == "bank" else c * BANKS + b
+    j = other if form == "bank" else c * BANKS + other
+    mem.i_tog_valid.value = FakeValue((1 << k) | (1 << j), lanes)
+    mem.o_tog_ready.value = FakeValue(1 << k, lanes)
+    mem.i_tog_slot.value = FakeValue(6 << (3 * k), 3 * lanes)
+    mem.i_tog_hi.value = FakeValue(9 << (4 * k), 4 * lanes)
+    mem.i_tog_mask.value = FakeValue((1 << 509 | 1) << (510 * k), 510 * lanes)
+    if form == "bank":
+        mem.i_tog_ch.value = FakeValue(c << (2 * b), 2 * lanes)
+    inv._toggles()
+    assert seen == [(c, 6, b + BANKS * 9, 1 << 509 | 1)]
+
+
+def test_port_form_refused():
+    """A port in neither form fails before the run."""
+    syn = fake_unit("u_syn", "i_upd", 2 * BANKS, ("val", 30), True)
+    with pytest.raises(InvariantError):
+        Ports._form(SimpleNamespace(nch=4), syn, "i_upd", "i_upd_ch", "update")
 
 
 # -----------------------------------------------------------------------------
