@@ -394,9 +394,10 @@ connection of ``asb_top`` through an expression or a delay line of its own.
    ``tog_twice``             the toggle memory applies some masks twice            ``awgn_1x400g_inv``       toggle memory
    ``upd_channel_swapped``   the channel field of the updates inverted at the      ``awgn_4x100g_inv``       exactly once (other
                              store                                                                           channel's port)
-   ``upd_late``              every update reaches the store 150 cycles late        ``awgn_1x400g_inv``       landing rule
-   ``nz_bit_masked``         the scheduler never sees codeword 0 of channel 0      ``awgn_1x400g_inv``       decode program
-                             slot 0 as nonzero
+   ``upd_late``              every update reaches the store 240 cycles late,       ``awgn_1x400g_inv``       landing rule
+                             more than a block time
+   ``nz_codeword0_masked``   the scheduler never sees codeword 0 of any group      ``awgn_1x400g_inv``       decode program
+                             as nonzero
    ``flip_epoch_late``       the flip path sees each epoch change 40 cycles late   ``rx_reset_busy_inv``     epoch change
    ========================  ====================================================  ========================  ======================
 

@@ -77,9 +77,9 @@ FAULTS = {
 PORT_FAULTS = {
     "upd_channel_swapped": ("asb_syn", ["i_upd_ch"], "~({net})"),
     "upd_late":            ("asb_syn", ["i_upd_valid", "i_upd_ch", "i_upd_slot", "i_upd_hi",
-                                        "i_upd_val"], 150),
-    "nz_bit_masked":       ("asb_sched", ["i_nz"],
-                            "({net}) & ~{{{{($bits({net}) - 1){{1'b0}}}}, 1'b1}}"),
+                                        "i_upd_val"], 240),
+    "nz_codeword0_masked": ("asb_sched", ["i_nz"],
+                            "({net}) & ~{{($bits({net}) / 510){{{{509{{1'b0}}}}, 1'b1}}}}"),
     "flip_epoch_late":     ("asb_flip", ["i_epoch"], 40),
 }
 
