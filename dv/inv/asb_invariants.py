@@ -1104,7 +1104,7 @@ class Invariants:
         if key not in self.tog_halves:
             mem = self.ports.mem
             try:
-                halves = mem.g_tbank[b].u_tog.g_ch[c].g_half
+                halves = mem.g_tch[c].g_tbank[b].u_tog.g_half
                 halves = [halves[h].u_ram for h in range(2)]
             except AttributeError:
                 halves = [find_below(mem, "u_ram", [f"[{b}]", f"g_ch[{c}]", f"g_half[{h}]"], 6)
