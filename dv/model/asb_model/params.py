@@ -68,7 +68,6 @@ CALENDAR = {
 WIN_SLOTS = 7
 PASSES = 3
 POOL_LANES = 48
-TAIL_DEADLINE = 40
 
 # receive defaults (register reset values)
 SCALE_RESET = 0x20

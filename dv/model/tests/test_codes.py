@@ -28,7 +28,6 @@ def test_package_constants_match():
     assert value("FRAME_MARKER") == params.FRAME_MARKER
     assert value("SCR_INIT_HI") == params.SCR_INIT_HI
     assert value("SCR_INIT_LO") == params.SCR_INIT_LO
-    assert int(value("TAIL_DEADLINE")) == params.TAIL_DEADLINE
 
 
 # GF(2^10)
