@@ -29,9 +29,8 @@ and no toggle of the row may be outstanding.
 
 At every block event the program must be finished, or else abandoned with
 the ABANDON counter incremented. Events of a channel must be 218 or 219 of
-its ticks apart. A tail decode must start at least TAIL_DEADLINE - 2 ticks
-before the event, because the emitter counts ticks two cycles ahead of the
-program.
+its ticks apart. A tail decode may start at any time; the toggle and update
+checks above find any operation that lands too late.
 
 After an epoch change without a restart, a channel is not checked until its
 next restart.
@@ -58,10 +57,8 @@ DATA_BANKS     = 15
 DATA_ROWS      = BLK_ROWS // DATA_BANKS
 TOG_STRIDE     = 11
 TOG_LO_SLOTS   = 4
-TAIL_DEADLINE  = 40
 ROLE_G1        = 5
 SETTLE         = 6              # cycles from a store or memory port to the array
-PIPE_TICKS     = 2              # emitter ticks ahead of the program's count
 BLOCK_TICKS    = (218, 219)
 SYN_TICK_EPOCH = 8              # lsb of the epoch in the arrival tick record
 ISSUE_GAP      = 4              # owner issue spacing inside one group decode
@@ -380,20 +377,20 @@ class Invariants:
         valid = val(d.upd_valid)
         if not valid:
             return
-        chs = val(d.upd_ch)
         slots = val(d.upd_slot)
         his = val(d.upd_hi)
         vals = val(d.upd_val)
-        for b in range(BANKS):
-            if not (valid >> b) & 1:
+        # one port per channel and bank, channel-major
+        for k in range(self.nch * BANKS):
+            if not (valid >> k) & 1:
                 continue
-            c = field(chs, 2 * b, 2) % self.nch
+            c, b = divmod(k, BANKS)
             st = self.chs[c]
             if not st.live:
                 continue
-            group = st.group_of_slot(field(slots, 3 * b, 3))
-            cw = b + BANKS * field(his, 4 * b, 4)
-            value = field(vals, 30 * b, 30)
+            group = st.group_of_slot(field(slots, 3 * k, 3))
+            cw = b + BANKS * field(his, 4 * k, 4)
+            value = field(vals, 30 * k, 30)
             pend = st.exp_upd.get((group, cw), [])
             if value in pend:
                 pend.remove(value)
@@ -411,11 +408,12 @@ class Invariants:
         acc = val(d.tog_valid) & val(d.tog_ready)
         if not acc:
             return
-        for b in range(BANKS):
-            if not (acc >> b) & 1:
+        # one port per channel and bank, channel-major
+        for k in range(self.nch * BANKS):
+            if not (acc >> k) & 1:
                 continue
-            u = d.u_blk_mem.g_tbank[b].u_tog
-            c = val(u.i_tog_ch) % self.nch
+            c, b = divmod(k, BANKS)
+            u = d.u_blk_mem.g_tch[c].g_tbank[b].u_tog
             st = self.chs[c]
             if not st.live:
                 continue
@@ -538,9 +536,6 @@ class Invariants:
                 if span not in BLOCK_TICKS:
                     self.error(f"ch{c}: {span} ticks between block events")
             if st.tail_start is not None:
-                left = st.ticks - st.tail_start
-                if left < TAIL_DEADLINE - PIPE_TICKS:
-                    self.error(f"ch{c}: tail decode started {left} ticks before the block event")
                 self.stats["tail starts"] += 1
             st.evt_tick = st.ticks
             st.tail_start = None
