@@ -138,7 +138,7 @@ every channel and bank while the channel's chain runs.
    K       2      the channel's own readout and clear accesses of the bank take at
                   most K cycles in any window of W cycles
    W       10     window of the bound on K (in 16 cycles there are at most 4)
-   \-      3      a taken request is written within 3 cycles
+   L       3      a taken request is written within L cycles of its take
    ======  =====  ==================================================================
 
 In general, a request presented from cycle ``p`` is taken by cycle
