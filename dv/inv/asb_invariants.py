@@ -621,7 +621,7 @@ class Invariants:
                 for q in range(DATA_ROWS):
                     data[s][b + DATA_BANKS * q] = words[s * DATA_ROWS + q]
         for b in range(BANKS):
-            halves = mem.g_tbank[b].u_tog.g_ch[c].g_half
+            halves = mem.g_tch[c].g_tbank[b].u_tog.g_half
             words = [ram_words(halves[h].u_ram) for h in range(2)]
             for s in range(WIN):
                 h = int(s >= TOG_LO_SLOTS)
