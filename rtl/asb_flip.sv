@@ -138,21 +138,21 @@ module asb_flip
     end
     rec.has_row = |rec.tv;
     rec_store   = |rec.fv;
+  end
 
-    // a column key {0, hi} of bank b toggles row b + 48 hi and updates that
-    // codeword; a row key {1, hi} updates codeword b + 48 hi
-    keys = '0;
-    for (int f = 0; f < FLIPS; f++) begin
-      for (int b = 0; b < BANKS; b++) begin
-        for (int h = 0; h < HI_N; h++) begin
-          if (rec.fv[f] && (rec.flip[f].bank == BANK_W'(b)) && (rec.flip[f].hi == CW_HI_W'(h))) begin
-            if (rec.flip[f].row) keys[b].row[h] = 1'b1;
-            else                 keys[b].col[h] = 1'b1;
-          end
+  // a column key {0, hi} of bank b toggles row b + 48 hi and updates that
+  // codeword; a row key {1, hi} updates codeword b + 48 hi
+  for (genvar b = 0; b < BANKS; b++) begin : g_keys
+    always_comb begin
+      keys[b]     = '0;
+      keys[b].tog = rec.tv[b];
+      for (int f = 0; f < FLIPS; f++) begin
+        if (rec.fv[f] && (rec.flip[f].bank == BANK_W'(b))) begin
+          if (rec.flip[f].row) keys[b].row |= HI_N'(1) << rec.flip[f].hi;
+          else                 keys[b].col |= HI_N'(1) << rec.flip[f].hi;
         end
       end
     end
-    for (int b = 0; b < BANKS; b++) keys[b].tog = rec.tv[b];
   end
 
   // ---------------------------------------------------------------------------

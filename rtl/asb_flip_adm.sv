@@ -362,8 +362,8 @@ module asb_flip_adm
     // from the moment every earlier entry has left.
     wait_q = 1'b0;
     for (int b = 0; b < BANKS; b++) begin
-      wait_q |= ($signed({2'b0, blt_r[d_ch_r][b]}) > 8'(d_chk_r[b].ft))
-                || ($signed({2'b0, blu_r[d_ch_r][b]}) > 8'(d_chk_r[b].fu));
+      wait_q |= ($signed({2'b0, blt_r[d_ch_r][b]}) > (BL_W+2)'(d_chk_r[b].ft))
+                || ($signed({2'b0, blu_r[d_ch_r][b]}) > (BL_W+2)'(d_chk_r[b].fu));
     end
     may_wait = wait_q || (d_has_col_r && (cvq_r[d_ch_r] >= cv_size[d_ch_r]));
     base_w   = tmax(tmax((TIME_W+1)'(m), (TIME_W+1)'(g) + (TIME_W+1)'(cv_size[d_ch_r])),
@@ -400,6 +400,27 @@ module asb_flip_adm
     clip = t[TIME_W] ? '1 : t[TIME_W-1:0];
   endfunction
 
+  // The bounds over all banks only ever grow by a record's largest bank, so
+  // they are pulled back whenever every admitted entry of the channel has left
+  // its queues. A toggle taken from a queue is then accepted within one
+  // service step, and an update is presented in the next cycle.
+  localparam logic [TIME_W-1:0] GH_EMPTY = TIME_W'(TOG_RATE + TOG_LAT);
+  localparam logic [TIME_W-1:0] UH_EMPTY = TIME_W'(1);
+
+  logic [NUM_CH-1:0] tog_empty;
+  logic [NUM_CH-1:0] syn_empty;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      tog_empty[c] = (blt_r[c] == '0);
+      syn_empty[c] = (blu_r[c] == '0);
+    end
+  end
+
+  function automatic logic [TIME_W-1:0] tmin(logic [TIME_W-1:0] a, logic [TIME_W-1:0] b);
+    tmin = (a < b) ? a : b;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Backlog state
   // ---------------------------------------------------------------------------
@@ -424,8 +445,10 @@ module asb_flip_adm
           blu_r[c][b] <= blu_r[c][b] + (take ? BL_W'(d_chk_r[b].nu) : '0) - BL_W'(i_syn_pop[b][c]);
         end
         mh_r[c]  <= take ? clip(mh_new) : dec_sat(mh_r[c]);
-        gh_r[c]  <= take ? clip(gh_new) : dec_sat(gh_r[c]);
-        uh_r[c]  <= take ? clip(uh_new) : dec_sat(uh_r[c]);
+        gh_r[c]  <= take ? clip(gh_new) : tog_empty[c] ? tmin(dec_sat(gh_r[c]), GH_EMPTY)
+                                                      : dec_sat(gh_r[c]);
+        uh_r[c]  <= take ? clip(uh_new) : syn_empty[c] ? tmin(dec_sat(uh_r[c]), UH_EMPTY)
+                                                      : dec_sat(uh_r[c]);
         cvq_r[c] <= cvq_r[c] + (CV_W+1)'(take && d_has_col_r) - (CV_W+1)'(i_cv_free[c]);
 
         // epoch change: the channel's backlog is gone with its partition

@@ -35,7 +35,7 @@ package asb_flip_pkg;
   // ---------------------------------------------------------------------------
   localparam int TIME_W    = 12;                         // horizons, 0..4095
   localparam int SLACK_W   = 14;                         // signed slacks
-  localparam int BL_W      = 6;                          // admitted entries per bank
+  localparam int BL_W      = 9;                          // admitted entries per bank, 16 records of 22
   localparam int NKEY_W    = 5;                          // entries of one record in one bank
   localparam int TURN_W    = 4;                          // merge turns of one record
   localparam int TOG_RATE  = 3;
