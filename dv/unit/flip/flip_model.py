@@ -155,28 +155,54 @@ def weights(map_code, num_ch):
 
 
 # -----------------------------------------------------------------------------
-# Bank service order
+# Service order of one syndrome bank
 # -----------------------------------------------------------------------------
-class BankOrder:
-    """One bank's choice among its channels: the calendar owner of the turn
-    when it has work, otherwise the first channel with work at or after the
-    lending pointer, which then moves past the channel served."""
+def bank_key_order(res, bank):
+    """Update keys of one result in one syndrome bank in queue order. Each
+    merge turn takes the key of the first and of the last pending flip of the
+    bank (flip index 3 lane + k), first one first, when the queue has room."""
+    s = res.iss.slot
+    flips = []
+    for l in sorted(res.lanes):
+        ln = res.lanes[l]
+        if not ln.active:
+            continue
+        for i in ln.pos:
+            if i >= ROW_BITS:
+                cw = i - ROW_BITS
+                key = (slot_add(s, 1), cw)
+            else:
+                cw = i
+                key = (slot_sub(s, 1), cw)
+            if cw % LANES == bank:
+                flips.append(key)
+    order = []
+    while flips:
+        first, last = flips[0], flips[-1]
+        order.append(first)
+        if last != first:
+            order.append(last)
+        flips = [k for k in flips if k not in (first, last)]
+    return order
 
-    def __init__(self, map_code, num_ch):
-        self.owners = SLOT_OWNER[map_code] if num_ch > 1 else [0] * 4
-        self.num_ch = num_ch
-        self.rr = 0
 
-    def owner(self, turn):
-        return self.owners[turn % 4]
+# -----------------------------------------------------------------------------
+# Deadlines: the block event at which each target is used
+# -----------------------------------------------------------------------------
+def toggle_due(slot, new_arr):
+    """A toggle into block slot slot is due at the event after which the
+    arriving block takes that slot and its old block is read out."""
+    return new_arr == slot
 
-    def select(self, turn, work):
-        owner = self.owner(turn)
-        if owner < self.num_ch and owner in work:
-            return owner
-        for k in range(self.num_ch):
-            ch = (self.rr + k) % self.num_ch
-            if ch in work:
-                self.rr = (ch + 1) % self.num_ch
-                return ch
-        return None
+
+def update_due(slot, new_arr):
+    """An update is due at the event whose uncorrectable flag reads its group,
+    the FROZEN or the G1 slot before the event."""
+    return new_arr == slot or slot_add(new_arr, 1) == slot
+
+
+# cycles between the shown event and the last landing that the store and the
+# readout still see (the event tick reaches the store five cycles before it
+# is shown)
+UPD_LEAD = 7
+TOG_LEAD = 5

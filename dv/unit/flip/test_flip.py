@@ -10,6 +10,7 @@ from xml.etree import ElementTree
 
 import pytest
 
+
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
@@ -19,21 +20,26 @@ from flip_model import (  # noqa: E402
     BANKS,
     LANES,
     ROW_BITS,
+    SLOT_OWNER,
+    TOG_LEAD,
+    UPD_LEAD,
     WIN_SLOTS,
-    BankOrder,
     Iss,
     Lane,
     Result,
+    bank_key_order,
     gen_stale,
     slot_add,
     slot_sub,
+    toggle_due,
+    update_due,
 )
 
 NUM_CH = int(os.environ.get("ASB_NUM_CH", "4"))
 POOL_LAT = 6                       # issue to result, cycles
+ADM_LAT = 3                        # result to clear, admission decision and late rejection
 ROLE_G1 = 5
-# reset is released two clock edges ahead of the first sampled cycle
-TURNS_AT_FIRST_CYCLE = 2
+BLK_TICKS = 218
 
 
 def field(value, idx, width):
@@ -41,26 +47,37 @@ def field(value, idx, width):
 
 
 # -----------------------------------------------------------------------------
-# Testbench: drives issues and pool results, scores every output
+# Testbench: drives issues and pool results, models the channel time and the
+# per-channel toggle engines, scores every output
 # -----------------------------------------------------------------------------
 class FlipTb:
     def __init__(self, dut, map_code=0):
         self.dut = dut
         self.map_code = map_code if NUM_CH > 1 else 0
+        self.owners = SLOT_OWNER[self.map_code] if NUM_CH > 1 else [0] * 4
         self.cycle = 0
+        self.reset_cycle = 0
         self.epoch = [0] * NUM_CH
         self.arr = [0] * NUM_CH
         self.sf = [0] * NUM_CH
-        self.ready_fn = lambda bank, cycle: True
+        self.evt = [BLK_TICKS] * NUM_CH
+        self.ticking = [False] * NUM_CH
+        self.events = [[] for _ in range(NUM_CH)]      # (shown cycle, new arriving slot)
+        self.ready_fn = lambda ch, bank, cycle: True
         self.rmw_busy = False       # ready drops for the write cycle after each accept
         self.last_take = 0
+        self.clear_logs()
+
+    def clear_logs(self):
         self.pending_res = {}       # cycle -> Result
         self.issue_q = []           # Results waiting to be issued by the test
+        self.schedule = {}          # cycle after reset -> Result, issued exactly then
         self.share_prev = [1] * NUM_CH
+        self.share = (1 << NUM_CH) - 1
+        self.busy = 0
+        self.pend = 0
+        self.tog_valid = 0
         self.iss_now = None
-        # scoreboards
-        self.exp_tog = {}
-        self.exp_upd = {}
         self.got_tog = {}
         self.got_upd = {}
         self.rmw = []               # (cycle, ch, slot, row, mask)
@@ -70,47 +87,90 @@ class FlipTb:
         self.stall = [0] * NUM_CH
         self.rejects = [0] * NUM_CH
         self.fails = [0] * NUM_CH
+        self.late = [0] * NUM_CH
+        self.late_log = []          # (result cycle, ch, codewords)
+        self.rejected = set()       # result cycles of records rejected by admission
         self.issued = []            # (cycle, Result)
         self.results_in = []        # (cycle, Result, live)
         self.check_state = True
-        self.track_exp = True
         self.busy_log = []
         self.outstanding = {}
         self.pend_log = []
         self.share_log = []
-        self.bank_log = []          # (cycle, valid, ch, ready) of toggle bank 0
+        self.idle_log = []
+        self.bank_log = []          # (cycle, valid, ready) per channel of toggle bank 0
 
     async def start(self):
         dut = self.dut
         cocotb.start_soon(Clock(dut.i_clk, 2.5, unit="ns").start())
+        await self.reset()
+        cocotb.start_soon(self.run())
+
+    async def reset(self):
+        dut = self.dut
         dut.i_rst_n.value = 0
         dut.i_map.value = self.map_code
         self.drive_state()
         dut.i_iss_valid.value = 0
         dut.i_iss.value = 0
         self.idle_result()
-        dut.i_tog_ready.value = (1 << BANKS) - 1
+        dut.i_tog_ready.value = (1 << (NUM_CH * BANKS)) - 1
         for _ in range(4):
             await RisingEdge(dut.i_clk)
         dut.i_rst_n.value = 1
+        self.reset_cycle = self.cycle + 1
         await RisingEdge(dut.i_clk)
-        cocotb.start_soon(self.run())
+
+    async def restart(self):
+        """Resets the unit and the logs for a second run of the same test."""
+        self.paused = True
+        await FallingEdge(self.dut.i_clk)
+        self.dut.i_rst_n.value = 0
+        self.dut.i_iss_valid.value = 0
+        self.idle_result()
+        self.clear_logs()
+        for _ in range(4):
+            await RisingEdge(self.dut.i_clk)
+        await FallingEdge(self.dut.i_clk)
+        self.dut.i_rst_n.value = 1
+        self.reset_cycle = self.cycle + 1
+        self.paused = False
 
     def drive_state(self):
         dut = self.dut
+        # the unit's busy counts restart one edge after it sees a new epoch
+        self.prev_epoch = list(getattr(self, "cur_epoch", self.epoch))
         self.cur_epoch = list(self.epoch)
         self.cur_arr = list(self.arr)
         self.cur_sf = list(self.sf)
-        ep = 0
-        arr = 0
-        sf = 0
+        ep = arr = sf = ev = 0
         for c in range(NUM_CH):
             ep |= self.epoch[c] << (4 * c)
             arr |= self.arr[c] << (3 * c)
             sf |= self.sf[c] << (2 * c)
+            ev |= self.evt[c] << (8 * c)
         dut.i_epoch.value = ep
         dut.i_arr_blk.value = arr
         dut.i_sf_cnt.value = sf
+        dut.i_evt_ticks.value = ev
+
+    def tick(self):
+        """Channel ticks in their own calendar slots; the tick that ends the
+        arriving block is a block event."""
+        for c in range(NUM_CH):
+            if not self.ticking[c] or self.owners[self.cycle % 4] != c:
+                continue
+            if self.evt[c] == 1:
+                self.block_event(c)
+            else:
+                self.evt[c] -= 1
+
+    def block_event(self, c):
+        if self.arr[c] == WIN_SLOTS - 1:
+            self.sf[c] = (self.sf[c] + 1) % 4
+        self.arr[c] = slot_add(self.arr[c], 1)
+        self.evt[c] = BLK_TICKS
+        self.events[c].append((self.cycle + 1, self.arr[c]))
 
     def idle_result(self):
         dut = self.dut
@@ -151,26 +211,52 @@ class FlipTb:
         channel's share allows."""
         self.issue_q.append(res)
 
+    def submit_at(self, rel_cycle, res):
+        """Issue one issue cycle exactly rel_cycle cycles after the reset."""
+        self.schedule[rel_cycle] = res
+
     # -------------------------------------------------------------------------
     # Per-cycle loop
     # -------------------------------------------------------------------------
     async def run(self):
         dut = self.dut
+        self.paused = False
         while True:
             await RisingEdge(dut.i_clk)
             # channel state comes from registers upstream, so it changes at the edge
             self.drive_state()
             await ReadOnly()
             self.cycle += 1
+            if self.paused:
+                continue
             self.sample()
             await FallingEdge(dut.i_clk)
+            if self.paused:
+                continue
             self.drive()
+            self.tick()
 
     def sample(self):
         dut = self.dut
         t = self.cycle
         self.busy = int(dut.o_busy.value)
         self.pend = int(dut.o_pend.value)
+        lr = int(dut.o_late_reject.value)
+        for c in range(NUM_CH):
+            n = field(lr, c, 6)
+            if n:
+                src = [r for (tr, r, live) in self.results_in
+                       if tr == t - ADM_LAT and r.iss.ch == c]
+                assert len(src) == 1, f"late rejection at cycle {t} names no result"
+                self.late[c] += n
+                self.rejected.add(t - ADM_LAT)
+                self.late_log.append((t - ADM_LAT, c, n))
+                assert n == len(src[0].clears()), \
+                    f"late rejection counts {n} codewords, the record has {len(src[0].clears())}"
+                _, upd = src[0].operations()
+                for (slot, cw) in upd:
+                    if self.outstanding.get((c, slot), 0) > 0:
+                        self.outstanding[(c, slot)] -= 1
         if self.check_state:
             self.check_busy_pend()
         clr = int(dut.o_clr_valid.value)
@@ -183,21 +269,20 @@ class FlipTb:
                     self.clr.append((t, ch, slot, l + LANES * field(his, l, 4)))
         upd = int(dut.o_upd_valid.value)
         if upd:
-            chs = int(dut.o_upd_ch.value)
             slots = int(dut.o_upd_slot.value)
             his = int(dut.o_upd_hi.value)
             vals = int(dut.o_upd_val.value)
-            for b in range(BANKS):
-                if upd >> b & 1:
-                    key = (field(chs, b, 2), field(slots, b, 3), b + LANES * field(his, b, 4))
-                    v = field(vals, b, 30)
+            for i in range(NUM_CH * BANKS):
+                if upd >> i & 1:
+                    c, b = divmod(i, BANKS)
+                    key = (c, field(slots, i, 3), b + LANES * field(his, i, 4))
+                    v = field(vals, i, 30)
                     self.got_upd[key] = self.got_upd.get(key, 0) ^ v
                     self.upd.append((t,) + key + (v,))
                     ok = (key[0], key[1])
                     if self.outstanding.get(ok, 0) > 0:
                         self.outstanding[ok] -= 1
         self.tog_valid = int(dut.o_tog_valid.value)
-        self.tog_ch0 = int(dut.o_tog_ch.value) & 3
         self.share = int(dut.o_share_ok.value)
         stale = int(dut.o_stale.value)
         stall = int(dut.o_stall.value)
@@ -211,43 +296,53 @@ class FlipTb:
         self.busy_log.append(self.busy)
         self.pend_log.append(self.pend)
         self.share_log.append(self.share)
+        self.idle_log.append((t, int(dut.o_idle.value)))
 
     def drive(self):
         dut = self.dut
         t = self.cycle
-        # toggle handshakes of this cycle
+        # toggle handshakes of this cycle, one engine per channel and bank
         ready = 0
-        for b in range(BANKS):
-            if self.ready_fn(b, t) and not (self.rmw_busy and self.last_take >> b & 1):
-                ready |= 1 << b
+        for i in range(NUM_CH * BANKS):
+            c, b = divmod(i, BANKS)
+            if self.ready_fn(c, b, t) and not (self.rmw_busy and self.last_take >> i & 1):
+                ready |= 1 << i
         dut.i_tog_ready.value = ready
         take = self.tog_valid & ready
-        self.bank_log.append((t, self.tog_valid & 1, self.tog_ch0, ready & 1))
+        self.bank_log.append((t, [(self.tog_valid >> (c * BANKS) & 1, ready >> (c * BANKS) & 1)
+                                  for c in range(NUM_CH)]))
         self.last_take = take
         if take:
-            self.tog_chs = int(dut.o_tog_ch.value)
-            self.tog_slots = int(dut.o_tog_slot.value)
-            self.tog_his = int(dut.o_tog_hi.value)
-            self.tog_masks = int(dut.o_tog_mask.value)
-            for b in range(BANKS):
-                if take >> b & 1:
-                    key = (field(self.tog_chs, b, 2), field(self.tog_slots, b, 3),
-                           b + LANES * field(self.tog_his, b, 4))
-                    m = field(self.tog_masks, b, ROW_BITS)
+            slots = int(dut.o_tog_slot.value)
+            his = int(dut.o_tog_hi.value)
+            masks = int(dut.o_tog_mask.value)
+            for i in range(NUM_CH * BANKS):
+                if take >> i & 1:
+                    c, b = divmod(i, BANKS)
+                    key = (c, field(slots, i, 3), b + LANES * field(his, i, 4))
+                    m = field(masks, i, ROW_BITS)
                     self.got_tog[key] = self.got_tog.get(key, 0) ^ m
                     self.rmw.append((t,) + key + (m,))
-        # issue, gated by the share seen in the previous cycle
+        # issue: a scheduled issue first, else the queue, gated by the share
+        # seen in the previous cycle
         self.iss_now = None
         dut.i_iss_valid.value = 0
-        for i, res in enumerate(self.issue_q):
-            if self.share_prev[res.iss.ch]:
-                self.issue_q.pop(i)
-                dut.i_iss_valid.value = 1
-                dut.i_iss.value = res.iss.pack()
-                self.iss_now = res
-                self.issued.append((t, res))
-                self.pending_res[t + POOL_LAT] = res
-                break
+        res = self.schedule.pop(t - self.reset_cycle, None)
+        if res is not None and not self.share_prev[res.iss.ch]:
+            # a full share defers the issue by a cycle, as the scheduler would
+            self.schedule[t + 1 - self.reset_cycle] = res
+            res = None
+        if res is None:
+            for i, cand in enumerate(self.issue_q):
+                if self.share_prev[cand.iss.ch]:
+                    res = self.issue_q.pop(i)
+                    break
+        if res is not None:
+            dut.i_iss_valid.value = 1
+            dut.i_iss.value = res.iss.pack()
+            self.iss_now = res
+            self.issued.append((t, res))
+            self.pending_res[t + POOL_LAT] = res
         self.share_prev = [self.share >> c & 1 for c in range(NUM_CH)]
         # pool result
         res = self.pending_res.pop(t, None)
@@ -260,14 +355,6 @@ class FlipTb:
                     and not gen_stale(res.iss.sf_cnt, res.iss.arr_blk, res.iss.slot,
                                       self.cur_sf[ch], self.cur_arr[ch]))
             self.results_in.append((t, res, live))
-            if live and self.track_exp:
-                tog, upd = res.operations()
-                for (slot, row), m in tog.items():
-                    key = (ch, slot, row)
-                    self.exp_tog[key] = self.exp_tog.get(key, 0) ^ m
-                for (slot, cw), v in upd.items():
-                    key = (ch, slot, cw)
-                    self.exp_upd[key] = self.exp_upd.get(key, 0) ^ v
             if live:
                 _, upd = res.operations()
                 for (slot, cw) in upd:
@@ -286,9 +373,9 @@ class FlipTb:
     def check_busy_pend(self):
         t = self.cycle
         exp_busy = 0
-        for (ti, res) in self.issued[-24:]:
+        for (ti, res) in self.issued[-32:]:
             c = res.iss.ch
-            if res.iss.epoch == self.cur_epoch[c] and ti + 1 <= t <= ti + POOL_LAT + 1:
+            if res.iss.epoch == self.prev_epoch[c] and ti + 1 <= t <= ti + POOL_LAT + ADM_LAT:
                 exp_busy |= 1 << (c * WIN_SLOTS + res.iss.slot)
         assert self.busy == exp_busy, \
             f"busy {self.busy:#x} at cycle {t}, expected {exp_busy:#x}"
@@ -304,11 +391,11 @@ class FlipTb:
         for _ in range(n):
             await RisingEdge(self.dut.i_clk)
 
-    async def drain(self, limit=3000):
+    async def drain(self, limit=4000):
         for _ in range(limit):
             await RisingEdge(self.dut.i_clk)
-            if (not self.issue_q and not self.pending_res and self.busy == 0 and self.pend == 0
-                    and self.tog_valid == 0 and self.quiet()):
+            if (not self.issue_q and not self.schedule and not self.pending_res
+                    and self.busy == 0 and self.pend == 0 and self.tog_valid == 0 and self.quiet()):
                 await self.cycles(8)
                 if self.tog_valid == 0 and self.pend == 0:
                     return
@@ -318,20 +405,59 @@ class FlipTb:
         return all(u[0] < self.cycle - 4 for u in self.upd[-1:]) and \
             all(r[0] < self.cycle - 4 for r in self.rmw[-1:])
 
+    def admitted(self):
+        """Live results that the admission did not reject."""
+        return [(t, r) for (t, r, live) in self.results_in if live and t not in self.rejected]
+
     def check_scoreboard(self):
-        exp_t = {k: v for k, v in self.exp_tog.items() if v}
+        exp_t = {}
+        exp_u = {}
+        for (t, res) in self.admitted():
+            ch = res.iss.ch
+            tog, upd = res.operations()
+            for (slot, row), m in tog.items():
+                exp_t[(ch, slot, row)] = exp_t.get((ch, slot, row), 0) ^ m
+            for (slot, cw), v in upd.items():
+                exp_u[(ch, slot, cw)] = exp_u.get((ch, slot, cw), 0) ^ v
+        exp_t = {k: v for k, v in exp_t.items() if v}
+        exp_u = {k: v for k, v in exp_u.items() if v}
         got_t = {k: v for k, v in self.got_tog.items() if v}
-        exp_u = {k: v for k, v in self.exp_upd.items() if v}
         got_u = {k: v for k, v in self.got_upd.items() if v}
         assert got_t == exp_t, f"toggles differ: {len(exp_t)} expected rows, {len(got_t)} seen"
         assert got_u == exp_u, f"updates differ: {len(exp_u)} expected, {len(got_u)} seen"
         exp_clr = set()
-        for (t, res, live) in self.results_in:
-            if live:
-                for (l, h) in res.clears():
-                    exp_clr.add((t, res.iss.ch, res.iss.slot, l + LANES * h))
-        got_clr = {(t - 1, c, s, cw) for (t, c, s, cw) in self.clr}
+        for (t, res) in self.admitted():
+            for (l, h) in res.clears():
+                exp_clr.add((t, res.iss.ch, res.iss.slot, l + LANES * h))
+        got_clr = {(t - ADM_LAT, c, s, cw) for (t, c, s, cw) in self.clr}
         assert got_clr == exp_clr, "own clears differ"
+        self.check_deadlines()
+
+    def check_deadlines(self):
+        """Every toggle and update that landed, landed before the block event
+        that uses its target."""
+        issue_of = {id(r): ti for (ti, r) in self.issued}
+        src = {}
+        for (t, res) in self.admitted():
+            tog, upd = res.operations()
+            ti = issue_of[id(res)]
+            for (slot, row) in tog:
+                src.setdefault(("t", res.iss.ch, slot, row), []).append(ti)
+            for (slot, cw) in upd:
+                src.setdefault(("u", res.iss.ch, slot, cw), []).append(ti)
+        for (kind, log, lead, due) in (("t", self.rmw, TOG_LEAD, toggle_due),
+                                       ("u", self.upd, UPD_LEAD, update_due)):
+            for (t, c, slot, idx, _) in log:
+                issues = [ti for ti in src.get((kind, c, slot, idx), []) if ti < t]
+                assert issues, f"{kind} {c}/{slot}/{idx} at cycle {t} has no admitted source"
+                ti = min(issues)
+                for (e, new_arr) in self.events[c]:
+                    if e > ti and due(slot, new_arr):
+                        assert t <= e - lead, \
+                            (f"{'toggle' if kind == 't' else 'update'} of channel {c} into slot "
+                             f"{slot}, index {idx}, landed at cycle {t}, after its deadline "
+                             f"{e - lead} (event shown at {e})")
+                        break
 
 
 # -----------------------------------------------------------------------------
@@ -383,13 +509,24 @@ async def setup(dut, map_code=0):
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
+def readout_ready(c, b, t):
+    """The channel's own readout and clears take two bank cycles in eight,
+    four in any sixteen."""
+    return (t + 7 * b + 3 * c) % 8 >= 2
+
+
 @cocotb.test()
 async def test_random_ops(dut):
     """Random results on every channel with random toggle back-pressure; every
-    toggle bit, update and clear is delivered exactly once."""
+    toggle bit, update and clear is delivered exactly once, and a record
+    rejected by the landing deadline leaves nothing behind."""
+    await random_ops(dut)
+
+
+async def random_ops(dut):
     rng = random.Random(11)
     tb = await setup(dut, map_code=3 if NUM_CH == 4 else 0)
-    tb.ready_fn = lambda b, t: rng.random() < 0.7
+    tb.ready_fn = lambda c, b, t: rng.random() < 0.7
     for rnd in range(12):
         for ch in range(NUM_CH):
             role = rng.choice([1, 2, 3, 4, 5])
@@ -403,6 +540,16 @@ async def test_random_ops(dut):
     exp_rej = sum(r.reject_count() for (_, r, live) in tb.results_in)
     assert sum(tb.fails) == exp_fail and sum(tb.rejects) == exp_rej
     assert sum(tb.stale) == 0
+    dut._log.info(f"late rejections per channel {tb.late} (codewords)")
+    return tb
+
+
+@cocotb.test()
+async def test_random_no_late(dut):
+    """The random load of test_random_ops with no block event near: no record
+    is rejected by the landing deadline."""
+    tb = await random_ops(dut)
+    assert sum(tb.late) == 0, f"late rejections {tb.late} with no block event near"
 
 
 @cocotb.test()
@@ -423,6 +570,7 @@ async def test_row_burst(dut):
         tb.submit(Result(Iss(ch, slot, 1, 0, 0, tb.arr[ch]), lanes))
     await tb.drain()
     tb.check_scoreboard()
+    assert sum(tb.late) == 0
     burst_rmw = [r for r in tb.rmw if r[2] == slot_sub(slot, 1) and r[3] == row]
     assert len(burst_rmw) == 11, f"{len(burst_rmw)} RMWs into the burst row"
     assert tb.got_tog.get((ch, slot_sub(slot, 1), row), 0) == (1 << ROW_BITS) - 1, \
@@ -438,23 +586,22 @@ async def test_row_burst(dut):
 
 @cocotb.test()
 async def test_ready_stall(dut):
-    """Toggle ready held low on the banks of one channel: that channel's share
-    runs full and its issue stops, the others keep flowing. Needs two channels."""
+    """Toggle ready held low on channel 0's engines of banks 0 to 23: that
+    channel's share runs full and its issue stops, channel 1 keeps flowing.
+    Needs two channels."""
     if NUM_CH == 1:
         return
     rng = random.Random(5)
     tb = await setup(dut, map_code=1)
     low = set(range(24))
     hold = [True]
-    tb.ready_fn = lambda b, t: not (hold[0] and b in low)
+    tb.ready_fn = lambda c, b, t: not (hold[0] and c == 0 and b in low)
     for _ in range(30):
         for res in group_results(rng, tb, 0, 3, 1, density=0.8, rows=low, row_lanes=low,
                                  lanes=range(24)):
             tb.submit(res)
     for _ in range(30):
-        for res in group_results(rng, tb, 1, 3, 1, density=0.8,
-                                 rows=set(range(24, 48)), row_lanes=set(range(24, 48)),
-                                 lanes=range(24, 48)):
+        for res in group_results(rng, tb, 1, 3, 1, density=0.8):
             tb.submit(res)
     await tb.cycles(400)
     dut._log.info(f"stall cycles per channel {tb.stall}")
@@ -472,23 +619,27 @@ async def test_ready_stall(dut):
 
 @cocotb.test()
 async def test_epoch_discard(dut):
-    """An epoch change discards the old epoch's queued operations without
-    touching the new epoch's busy and pending counts."""
+    """An epoch change flushes the channel's partition at once: nothing of the
+    old epoch lands after it, old results still in the pool are discarded and
+    counted, the new epoch is exact, and the channel reads idle."""
     rng = random.Random(7)
     tb = await setup(dut, map_code=0)
     ch = 0
     hold = [True]
-    tb.ready_fn = lambda b, t: not hold[0]
+    tb.ready_fn = lambda c, b, t: not hold[0]
     tb.arr[ch] = 0
-    old = group_results(rng, tb, ch, 4, 8, density=0.7)          # slot 3
-    for res in old:
+    for res in group_results(rng, tb, ch, 4, 8, density=0.7):          # slot 3
         tb.submit(res)
     await tb.cycles(20)
+    for res in group_results(rng, tb, ch, 4, 3, density=0.7):
+        tb.submit(res)
+    await tb.cycles(3)
     # change the epoch with old toggles queued and old results in the pool
     tb.new_epoch(ch)
     await tb.cycles(2)
     change = tb.cycle
-    new = group_results(rng, tb, ch, 1, 6, density=0.7)          # slot 6
+    idle_at = [t for (t, v) in tb.idle_log if t >= change and v & 1]
+    new = group_results(rng, tb, ch, 1, 6, density=0.7)                # slot 6
     for res in new:
         tb.submit(res)
     hold[0] = False
@@ -499,10 +650,11 @@ async def test_epoch_discard(dut):
     late += [u for u in tb.upd if u[0] > change + 1 and u[2] in old_slots]
     assert not late, f"{len(late)} old-epoch operations landed after the change"
     assert sum(tb.stale) > 0
+    assert idle_at and idle_at[0] <= change + 2, "the channel did not read idle after the flush"
     # the new epoch's operations are all delivered
     new_tog = {}
     new_upd = {}
-    for (t, res, live) in tb.results_in:
+    for (t, res) in tb.admitted():
         if res.iss.epoch == 1:
             tog, upd = res.operations()
             for (s, r), m in tog.items():
@@ -513,18 +665,20 @@ async def test_epoch_discard(dut):
     got_upd = {k: v for k, v in tb.got_upd.items() if k[1] not in old_slots and v}
     assert got_tog == {k: v for k, v in new_tog.items() if v}
     assert got_upd == {k: v for k, v in new_upd.items() if v}
+    assert tb.idle_log[-1][1] & 1, "the channel is not idle after the drain"
 
 
 @cocotb.test()
 async def test_generation_discard(dut):
-    """Toggles of a tail decode still queued when the block event recycles
-    their block slot are discarded and counted, never applied."""
+    """Toggles of a tail decode still queued when a block event recycles their
+    block slot are discarded and counted, never applied. The event is forced
+    without the channel time that admission counts on."""
     rng = random.Random(9)
     tb = await setup(dut, map_code=0)
     ch = 0
     tb.arr[ch] = 6
     hold = [True]
-    tb.ready_fn = lambda b, t: not hold[0]
+    tb.ready_fn = lambda c, b, t: not hold[0]
     tail = group_results(rng, tb, ch, ROLE_G1, 3, density=0.5)   # slot 1, older block 0
     for res in tail:
         tb.submit(res)
@@ -564,31 +718,7 @@ async def test_busy_pend_timing(dut):
         ups = [u[0] for u in tb.upd if u[0] >= tr]
         lat.append(min(ups) - tr)
     dut._log.info(f"update landing {lat} cycles after the result")
-    assert max(lat) <= 4, f"update landing {lat} cycles after the result"
-
-
-@cocotb.test()
-async def test_sizing_drain(dut):
-    """The sizing load: the first decode of the newest group at the acceptance
-    BER, about 600 flips in 11 issue cycles, with readout taking one toggle
-    bank cycle in ten. Every operation lands within the tail deadline."""
-    rng = random.Random(13)
-    tb = await setup(dut, map_code=0)
-    ch = 0
-    tb.arr[ch] = 4
-    tb.ready_fn = lambda b, t: (t + 7 * b) % 10 != 0
-    sizing_load(rng, tb, ch, slot_sub(tb.arr[ch], 1))
-    await tb.drain()
-    tb.check_scoreboard()
-    flips = sum(len(ln.pos) for (_, r, _) in tb.results_in for ln in r.lanes.values())
-    first = tb.issued[0][0]
-    last = tb.issued[-1][0]
-    done_upd = max(u[0] for u in tb.upd)
-    done_tog = max(r[0] for r in tb.rmw)
-    dut._log.info(f"{flips} flips, issues {first}..{last}, updates landed by +{done_upd - last}, "
-                  f"toggles by +{done_tog - last} cycles after the last issue")
-    assert last - first <= 14, "the share stalled the decode"
-    assert done_upd - first <= 40 and done_tog - first <= 40 + 11
+    assert max(lat) <= 5, f"update landing {lat} cycles after the result"
 
 
 def sizing_load(rng, tb, ch, slot):
@@ -608,39 +738,70 @@ def sizing_load(rng, tb, ch, slot):
         tb.submit(Result(Iss(ch, slot, 1, 0, 0, tb.arr[ch]), lanes))
 
 
-@cocotb.test()
-async def test_sizing_drain_rmw(dut):
-    """The sizing load against a toggle memory that takes two cycles for each
-    read-modify-write and loses one bank cycle in ten to readout."""
+async def sizing_case(dut, rmw, ready_fn):
     rng = random.Random(13)
     tb = await setup(dut, map_code=0)
     ch = 0
     tb.arr[ch] = 4
-    tb.rmw_busy = True
-    tb.ready_fn = lambda b, t: (t + 7 * b) % 10 != 0
+    tb.evt[ch] = BLK_TICKS
+    tb.ticking[ch] = True
+    tb.rmw_busy = rmw
+    tb.ready_fn = ready_fn
     sizing_load(rng, tb, ch, slot_sub(tb.arr[ch], 1))
     await tb.drain()
     tb.check_scoreboard()
+    flips = sum(len(ln.pos) for (_, r, _) in tb.results_in for ln in r.lanes.values())
     first = tb.issued[0][0]
     last = tb.issued[-1][0]
     done_upd = max(u[0] for u in tb.upd)
     done_tog = max(r[0] for r in tb.rmw)
-    dut._log.info(f"issues {first}..{last}, updates landed by +{done_upd - last}, "
-                  f"toggles by +{done_tog - last} cycles after the last issue")
+    dut._log.info(f"{flips} flips, issues {first}..{last}, updates landed by +{done_upd - last}, "
+                  f"toggles by +{done_tog - last} cycles after the last issue, "
+                  f"late rejections {tb.late[ch]}")
+    assert tb.late[ch] == 0, f"{tb.late[ch]} codewords rejected at the sizing load"
     assert last - first <= 14, "the share stalled the decode"
-    assert done_upd - first <= 40 and done_tog - first <= 40 + 11
+    return done_upd - first, done_tog - first
+
+
+@cocotb.test()
+async def test_sizing_drain(dut):
+    """The sizing load: the first decode of the newest group at the acceptance
+    BER, about 600 flips in 11 issue cycles, with readout taking one toggle
+    bank cycle in ten. Nothing is rejected and every operation lands early."""
+    upd, tog = await sizing_case(dut, False, lambda c, b, t: (t + 7 * b) % 10 != 0)
+    assert upd <= 40 and tog <= 40 + 11
+
+
+@cocotb.test()
+async def test_sizing_drain_rmw(dut):
+    """The sizing load against a two-cycle read-modify-write, with readout
+    taking one toggle bank cycle in ten."""
+    upd, tog = await sizing_case(dut, True, lambda c, b, t: (t + 7 * b) % 10 != 0)
+    assert upd <= 40 and tog <= 40 + 11
+
+
+@cocotb.test()
+async def test_sizing_drain_bound(dut):
+    """The sizing load against the slowest toggle engine that the memory
+    guarantees: a two-cycle read-modify-write and the channel's readout and
+    clears taking four cycles in sixteen. Nothing is rejected, and every
+    operation lands before its deadline."""
+    await sizing_case(dut, True, readout_ready)
 
 
 @cocotb.test()
 async def test_drain_bound(dut):
-    """A tail decode issued behind a full toggle share of one bank, weight 4,
-    against the two-cycle read-modify-write of the toggle memory. Its toggle
-    and its update must land within the tail deadline of 40 ticks."""
+    """A tail decode issued behind two records of eleven column keys in toggle
+    bank 0, weight 4, with about 45 ticks left before the block event. Its
+    toggle cannot land before the readout, so the record is rejected whole and
+    counted; every operation that lands, lands before its deadline."""
     tb = await setup(dut, map_code=0)
     ch = 0
     tb.arr[ch] = 6
+    tb.evt[ch] = 56
+    tb.ticking[ch] = True
     tb.rmw_busy = True
-    tb.ready_fn = lambda b, t: (t + 7 * b) % 10 != 0
+    tb.ready_fn = readout_ready
     # column keys at rows 0, 48, .., 480 of the older block, all in bank 0
     fill_slot = slot_sub(tb.arr[ch], 1)
     for _ in range(2):
@@ -652,13 +813,12 @@ async def test_drain_bound(dut):
     await tb.drain()
     tb.check_scoreboard()
     t_iss = [t for (t, r) in tb.issued if r.iss.slot == tail_slot][0]
-    # the toggle is written in the cycle after its accept
-    t_tog = [r[0] + 1 for r in tb.rmw if r[2] == slot_sub(tail_slot, 1)][0]
-    t_upd = [u[0] for u in tb.upd if u[2] == slot_sub(tail_slot, 1)][0]
-    dut._log.info(f"tail decode issued at {t_iss}: update landed +{t_upd - t_iss}, "
-                  f"toggle landed +{t_tog - t_iss} cycles later")
-    assert t_upd - t_iss <= 40 and t_tog - t_iss <= 40, \
-        f"tail operations landed {t_upd - t_iss} and {t_tog - t_iss} ticks after the issue"
+    t_res = [t for (t, r, _) in tb.results_in if r.iss.slot == tail_slot][0]
+    dut._log.info(f"tail decode issued at {t_iss} with {tb.evt[ch]} ticks shown after the "
+                  f"event at {tb.events[ch]}; rejected records {tb.late_log}")
+    assert t_res in tb.rejected, "the tail record was admitted although it could not land"
+    assert tb.late[ch] == 1, f"late rejections count {tb.late[ch]} codewords, expected 1"
+    assert len(tb.events[ch]) == 1
 
 
 def bank0_result(iss, hi, row_toggle=True):
@@ -675,158 +835,200 @@ def bank0_result(iss, hi, row_toggle=True):
 
 async def drain_case(tb, ahead):
     """Issues ahead G4 issue cycles and then a whole G1 decode, all with twelve
-    toggle entries in bank 0, and returns the landing figures of the decode's
-    exiting-block toggles and FROZEN updates from its first issue."""
+    toggle entries in bank 0. Returns the G1 records admitted and rejected."""
     ch = 0
     ahead_slot = slot_sub(tb.arr[ch], 2)
     tail_slot = slot_sub(tb.arr[ch], ROLE_G1)
-    exiting = slot_sub(tail_slot, 1)
-    mark = (len(tb.issued), len(tb.rmw), len(tb.upd))
+    mark = len(tb.results_in)
+    evt = tb.evt[ch]
     for h in range(ahead):
-        tb.submit(bank0_result(Iss(ch, ahead_slot, 2, 0, 0, tb.arr[ch]), h % 11))
+        tb.submit(bank0_result(Iss(ch, ahead_slot, 2, 0, tb.sf[ch], tb.arr[ch]), h % 11))
     for h in range(11):
-        tb.submit(bank0_result(Iss(ch, tail_slot, ROLE_G1, 0, 0, tb.arr[ch]), h))
+        tb.submit(bank0_result(Iss(ch, tail_slot, ROLE_G1, 0, tb.sf[ch], tb.arr[ch]), h))
     await tb.drain()
-    tail_iss = [t for (t, r) in tb.issued[mark[0]:] if r.iss.slot == tail_slot]
-    # the toggle is written in the cycle after its accept
-    tog = [r[0] + 1 for r in tb.rmw[mark[1]:] if r[2] == exiting]
-    upd = [u[0] for u in tb.upd[mark[2]:] if u[2] == exiting]
-    assert len(tail_iss) == 11 and len(tog) == 11 * 11 and len(upd) == 11 * 11
-    first = tail_iss[0]
-    tb.dut._log.info(f"{ahead} issue cycles ahead, G1 decode issued +0..+{tail_iss[-1] - first}: "
-                     f"exiting-block toggles landed +{min(tog) - first}..+{max(tog) - first}, "
-                     f"FROZEN updates +{min(upd) - first}..+{max(upd) - first} cycles")
-    return max(tog) - first, max(upd) - first
+    tail = [t for (t, r, _) in tb.results_in[mark:] if r.iss.slot == tail_slot]
+    rejected = [t for t in tail if t in tb.rejected]
+    tb.dut._log.info(f"{ahead} G4 issue cycles ahead, {evt} ticks left at the start: "
+                     f"{len(tail) - len(rejected)} G1 records admitted, {len(rejected)} rejected")
+    return len(tail) - len(rejected), len(rejected)
 
 
 @cocotb.test()
 async def test_drain_worst(dut):
-    """The worst case of the drain bound at weight 4. A whole G1 decode of
+    """The worst case of the drain bound at weight 4: a whole G1 decode of
     eleven issue cycles, each with twelve toggle entries in bank 0, first on
-    an empty flip path and then behind 16 G4 issue cycles of the same kind,
-    which fill the result share. Every toggle into the exiting block and
-    every update into the FROZEN group must land within the tail deadline of
-    40 ticks of the decode's first issue."""
+    an empty flip path and then behind 16 G4 issue cycles of the same kind. It
+    needs more than a block time, so the records that cannot land before the
+    readout are rejected whole and counted, and every operation that lands,
+    lands before its deadline."""
     tb = await setup(dut, map_code=0)
-    tb.arr[0] = 6
+    ch = 0
+    tb.arr[ch] = 6
+    tb.evt[ch] = BLK_TICKS
+    tb.ticking[ch] = True
     tb.rmw_busy = True
-    tb.ready_fn = lambda b, t: (t + 7 * b) % 10 != 0
+    tb.ready_fn = readout_ready
     alone = await drain_case(tb, 0)
     behind = await drain_case(tb, 16)
     tb.check_scoreboard()
-    assert max(alone + behind) <= 40, \
-        (f"tail operations landed up to {max(alone)} ticks after the start alone, "
-         f"{max(behind)} behind a full share")
+    assert alone[1] > 0 and behind[1] > 0, "a whole tail decode was admitted"
+    assert alone[0] > 0, "no tail record was admitted on an empty flip path"
+    assert sum(n for (_, _, n) in tb.late_log) == tb.late[ch] == 11 * len(tb.late_log)
 
 
 # -----------------------------------------------------------------------------
-# Service order of toggle bank 0
+# Per-channel ports and service
 # -----------------------------------------------------------------------------
-def tog_selections(tb):
-    """(cycle, turn, channel) of every load of toggle bank 0 that produced a
-    request. The turn advances at every chance to load, that is in every
-    cycle without a request or with ready high."""
-    out = []
-    turn = TURNS_AT_FIRST_CYCLE
-    log = tb.bank_log
-    for i, (t, valid, _, ready) in enumerate(log[:-1]):
-        if not valid or ready:
-            nxt = log[i + 1]
-            if nxt[1]:
-                out.append((t, turn % 4, nxt[2]))
-            turn += 1
-    return out
-
-
-async def backlog_bank0(tb, chans):
-    """Fills the bank 0 toggle shares of chans while the bank's ready is held
-    low, then releases it and drains. Returns the release cycle."""
+async def backlog_bank0(tb, chans, rows=4):
+    """Fills the bank 0 toggle queues of chans while the bank's ready is held
+    low for every channel, then releases it and drains. Returns the release
+    cycle."""
     hold = [True]
-    tb.ready_fn = lambda b, t: b != 0 or not hold[0]
-    for k in range(4):
+    tb.rmw_busy = True
+    tb.ready_fn = lambda c, b, t: b != 0 or not hold[0]
+    for k in range(rows):
         for ch in chans:
-            iss = Iss(ch, slot_sub(tb.arr[ch], 1), 1, 0, 0, tb.arr[ch])
+            iss = Iss(ch, slot_sub(tb.arr[ch], 1 + ch), 1 + ch, 0, 0, tb.arr[ch])
             tb.submit(bank0_result(iss, k))
     await tb.cycles(300)
-    # no load happens while the request is held, so an early mark is safe
-    release = tb.cycle - 2
+    release = tb.cycle + 1
     hold[0] = False
     await tb.drain()
     tb.check_scoreboard()
     return release
 
 
-def check_order(tb, map_code, chans, release):
-    """Replays the service rule over the loads of bank 0. Before the release
-    only the first arrival is selected. After it, each channel holds its full
-    share, and the check runs while the choice is certain from that content."""
-    order = BankOrder(map_code, NUM_CH)
-    left = {c: 4 * order.owners.count(c) for c in chans}
-    served = []
-    for (t, turn, ch) in tog_selections(tb):
-        if t < release:
-            order.select(turn, {ch})
-            continue
-        # an owner's turn needs only the owner's work, a lent turn everyone's
-        lent = order.owner(turn) not in chans
-        if (min(left.values()) if lent else left[order.owner(turn)]) == 0:
-            break
-        exp = order.select(turn, set(chans))
-        assert ch == exp, \
-            (f"bank 0 served channel {ch} at cycle {t}, turn {turn}, expected {exp}; "
-             f"served so far {[s[1] for s in served]}")
-        left[ch] -= 1
-        served.append((turn, ch, lent))
-    tb.dut._log.info(f"bank 0 order after release (turn, channel, lent): {served}")
-    return served
-
-
 @cocotb.test()
-async def test_tog_calendar_order(dut):
-    """1x200G+2x100G with all three channels backlogged in toggle bank 0: every
-    request is the calendar owner's of its turn, in the map's order 0, 1, 0, 2."""
+async def test_port_channels(dut):
+    """1x200G+2x100G with three channels backlogged in toggle bank 0, each on
+    its own group slot: every port carries only its own channel's work, and
+    after the release each channel's engine is loaded at its own rate, one
+    accept every two cycles, whatever the others do."""
     assert NUM_CH == 4, "needs three channels"
     tb = await setup(dut, map_code=2)
     chans = [0, 1, 2]
     release = await backlog_bank0(tb, chans)
-    served = check_order(tb, 2, chans, release)
-    assert len(served) >= 16, f"only {len(served)} services in the backlogged window"
-    assert not any(lent for (_, _, lent) in served)
-    seq = [ch for (_, ch, _) in served[:16]]
-    assert [seq.count(c) for c in chans] == [8, 4, 4], f"shares of 16 turns: {seq}"
+    for ch in chans:
+        acc = [t for (t, c, _, cw, _) in tb.rmw if c == ch and cw % LANES == 0 and t >= release]
+        gaps = [b - a for a, b in zip(acc, acc[1:4])]
+        dut._log.info(f"channel {ch}: bank 0 accepts from {acc[0] - release} after the release, "
+                      f"gaps {gaps}")
+        assert acc[0] - release <= 1 and gaps == [2] * len(gaps), \
+            f"channel {ch} bank 0 accepts {acc[:4]} after release {release}"
 
 
-def check_lent(served, chans):
-    lent = [ch for (_, ch, l) in served if l]
-    assert len(lent) >= len(chans), f"only {len(lent)} lent turns checked: {served}"
-    counts = [lent.count(c) for c in chans]
-    assert max(counts) - min(counts) <= 1, f"lent turns {lent} are not shared evenly"
-    for a, b in zip(lent, lent[1:]):
-        assert b == chans[(chans.index(a) + 1) % len(chans)], \
-            f"lent turns {lent} not in ring order"
+def quiet_load(tb, ch, rng, n=24):
+    """A fixed schedule for channel ch: one issue every 32 / w cycles in its
+    own calendar slots, G3 decodes with random flips."""
+    slot = slot_sub(tb.arr[ch], 3)
+    first = tb.owners.index(ch)
+    step = 32 // tb.owners.count(ch)
+    for k in range(n):
+        iss = Iss(ch, slot, 3, 0, 0, tb.arr[ch])
+        tb.submit_at(40 + first + step * k, random_result(rng, iss, density=0.6))
+
+
+def landing_log(tb, ch):
+    upd = sorted((t - tb.reset_cycle,) + u[1:] for u in tb.upd if u[1] == ch for t in [u[0]])
+    tog = sorted((t - tb.reset_cycle,) + r[1:] for r in tb.rmw if r[1] == ch for t in [r[0]])
+    clr = sorted((t - tb.reset_cycle,) + c[1:] for c in tb.clr if c[1] == ch for t in [c[0]])
+    return upd, tog, clr
+
+
+async def isolation_case(dut, map_code, quiet, busy):
+    """Channel quiet runs a fixed schedule, once with channel busy idle and
+    once with busy's backlog held at its maximum (its toggle engines never
+    ready, its share full). Quiet's landing times must be identical."""
+    tb = await setup(dut, map_code=map_code)
+    tb.rmw_busy = True
+    runs = []
+    for loaded in (False, True):
+        await tb.restart()
+        rng = random.Random(21)
+        quiet_load(tb, quiet, rng)
+        tb.ready_fn = lambda c, b, t: readout_ready(c, b, t) and c != busy
+        if loaded:
+            rng_busy = random.Random(22)
+            for _ in range(40):
+                for res in group_results(rng_busy, tb, busy, 2, 1, density=0.9):
+                    tb.submit(res)
+        await tb.cycles(40 + 32 * 24 + 200)
+        runs.append(landing_log(tb, quiet))
+        if loaded:
+            assert tb.stall[busy] > 0, "the loaded channel never filled its share"
+            assert not any(r[1] == busy for r in tb.rmw), "the loaded channel's engine accepted"
+        assert tb.late[quiet] == 0
+    for name, a, b in zip(("updates", "toggles", "clears"), runs[0], runs[1]):
+        assert a, f"no {name} of channel {quiet}"
+        assert a == b, (f"channel {quiet} {name} differ with channel {busy} backlogged: "
+                        f"{len(a)} and {len(b)}, first difference "
+                        f"{next((x, y) for x, y in zip(a, b) if x != y) if len(a) == len(b) else '-'}")
+    dut._log.info(f"channel {quiet}: {len(runs[0][0])} updates, {len(runs[0][1])} toggles and "
+                  f"{len(runs[0][2])} clears at identical cycles with channel {busy} backlogged")
 
 
 @cocotb.test()
-async def test_tog_lend_order(dut):
-    """4x100G with channel 0 idle and channels 1 to 3 backlogged in toggle bank
-    0: the idle owner's turns are lent round robin over the channels with
-    work, in ring order and in equal shares, and the owners keep their turns."""
-    assert NUM_CH == 4, "needs three channels"
-    tb = await setup(dut, map_code=3)
-    chans = [1, 2, 3]
-    release = await backlog_bank0(tb, chans)
-    check_lent(check_order(tb, 3, chans, release), chans)
+async def test_isolation_200g(dut):
+    """2x200G: channel 0's backlog at its maximum leaves channel 1's landing
+    times unchanged, cycle for cycle."""
+    assert NUM_CH == 4
+    await isolation_case(dut, 1, quiet=1, busy=0)
 
 
 @cocotb.test()
-async def test_tog_lend_order_200g(dut):
-    """1x200G+2x100G with channel 1 idle: its turns are lent alternately to
-    channels 0 and 2."""
-    assert NUM_CH == 4, "needs three channels"
-    tb = await setup(dut, map_code=2)
-    chans = [0, 2]
-    release = await backlog_bank0(tb, chans)
-    check_lent(check_order(tb, 2, chans, release), chans)
+async def test_isolation_4x100g(dut):
+    """4x100G: channel 2's backlog at its maximum leaves channel 1's landing
+    times unchanged, cycle for cycle."""
+    assert NUM_CH == 4
+    await isolation_case(dut, 3, quiet=1, busy=2)
+
+
+async def order_case(tb, chans):
+    """Three records per channel with many update keys in syndrome bank 0.
+    Each channel's port of bank 0 must apply them in the order the merge
+    writes them, one a cycle while any is queued."""
+    rng = random.Random(31)
+    exp = {c: [] for c in chans}
+    for k in range(3):
+        for ch in chans:
+            # three column and three row keys in bank 0 on lanes other than
+            # 0, so that every merge turn writes two keys there
+            slot = slot_sub(tb.arr[ch], 2)
+            lanes = {}
+            cols = rng.sample(range(11), 3)
+            rows = rng.sample(range(10), 3)
+            for j in range(3):
+                lanes[1 + j] = Lane(rng.randrange(10), pos=[LANES * cols[j]])
+                lanes[4 + j] = Lane(rng.randrange(10), pos=[ROW_BITS + LANES * rows[j]])
+            res = Result(Iss(ch, slot, 2, 0, 0, tb.arr[ch]), lanes)
+            exp[ch] += bank_key_order(res, 0)
+            tb.submit(res)
+    await tb.drain()
+    tb.check_scoreboard()
+    for ch in chans:
+        got = [(u[0], (u[2], u[3])) for u in tb.upd if u[1] == ch and u[3] % LANES == 0]
+        assert [k for (_, k) in got] == exp[ch], f"channel {ch} bank 0 order {got} expected {exp[ch]}"
+        cyc = [t for (t, _) in got]
+        assert cyc == list(range(cyc[0], cyc[0] + len(cyc))), \
+            f"channel {ch} bank 0 applied at {cyc}, not one a cycle"
+        tb.dut._log.info(f"channel {ch}: {len(cyc)} updates of bank 0 in order, one a cycle")
+
+
+@cocotb.test()
+async def test_upd_order(dut):
+    """1x400G: the update port of syndrome bank 0 serves its queue in order,
+    one update a cycle while work is queued."""
+    tb = await setup(dut, map_code=0)
+    await order_case(tb, [0])
+
+
+@cocotb.test()
+async def test_upd_order_200g(dut):
+    """2x200G: each channel's update port of syndrome bank 0 serves its own
+    queue in order, one a cycle, with both channels loaded."""
+    assert NUM_CH == 4
+    tb = await setup(dut, map_code=1)
+    await order_case(tb, [0, 1])
 
 
 # -----------------------------------------------------------------------------
@@ -850,6 +1052,7 @@ def run_groups(select):
         rtl / "asb_flip_syn_bank.sv",
         rtl / "asb_flip_tog_bank.sv",
         rtl / "asb_flip_merge.sv",
+        rtl / "asb_flip_adm.sv",
         rtl / "asb_flip.sv",
     ]
     cover = ["--coverage-line", "--coverage-user"] if os.environ.get("ASB_COVERAGE") == "1" else []
@@ -869,19 +1072,19 @@ def run_groups(select):
             timescale=("1ns", "1ps"),
             waves=False,
         )
-        # the stall and service order tests need more than one channel
-        main = ["test_random_ops", "test_row_burst", "test_ready_stall", "test_epoch_discard",
+        # the stall, port and isolation tests need more than one channel
+        multi = ["test_ready_stall", "test_port_channels", "test_isolation_200g",
+                 "test_isolation_4x100g", "test_upd_order_200g"]
+        main = ["test_random_ops", "test_row_burst", "test_epoch_discard",
                 "test_busy_pend_timing", "test_sizing_drain", "test_sizing_drain_rmw",
-                "test_tog_calendar_order", "test_tog_lend_order", "test_tog_lend_order_200g"]
-        if num_ch == 1:
-            for name in ("test_ready_stall", "test_tog_calendar_order", "test_tog_lend_order",
-                         "test_tog_lend_order_200g"):
-                main.remove(name)
+                "test_sizing_drain_bound", "test_upd_order"]
+        if num_ch > 1:
+            main += multi
         groups = (
             ("main", main, []),
             ("gen", ["test_generation_discard"], ["+asb_flip_stale_ok"]),
-            ("drain", ["test_drain_bound"], []),
-            ("worst", ["test_drain_worst"], []),
+            ("drain", ["test_drain_bound", "test_drain_worst"], []),
+            ("nolate", ["test_random_no_late"], []),
         )
         for name, tests, plus in (g for g in groups if g[0] in select):
             xml = build_dir / f"results_{name}.xml"
@@ -919,15 +1122,14 @@ def test_flip():
     assert not failures, "; ".join(failures)
 
 
-# A failing test stays in the suite; this one is on the known-issues list.
-@pytest.mark.xfail(reason="known issue: tail drain bound not met at weight 4", strict=False)
-def test_flip_drain_bound():
+def test_flip_drain():
     failures = run_groups(("drain",))
     assert not failures, "; ".join(failures)
 
 
 # A failing test stays in the suite; this one is on the known-issues list.
-@pytest.mark.xfail(reason="known issue: worst-case tail drain exceeds the block time", strict=False)
-def test_flip_drain_worst():
-    failures = run_groups(("worst",))
+@pytest.mark.xfail(reason="known issue: late rejections under back-to-back load at weight 1",
+                   strict=False)
+def test_flip_no_late():
+    failures = run_groups(("nolate",))
     assert not failures, "; ".join(failures)
