@@ -22,13 +22,15 @@ module asb_flip_fv
   input  logic [BANKS-1:0]                       i_res_reject,
   input  logic [BANKS-1:0][1:0]                  i_res_nerr,
   input  logic [BANKS-1:0][BCH_T-1:0][POS_W-1:0] i_res_pos,
-  input  logic [BANKS-1:0]                       i_tog_ready
+  input  logic [1:0][BANKS-1:0]                  i_tog_ready,
+  input  logic [1:0][7:0]                        i_evt_ticks
 );
 
   localparam int NUM_CH     = 2;
   localparam int POOL_LAT   = 6;                         // issue to result
   localparam int EPOCH_GAP  = 16;                        // cycles between epoch steps, at least
-  localparam int BUSY_LIMIT = POOL_LAT + 1;
+  localparam int ADM_LAT    = 3;                         // result to clear
+  localparam int BUSY_LIMIT = POOL_LAT + ADM_LAT;
 
   // ---------------------------------------------------------------------------
   // Reset and environment: issues stamped with the channel's epoch, results
@@ -76,23 +78,23 @@ module asb_flip_fv
   ch_t                                    clr_ch;
   logic [SLOT_W-1:0]                      clr_slot;
   logic [BANKS-1:0][CW_HI_W-1:0]          clr_hi;
-  logic [BANKS-1:0]                       upd_valid;
-  ch_t  [BANKS-1:0]                       upd_ch;
-  logic [BANKS-1:0][SLOT_W-1:0]           upd_slot;
-  logic [BANKS-1:0][CW_HI_W-1:0]          upd_hi;
-  logic [BANKS-1:0][SYN_W-1:0]            upd_val;
-  logic [BANKS-1:0]                       tog_valid;
-  ch_t  [BANKS-1:0]                       tog_ch;
-  logic [BANKS-1:0][SLOT_W-1:0]           tog_slot;
-  logic [BANKS-1:0][CW_HI_W-1:0]          tog_hi;
-  logic [BANKS-1:0][ROW_BITS-1:0]         tog_mask;
-  logic [NUM_CH-1:0][WIN_SLOTS-1:0]       busy;
-  logic [NUM_CH-1:0][WIN_SLOTS-1:0]       pend;
-  logic [NUM_CH-1:0]                      share_ok;
-  logic [NUM_CH-1:0]                      stall;
-  logic [NUM_CH-1:0][5:0]                 stale;
-  logic [NUM_CH-1:0][5:0]                 tail_reject;
-  logic [NUM_CH-1:0][5:0]                 dec_fail;
+  logic [NUM_CH-1:0][BANKS-1:0]                 upd_valid;
+  logic [NUM_CH-1:0][BANKS-1:0][SLOT_W-1:0]     upd_slot;
+  logic [NUM_CH-1:0][BANKS-1:0][CW_HI_W-1:0]    upd_hi;
+  logic [NUM_CH-1:0][BANKS-1:0][SYN_W-1:0]      upd_val;
+  logic [NUM_CH-1:0][BANKS-1:0]                 tog_valid;
+  logic [NUM_CH-1:0][BANKS-1:0][SLOT_W-1:0]     tog_slot;
+  logic [NUM_CH-1:0][BANKS-1:0][CW_HI_W-1:0]    tog_hi;
+  logic [NUM_CH-1:0][BANKS-1:0][ROW_BITS-1:0]   tog_mask;
+  logic [NUM_CH-1:0][WIN_SLOTS-1:0]             busy;
+  logic [NUM_CH-1:0][WIN_SLOTS-1:0]             pend;
+  logic [NUM_CH-1:0]                            share_ok;
+  logic [NUM_CH-1:0]                            idle;
+  logic [NUM_CH-1:0]                            stall;
+  logic [NUM_CH-1:0][5:0]                       stale;
+  logic [NUM_CH-1:0][5:0]                       tail_reject;
+  logic [NUM_CH-1:0][5:0]                       late_reject;
+  logic [NUM_CH-1:0][5:0]                       dec_fail;
 
   asb_flip #(
     .NUM_CH (NUM_CH)
@@ -103,6 +105,7 @@ module asb_flip_fv
     .i_epoch          (i_epoch),
     .i_arr_blk        (i_arr_blk),
     .i_sf_cnt         (i_sf_cnt),
+    .i_evt_ticks      (i_evt_ticks),
     .i_iss_valid      (i_iss_valid),
     .i_iss            (i_iss),
     .i_res_valid      (pipe_v_r[POOL_LAT-1]),
@@ -119,22 +122,22 @@ module asb_flip_fv
     .o_clr_slot       (clr_slot),
     .o_clr_hi         (clr_hi),
     .o_upd_valid      (upd_valid),
-    .o_upd_ch         (upd_ch),
     .o_upd_slot       (upd_slot),
     .o_upd_hi         (upd_hi),
     .o_upd_val        (upd_val),
     .o_tog_valid      (tog_valid),
     .i_tog_ready      (i_tog_ready),
-    .o_tog_ch         (tog_ch),
     .o_tog_slot       (tog_slot),
     .o_tog_hi         (tog_hi),
     .o_tog_mask       (tog_mask),
     .o_busy           (busy),
     .o_pend           (pend),
     .o_share_ok       (share_ok),
+    .o_idle           (idle),
     .o_stall          (stall),
     .o_stale          (stale),
     .o_tail_reject    (tail_reject),
+    .o_late_reject    (late_reject),
     .o_dec_fail       (dec_fail)
   );
 
@@ -152,7 +155,11 @@ module asb_flip_fv
       for (int s = 0; s < WIN_SLOTS; s++) begin
         logic [BUSY_W-1:0] flight;
         flight = BUSY_W'(u_dut.cnt_valid_r && (u_dut.cnt_ch_r == 1'(c))
-                         && (u_dut.cnt_slot_r == SLOT_W'(s)) && (u_dut.cnt_epoch_r == epoch_r[c]));
+                         && (u_dut.cnt_slot_r == SLOT_W'(s)) && (u_dut.cnt_epoch_r == epoch_r[c]))
+                 + BUSY_W'(u_dut.a_cnt_r && (u_dut.a_rec_r.iss.ch == ch_t'(c))
+                           && (u_dut.a_rec_r.iss.slot == SLOT_W'(s)) && (u_dut.a_rec_r.iss.epoch == epoch_r[c]))
+                 + BUSY_W'(u_dut.d_cnt_r && (u_dut.d_rec_r.iss.ch == ch_t'(c))
+                           && (u_dut.d_rec_r.iss.slot == SLOT_W'(s)) && (u_dut.d_rec_r.iss.epoch == epoch_r[c]));
         for (int k = 0; k < POOL_LAT; k++) begin
           flight += BUSY_W'(pipe_v_r[k] && (pipe_r[k].ch == ch_t'(c)) && (pipe_r[k].slot == SLOT_W'(s))
                             && (pipe_r[k].epoch == epoch_r[c]));

@@ -27,7 +27,6 @@ module asb_flip_syn_fv
   logic init_r = 1'b1;
   logic rst_n;
   map_e map_r;
-  logic [1:0] cal_r;
 
   always_ff @(posedge i_clk) begin
     init_r <= 1'b0;
@@ -35,11 +34,6 @@ module asb_flip_syn_fv
   end
 
   assign rst_n = !init_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!rst_n) cal_r <= '0;
-    else        cal_r <= cal_r + 1'b1;
-  end
 
   logic [NUM_CH-1:0][1:0] room;
   ch_t                    wr_ch_r;
@@ -65,22 +59,26 @@ module asb_flip_syn_fv
     if (i_rsv == 2'd1) assume (room[i_rsv_ch][0]);
     if (i_rsv == 2'd2) assume (room[i_rsv_ch][1]);
     for (int c = 0; c < NUM_CH; c++) assume (i_arr_blk[c] < SLOT_W'(WIN_SLOTS));
-    // each value carries its own stamp, so that the output can be checked
-    for (int p = 0; p < WR_PORTS; p++) assume (i_wr_ent[p].val[STAMP_W-1:0] == i_wr_ent[p].stamp);
+    // each value carries its own stamp and its channel, so that the output
+    // can be checked
+    for (int p = 0; p < WR_PORTS; p++) begin
+      assume (i_wr_ent[p].val[STAMP_W-1:0] == i_wr_ent[p].stamp);
+      assume (i_wr_ent[p].val[STAMP_W] == wr_ch_r[0]);
+    end
   end
 
   // ---------------------------------------------------------------------------
   // Unit
   // ---------------------------------------------------------------------------
-  logic                    upd_valid;
-  ch_t                     upd_ch;
-  logic [SLOT_W-1:0]       upd_slot;
-  logic [CW_HI_W-1:0]      upd_hi;
-  logic [SYN_W-1:0]        upd_val;
-  logic                    dec_valid;
-  ch_t                     dec_ch;
-  logic [SLOT_W-1:0]       dec_slot;
-  logic [NUM_CH-1:0][1:0]  stale;
+  logic [NUM_CH-1:0]                upd_valid;
+  logic [NUM_CH-1:0][SLOT_W-1:0]    upd_slot;
+  logic [NUM_CH-1:0][CW_HI_W-1:0]   upd_hi;
+  logic [NUM_CH-1:0][SYN_W-1:0]     upd_val;
+  logic [NUM_CH-1:0]                pop;
+  logic [NUM_CH-1:0]                dec_valid;
+  logic [NUM_CH-1:0][SLOT_W-1:0]    dec_slot;
+  logic [NUM_CH-1:0][1:0]           stale;
+  logic [NUM_CH-1:0]                busy;
 
   asb_flip_syn_bank #(
     .NUM_CH (NUM_CH)
@@ -88,10 +86,10 @@ module asb_flip_syn_fv
     .i_clk       (i_clk),
     .i_rst_n     (rst_n),
     .i_map       (i_map),
-    .i_cal       (cal_r),
     .i_epoch     (i_epoch),
     .i_sf_cnt    (i_sf_cnt),
     .i_arr_blk   (i_arr_blk),
+    .i_flush     ('0),
     .i_rsv_ch    (i_rsv_ch),
     .i_rsv       (i_rsv),
     .o_room      (room),
@@ -99,14 +97,14 @@ module asb_flip_syn_fv
     .i_wr        (wr),
     .i_wr_ent    (i_wr_ent),
     .o_upd_valid (upd_valid),
-    .o_upd_ch    (upd_ch),
     .o_upd_slot  (upd_slot),
     .o_upd_hi    (upd_hi),
     .o_upd_val   (upd_val),
+    .o_pop       (pop),
     .o_dec_valid (dec_valid),
-    .o_dec_ch    (dec_ch),
     .o_dec_slot  (dec_slot),
-    .o_stale     (stale)
+    .o_stale     (stale),
+    .o_busy      (busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -128,7 +126,7 @@ module asb_flip_syn_fv
     end else begin
       for (int c = 0; c < NUM_CH; c++) begin
         in_r[c]  <= in_r[c] + ((wr_ch_r == ch_t'(c)) ? TOK_W'(wr[0]) + TOK_W'(wr[1]) : '0);
-        out_r[c] <= out_r[c] + TOK_W'(upd_valid && (upd_ch == ch_t'(c))) + TOK_W'(stale[c]);
+        out_r[c] <= out_r[c] + TOK_W'(upd_valid[c]) + TOK_W'(stale[c]);
         rsv_r[c] <= rsv_r[c] + ((i_rsv_ch == ch_t'(c)) ? TOK_W'(i_rsv) : '0);
       end
     end
@@ -140,7 +138,7 @@ module asb_flip_syn_fv
     logic             idle;
 
     assign size       = QCNT_W'(part_size(map_r, c, NUM_CH, SQ_DEPTH));
-    assign held       = TOK_W'(u_dut.cnt_r[c]) + TOK_W'(u_dut.upd_r && (upd_ch == ch_t'(c))) + TOK_W'(stale[c]);
+    assign held       = TOK_W'(u_dut.cnt_r[c]) + TOK_W'(u_dut.upd_r[c]) + TOK_W'(stale[c]);
     assign balance[c] = (in_r[c] == out_r[c] + held);
     assign fits[c]    = (u_dut.cnt_r[c] <= size) && (u_dut.used_r[c] <= size);
 
@@ -149,14 +147,21 @@ module asb_flip_syn_fv
     assign own_room[c] = !idle || (room[c] == {size >= QCNT_W'(2), size >= QCNT_W'(1)});
   end
 
-  // an applied update carries a stamp of the current epoch and an unrecycled slot
-  stamp_t upd_stamp;
-  logic   upd_live;
+  // an applied update carries a stamp of the current epoch and an unrecycled
+  // slot, and comes out of its own channel's port
+  logic [NUM_CH-1:0] upd_live;
+  logic [NUM_CH-1:0] upd_own;
 
-  assign upd_stamp = stamp_t'(upd_val[STAMP_W-1:0]);
-  assign upd_live  = (upd_stamp.epoch == i_epoch[upd_ch[0]])
-                     && !gen_stale(upd_stamp.sf_cnt, upd_stamp.arr_blk, upd_slot,
-                                   i_sf_cnt[upd_ch[0]], i_arr_blk[upd_ch[0]]);
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      stamp_t st;
+      st          = stamp_t'(upd_val[c][STAMP_W-1:0]);
+      upd_live[c] = !upd_valid[c]
+                    || ((st.epoch == i_epoch[c])
+                        && !gen_stale(st.sf_cnt, st.arr_blk, upd_slot[c], i_sf_cnt[c], i_arr_blk[c]));
+      upd_own[c]  = !upd_valid[c] || (upd_val[c][STAMP_W] == 1'(c));
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Proof properties, one expression each
@@ -167,7 +172,8 @@ module asb_flip_syn_fv
   f_fits_1   : assert property (@(posedge i_clk) !rst_n || fits[1]);
   f_room_0   : assert property (@(posedge i_clk) !rst_n || own_room[0]);
   f_room_1   : assert property (@(posedge i_clk) !rst_n || own_room[1]);
-  f_live     : assert property (@(posedge i_clk) !rst_n || !upd_valid || upd_live);
+  f_live     : assert property (@(posedge i_clk) !rst_n || (upd_live == '1));
+  f_own      : assert property (@(posedge i_clk) !rst_n || (upd_own == '1));
 
   // ---------------------------------------------------------------------------
   // Concurrent forms for simulation
@@ -178,7 +184,8 @@ module asb_flip_syn_fv
     a_fits   : assert property (@(posedge i_clk) disable iff (!rst_n) fits[c]);
     a_room   : assert property (@(posedge i_clk) disable iff (!rst_n) own_room[c]);
   end
-  a_live : assert property (@(posedge i_clk) disable iff (!rst_n) upd_valid |-> upd_live);
+  a_live : assert property (@(posedge i_clk) disable iff (!rst_n) upd_live == '1);
+  a_own  : assert property (@(posedge i_clk) disable iff (!rst_n) upd_own == '1);
 `endif
 
 endmodule

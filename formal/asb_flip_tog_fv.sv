@@ -15,7 +15,7 @@ module asb_flip_tog_fv
   input  logic [1:0]                    i_rsv,
   input  tog_ent_t [WR_PORTS-1:0]       i_wr_ent,
   input  logic [CV_DEPTH-1:0][POOL_LANES-1:0][CW_HI_W-1:0] i_cv,
-  input  logic                          i_tog_ready
+  input  logic [1:0]                    i_tog_ready
 );
 
   localparam int NUM_CH = 2;
@@ -64,14 +64,15 @@ module asb_flip_tog_fv
   // ---------------------------------------------------------------------------
   // Unit
   // ---------------------------------------------------------------------------
-  logic                    cv_pop;
-  logic [CV_W-1:0]         cv_pop_idx;
-  logic                    tog_valid;
-  ch_t                     tog_ch;
-  logic [SLOT_W-1:0]       tog_slot;
-  logic [CW_HI_W-1:0]      tog_hi;
-  logic [ROW_BITS-1:0]     tog_mask;
-  logic [NUM_CH-1:0][1:0]  stale;
+  logic [NUM_CH-1:0]                 cv_pop;
+  logic [NUM_CH-1:0][CV_W-1:0]       cv_pop_idx;
+  logic [NUM_CH-1:0]                 tog_valid;
+  logic [NUM_CH-1:0][SLOT_W-1:0]     tog_slot;
+  logic [NUM_CH-1:0][CW_HI_W-1:0]    tog_hi;
+  logic [NUM_CH-1:0][ROW_BITS-1:0]   tog_mask;
+  logic [NUM_CH-1:0]                 pop;
+  logic [NUM_CH-1:0][1:0]            stale;
+  logic [NUM_CH-1:0]                 busy;
 
   asb_flip_tog_bank #(
     .NUM_CH (NUM_CH)
@@ -82,6 +83,7 @@ module asb_flip_tog_fv
     .i_epoch      (i_epoch),
     .i_sf_cnt     (i_sf_cnt),
     .i_arr_blk    (i_arr_blk),
+    .i_flush      ('0),
     .i_rsv_ch     (i_rsv_ch),
     .i_rsv        (i_rsv),
     .o_room       (room),
@@ -93,11 +95,12 @@ module asb_flip_tog_fv
     .o_cv_pop_idx (cv_pop_idx),
     .o_tog_valid  (tog_valid),
     .i_tog_ready  (i_tog_ready),
-    .o_tog_ch     (tog_ch),
     .o_tog_slot   (tog_slot),
     .o_tog_hi     (tog_hi),
     .o_tog_mask   (tog_mask),
-    .o_stale      (stale)
+    .o_pop        (pop),
+    .o_stale      (stale),
+    .o_busy       (busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -119,7 +122,7 @@ module asb_flip_tog_fv
     end else begin
       for (int c = 0; c < NUM_CH; c++) begin
         in_r[c]  <= in_r[c] + ((wr_ch_r == ch_t'(c)) ? TOK_W'(wr[0]) + TOK_W'(wr[1]) : '0);
-        out_r[c] <= out_r[c] + TOK_W'(tog_valid && i_tog_ready && (tog_ch == ch_t'(c))) + TOK_W'(stale[c]);
+        out_r[c] <= out_r[c] + TOK_W'(tog_valid[c] && i_tog_ready[c]) + TOK_W'(stale[c]);
         rsv_r[c] <= rsv_r[c] + ((i_rsv_ch == ch_t'(c)) ? TOK_W'(i_rsv) : '0);
       end
     end
@@ -131,7 +134,7 @@ module asb_flip_tog_fv
     logic             idle;
 
     assign size       = QCNT_W'(part_size(map_r, c, NUM_CH, TQ_DEPTH));
-    assign held       = TOK_W'(u_dut.cnt_r[c]) + TOK_W'(u_dut.req_r && (tog_ch == ch_t'(c))) + TOK_W'(stale[c]);
+    assign held       = TOK_W'(u_dut.cnt_r[c]) + TOK_W'(u_dut.req_r[c]) + TOK_W'(stale[c]);
     assign balance[c] = (in_r[c] == out_r[c] + held);
     assign fits[c]    = (u_dut.cnt_r[c] <= size) && (u_dut.used_r[c] <= size);
 
@@ -140,15 +143,19 @@ module asb_flip_tog_fv
     assign own_room[c] = !idle || (room[c] == {size >= QCNT_W'(2), size >= QCNT_W'(1)});
   end
 
-  // a request on the port carries a stamp of the current epoch and an
-  // unrecycled slot
-  stamp_t req_stamp;
-  logic   req_live;
+  // a request on a channel's port carries a stamp of that channel's current
+  // epoch and an unrecycled slot
+  logic [NUM_CH-1:0] req_live;
 
-  assign req_stamp = u_dut.req_stamp_r;
-  assign req_live  = (req_stamp.epoch == i_epoch[tog_ch[0]])
-                     && !gen_stale(req_stamp.sf_cnt, req_stamp.arr_blk, tog_slot,
-                                   i_sf_cnt[tog_ch[0]], i_arr_blk[tog_ch[0]]);
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      stamp_t st;
+      st          = u_dut.req_stamp_r[c];
+      req_live[c] = !tog_valid[c]
+                    || ((st.epoch == i_epoch[c])
+                        && !gen_stale(st.sf_cnt, st.arr_blk, tog_slot[c], i_sf_cnt[c], i_arr_blk[c]));
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Proof properties, one expression each
@@ -159,7 +166,7 @@ module asb_flip_tog_fv
   f_fits_1   : assert property (@(posedge i_clk) !rst_n || fits[1]);
   f_room_0   : assert property (@(posedge i_clk) !rst_n || own_room[0]);
   f_room_1   : assert property (@(posedge i_clk) !rst_n || own_room[1]);
-  f_live     : assert property (@(posedge i_clk) !rst_n || !tog_valid || req_live);
+  f_live     : assert property (@(posedge i_clk) !rst_n || (req_live == '1));
 
   // ---------------------------------------------------------------------------
   // Concurrent forms for simulation
@@ -170,7 +177,7 @@ module asb_flip_tog_fv
     a_fits   : assert property (@(posedge i_clk) disable iff (!rst_n) fits[c]);
     a_room   : assert property (@(posedge i_clk) disable iff (!rst_n) own_room[c]);
   end
-  a_live : assert property (@(posedge i_clk) disable iff (!rst_n) tog_valid |-> req_live);
+  a_live : assert property (@(posedge i_clk) disable iff (!rst_n) req_live == '1);
 `endif
 
 endmodule
