@@ -50,6 +50,7 @@ asb_tx_chan.sv
 asb_tx_enc.sv
 asb_tx_frm.sv
 asb_tx_grp.sv
+asb_tx_fill.sv
 asb_tx_ham.sv
 asb_tx_ingress.sv
 asb_tx_out.sv

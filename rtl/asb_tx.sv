@@ -85,6 +85,7 @@ module asb_tx
   logic [1:0]                         cal_r;
   logic [NUM_CH-1:0]                  fire_ch;
   logic [NUM_CH-1:0]                  can_fire;
+  logic [NUM_CH-1:0]                  live;
   logic [NUM_CH-1:0][INFO_BITS-1:0]   cyc;
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_ch
@@ -105,6 +106,7 @@ module asb_tx
       .i_cal_slot (cal_r),
       .i_fire     (fire_ch[c]),
       .o_can_fire (can_fire[c]),
+      .o_live     (live[c]),
       .o_cyc      (cyc[c]),
       .o_underrun (o_underrun[c])
     );
@@ -124,6 +126,7 @@ module asb_tx
   ch_t                  owner;
   logic                 owner_ok;
   logic                 owner_can;
+  logic                 owner_live;
   logic                 fire;
   logic [INFO_BITS-1:0] owner_cyc;
 
@@ -132,12 +135,14 @@ module asb_tx
   assign credit_ok = (32'(out_count) + 32'(p1_valid) + 32'(p2_valid)) < OUT_DEPTH;
 
   always_comb begin
-    owner_can = 1'b1;
-    owner_cyc = '0;
+    owner_can  = 1'b1;
+    owner_live = 1'b0;
+    owner_cyc  = '0;
     for (int c = 0; c < NUM_CH; c++) begin
       if (owner == CH_W'(c)) begin
-        owner_can = can_fire[c];
-        owner_cyc = cyc[c];
+        owner_can  = can_fire[c];
+        owner_live = live[c];
+        owner_cyc  = cyc[c];
       end
     end
   end
@@ -157,6 +162,20 @@ module asb_tx
   end
 
   // ---------------------------------------------------------------------------
+  // Fill
+  // ---------------------------------------------------------------------------
+  // A slot whose owner has no superframe under way carries the fill, so the
+  // line never holds the constant symbols of an all-zero cycle.
+  logic [INFO_BITS-1:0] fill_bits;
+
+  asb_tx_fill u_fill (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_step  (fire),
+    .o_bits  (fill_bits)
+  );
+
+  // ---------------------------------------------------------------------------
   // Hamming encoders and Gray mapper
   // ---------------------------------------------------------------------------
   logic [INFO_BITS-1:0] p1_info;
@@ -170,7 +189,7 @@ module asb_tx
   end
 
   always_ff @(posedge i_clk) begin
-    if (fire) p1_info <= owner_ok ? owner_cyc : '0;
+    if (fire) p1_info <= (owner_ok && owner_live) ? owner_cyc : fill_bits;
   end
 
   logic [LINE_BITS-1:0] line;

@@ -28,6 +28,7 @@ module asb_tx_chan
   input  logic [1:0]             i_cal_slot,
   input  logic                   i_fire,
   output logic                   o_can_fire,
+  output logic                   o_live,
   output logic [INFO_BITS-1:0]   o_cyc,
 
   output logic                   o_underrun
@@ -168,6 +169,7 @@ module asb_tx_chan
     .i_first_slot    (first_slot),
     .i_fire          (i_fire),
     .o_can_fire      (o_can_fire),
+    .o_live          (o_live),
     .o_cyc           (o_cyc)
   );
 

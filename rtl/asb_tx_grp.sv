@@ -26,6 +26,7 @@ module asb_tx_grp
   input  logic [1:0]                     i_first_slot,
   input  logic                           i_fire,
   output logic                           o_can_fire,
+  output logic                           o_live,
   output logic [INFO_BITS-1:0]           o_cyc
 );
 
@@ -104,6 +105,7 @@ module asb_tx_grp
   assign start      = (st_r == ST_WAIT) && (i_cal_slot == i_first_slot) && ready_r[0];
   assign live       = (st_r == ST_RUN) || start;
   assign fire_live  = i_fire && live;
+  assign o_live     = live;
   assign o_can_fire = !((st_r == ST_RUN) && (tick_r == 2'd0) && !ready_r[rd_r]);
 
   always_comb begin

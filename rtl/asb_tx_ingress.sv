@@ -46,6 +46,17 @@ module asb_tx_ingress
   logic dest_live;
   logic dest_room;
   logic take;
+  logic run_r;
+
+  // No beat is taken, not even to be dropped, until the cycle after the core
+  // reset ends, because the buffers behind the port are held in reset.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= 1'b0;
+    end else begin
+      run_r <= 1'b1;
+    end
+  end
 
   always_comb begin
     dest_live = 1'b0;
@@ -58,8 +69,8 @@ module asb_tx_ingress
     end
   end
 
-  assign o_tready = !dest_live || dest_room;
-  assign take     = i_tvalid && dest_live && dest_room;
+  assign o_tready = run_r && (!dest_live || dest_room);
+  assign take     = run_r && i_tvalid && dest_live && dest_room;
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) o_accept[c] = take && (i_tdest == CH_W'(c));
@@ -70,7 +81,7 @@ module asb_tx_ingress
       o_discard <= '0;
     end else begin
       for (int c = 0; c < NUM_CH; c++) begin
-        o_discard[c] <= i_tvalid && !dest_live && (i_tdest == CH_W'(c));
+        o_discard[c] <= run_r && i_tvalid && !dest_live && (i_tdest == CH_W'(c));
       end
     end
   end

@@ -98,6 +98,45 @@ package asb_tx_pkg;
   localparam logic [SF_ROW_W-1:0][ROW_INFO-1:0] SCR_BASIS = scr_basis();
 
   // ---------------------------------------------------------------------------
+  // Fill of the cycles a channel sends before its superframe: the scrambler
+  // generator from the state of row 4095, which no superframe uses, run on
+  // for 1,190 outputs a line cycle. Output k and the state after a cycle are
+  // parities of the state at the start of the cycle over these masks.
+  // ---------------------------------------------------------------------------
+  localparam logic [SCR_W-1:0] FILL_INIT = {SCR_INIT_HI, 12'hFFF, SCR_INIT_LO};
+
+  typedef logic [SCR_W-1:0][SCR_W-1:0] lfsr_masks_t;
+
+  function automatic lfsr_masks_t lfsr_unit();
+    for (int i = 0; i < SCR_W; i++) lfsr_unit[i] = SCR_W'(1) << i;
+  endfunction
+
+  function automatic logic [INFO_BITS-1:0][SCR_W-1:0] fill_out_masks();
+    lfsr_masks_t      s;
+    logic [SCR_W-1:0] b;
+    s = lfsr_unit();
+    for (int k = 0; k < INFO_BITS; k++) begin
+      b                 = s[30] ^ s[27];
+      fill_out_masks[k] = b;
+      s                 = {s[SCR_W-2:0], b};
+    end
+  endfunction
+
+  function automatic lfsr_masks_t fill_step_masks();
+    lfsr_masks_t      s;
+    logic [SCR_W-1:0] b;
+    s = lfsr_unit();
+    for (int k = 0; k < INFO_BITS; k++) begin
+      b = s[30] ^ s[27];
+      s = {s[SCR_W-2:0], b};
+    end
+    fill_step_masks = s;
+  endfunction
+
+  localparam logic [INFO_BITS-1:0][SCR_W-1:0] FILL_OUT  = fill_out_masks();
+  localparam lfsr_masks_t                     FILL_STEP = fill_step_masks();
+
+  // ---------------------------------------------------------------------------
   // Overhead row layout
   // ---------------------------------------------------------------------------
   localparam int OH_GROUP      = 30;                               // columns per marker bit

@@ -10,6 +10,7 @@ rtl/asb_tx_buf.sv
 rtl/asb_tx_rem.sv
 rtl/asb_tx_enc.sv
 rtl/asb_tx_frm.sv
+rtl/asb_tx_fill.sv
 rtl/asb_tx_grp.sv
 rtl/asb_tx_chan.sv
 rtl/asb_tx_ham.sv

@@ -33,6 +33,7 @@ RTL = [
     "asb_tx_enc.sv",
     "asb_tx_grp.sv",
     "asb_tx_chan.sv",
+    "asb_tx_fill.sv",
     "asb_tx_ham.sv",
     "asb_tx_out.sv",
     "asb_tx.sv",

@@ -22,8 +22,8 @@ START_BOUND = 80          # line cycles from activation to the first superframe
 START_WAIT = 255          # cycles a channel waits for its start level
 WORD_ROW_BITS = 17        # 16 information bits and one parity bit of each row
 # The descriptor repeats one symbol eight times. All other symbols carry
-# scrambled row bits, so eight more equal symbols would have a chance of about
-# 2^-64 at each place of the superframe.
+# scrambled row bits or fill, so eight more equal symbols would have a chance
+# of about 2^-64 at each place of the line.
 RUN_BOUND = 16
 
 
@@ -244,9 +244,11 @@ class TxEnv:
             for ch in range(4):
                 if not self.live(ch):
                     assert (space >> (4 * ch)) & 15 == 0, f"space shown for inactive channel {ch}"
+            # nothing is taken before the first cycle after the core reset
             if tv:
                 room = ((space >> (4 * dest)) & 15) > 0
-                assert tr == int(room or not self.live(dest)), "tready does not follow the space of TDEST"
+                assert tr == int(self.cycle > 0 and (room or not self.live(dest))), \
+                    "tready does not follow the space of TDEST"
                 if not tr:
                     self.stall_hol += 1
 
@@ -276,6 +278,12 @@ class TxEnv:
     def samples(self):
         return np.stack([tm.sym_from_int(v) for v in self.out])
 
+    def fill(self, n):
+        """Fill samples of line cycles 0 to n-1, from the model."""
+        if getattr(self, "_fill", None) is None or len(self._fill) < n:
+            self._fill = tm.fill_cycles(n + 1024)
+        return self._fill[:n]
+
     def channel_cycles(self, samples, ch, cal0=0):
         slots = tm.MAPS[self.map_code]
         idx = [n for n in range(len(samples)) if slots[(cal0 + n) % 4] == ch]
@@ -288,7 +296,9 @@ class TxEnv:
         """
         cyc_all, idx = self.channel_cycles(samples, ch)
         cyc_all = cyc_all[first_tick:]
-        nz = [t for t in range(len(cyc_all)) if not np.array_equal(cyc_all[t], tm.ZERO_CYCLE)]
+        # every cycle before the start is fill, so the start is the first other one
+        fill = self.fill(len(samples))[idx[first_tick:]]
+        nz = [t for t in range(len(cyc_all)) if not np.array_equal(cyc_all[t], fill[t])]
         assert nz, f"channel {ch} never started"
         start = nz[0]
         line_idx = idx[first_tick + start]
@@ -422,9 +432,10 @@ def longest_run(samples):
 
 @cocotb.test()
 async def idle_client_line(dut):
-    """1x400G with an idle client and with a client sending zero bytes: the
-    scrambled line has no long run of one symbol, and both lines match the
-    model and each other."""
+    """1x400G with an idle client and with a client sending zero bytes, from
+    the end of the core reset: the line, fill and superframes alike, has no
+    long run of one symbol, the fill and the superframes match the model, and
+    both lines from the superframe start match each other."""
     lines = {}
     for zero_data in (False, True):
         env = await init(dut, 0, seed=18, zero_data=zero_data)
@@ -438,12 +449,14 @@ async def idle_client_line(dut):
         framed = cyc[start:start + (len(cyc) - start) // 3 * 3]
         assert len(framed) >= tm.SF_TICKS, f"only {len(framed)} cycles after the superframe start"
         model, _ = tm.ChannelModel(0, 0).cycles(stream, plan)
-        run = longest_run(framed)
+        run = longest_run(s)
         name = "zero bytes" if zero_data else "idle"
-        dut._log.info(f"{name}: {len(framed)} cycles from the superframe start, longest run {run} symbols "
-                      f"(model {longest_run(model)}), {start} zero cycles before the start "
-                      f"(run {longest_run(cyc[:start + 1])} symbols), {env.underrun[0]} underrun pulses")
-        assert run <= RUN_BOUND, f"{name}: run of {run} equal symbols"
+        dut._log.info(f"{name}: {len(s)} line cycles from the reset, longest run {run} symbols; "
+                      f"{start} fill cycles before the superframe (run {longest_run(s[:start])}), "
+                      f"{len(framed)} framed cycles (run {longest_run(framed)}, model {longest_run(model)}), "
+                      f"{env.underrun[0]} underrun pulses")
+        assert env.first_valid is not None and len(s) >= start + tm.SF_TICKS
+        assert run <= RUN_BOUND, f"{name}: run of {run} equal symbols from the reset"
         # rows zero filled before the first client byte pulse no underrun
         assert env.underrun[0] == 0
         if zero_data:
@@ -577,14 +590,14 @@ async def reset_runs(dut, map_code, ch, seed, reset_at=900):
         assert b.underrun[c] == 0
 
     # before the reset the channel matches the run without it, then it sends
-    # zero-information cycles until its new superframe
+    # fill until its new superframe
     ca, _ = a.channel_cycles(sa[:n], ch)
     cb, idx = b.channel_cycles(sb, ch)
     k = max(t for t, i in enumerate(idx) if b.out_cycle[i] <= pend - 8)
     assert np.array_equal(ca[:k], cb[:k]), "channel differs before its reset"
     first = max(t for t, i in enumerate(idx) if b.out_cycle[i] <= pend + 16)
     _, start, plan, zero_rows = b.check_channel(sb, ch, stream=b.segments[ch][-1], first_tick=first)
-    assert (cb[first:first + start] == 96).all()
+    assert np.array_equal(cb[first:first + start], b.fill(len(sb))[idx[first:first + start]])
     assert b.out_cycle[idx[first + start]] > rel
     assert plan[0] and zero_rows == 0 and b.underrun[ch] == 0
 

@@ -5,7 +5,8 @@
 
 Everything here follows the Assabet-FEC Specification (sections 2, 3, 6 and
 7): framing, scrambling, staircase encoding by polynomial long division, the
-row group interleaver, the extended Hamming code and the Gray mapper. The
+row group interleaver, the extended Hamming code, the Gray mapper and the
+fill of slots without a superframe. The
 decoder functions take the line apart again for the structural checks.
 """
 
@@ -248,7 +249,31 @@ def demap(samples):
     return np.stack([b0, b1], axis=-1).reshape(-1, LINE_BITS), valid
 
 
-ZERO_CYCLE = np.full((SYMS, 4), 96, dtype=np.int8)
+# -----------------------------------------------------------------------------
+# Fill of the slots of a channel without a superframe
+# -----------------------------------------------------------------------------
+INFO_BITS = HAM_WORDS * HAM_K
+FILL_INIT = (0x55 << 24) | (0xFFF << 12) | 0xA5C
+
+
+def fill_bits(n):
+    """Fill information (n, 1190) of line cycles 0 to n-1 counted from the
+    core reset: the scrambler generator from FILL_INIT, 1,190 outputs a
+    cycle. With u[0] = s[30] down to u[30] = s[0], output k is u[31 + k] and
+    u[m + 31] = u[m] ^ u[m + 3]."""
+    total = n * INFO_BITS
+    u = np.zeros(total + 31 + 28, dtype=np.uint8)
+    for i in range(31):
+        u[30 - i] = (FILL_INIT >> i) & 1
+    for a in range(0, total, 28):
+        u[31 + a:59 + a] = u[a:a + 28] ^ u[a + 3:a + 31]
+    return u[31:31 + total].reshape(n, INFO_BITS)
+
+
+def fill_cycles(n):
+    """Samples (n, 160, 4) of fill in line cycles 0 to n-1."""
+    words = fill_bits(n).reshape(n, HAM_WORDS, HAM_K)
+    return map_bits(ham_encode(words).reshape(n, LINE_BITS))
 
 
 def sym_from_int(value):
