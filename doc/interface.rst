@@ -58,7 +58,8 @@ registers.
    ``o_rx_tdest``        out    2       channel
    ``o_rx_tuser``        out    1       block uncorrectable, set on every beat of its packet
    ``i_tx_tvalid``       in     1       transmit stream valid
-   ``o_tx_tready``       out    1       space for the channel named by ``i_tx_tdest``
+   ``o_tx_tready``       out    1       space for the channel named by ``i_tx_tdest``; low
+                                        during a core reset and in the cycle after it
    ``i_tx_tdata``        in     1280    client data
    ``i_tx_tkeep``        in     160     null bytes allowed anywhere
    ``i_tx_tlast``        in     1       ignored
@@ -97,7 +98,8 @@ not listed ends with PSLVERR.
                                    [10:8] number of channels, [21:16] pool lanes
    0x008     MAP             RW    [1:0] channel map, reset 0
    0x00C     STATUS          RO    [3:0] lock per channel, [8] map write refused
-                                   (sticky, cleared through MAP_CLR)
+                                   (sticky, cleared through MAP_CLR), [9] map write
+                                   not held off by the flip path (``!i_map_busy``)
    0x010     RX_RST          RW    [3:0] receive soft reset per channel, reset 0
    0x014     TX_RST          RW    [3:0] transmit soft reset per channel, reset 0
    0x018     SCALE           RW    [7:0] scale X, [15:8] scale Y, reset 0x2020
@@ -111,6 +113,19 @@ not listed ends with PSLVERR.
    0x200     histograms      RO    channel ``ch``, bin ``b`` at ``0x200 + 0x40 ch + 4 b``
    ========  ==============  ====  ======================================================
 
+A MAP write with byte 0 strobed is accepted only while every channel of the
+build has its RX_RST and TX_RST bits set, no closing beat is pending and the
+flip path is idle, all judged in the core cycle in which the write is
+applied. A refused write has no effect, sets STATUS[8] and ends with
+PSLVERR. A MAP write without byte 0 strobed has no effect and ends without
+error. Software changes the map as follows:
+
+1. Set every channel's bit in RX_RST and TX_RST.
+2. Read STATUS until bit 9 reads 1.
+3. Write MAP.
+4. If the write ends with PSLVERR, the flip path became busy again after
+   the read. Clear STATUS[8] through MAP_CLR and go back to step 2.
+
 The interrupt events of each channel are listed below. ``o_irq`` is high
 while any bit of INT_STATUS AND INT_ENABLE is set.
 
@@ -123,7 +138,7 @@ while any bit of INT_STATUS AND INT_ENABLE is set.
    1     lock acquired
    2     uncorrectable block delivered
    3     program abandoned at a block event
-   4     tail decode skipped by the deadline
+   4     record rejected by the landing deadline
    5     egress packet cut by overflow
    6     transmit underrun
    7     operation discarded as stale
@@ -149,7 +164,8 @@ below by offset.
    0x20    TAIL_REJECT         decodes rejected by the snapshot rule
    0x24    DEC_FAIL            decodes the component decoder failed
    0x28    ABANDON             programs abandoned at a block event
-   0x2C    TAIL_SKIP           tail decodes refused by the deadline
+   0x2C    LATE_REJECT         codewords rejected because an operation could not land
+                               before its deadline
    0x30    FLIP_STALL          cycles in which the flip-path share was full
    0x34    EGR_DROP            packets cut by egress overflow
    0x38    TX_UNDERRUN         transmit cycles in which rows were zero-filled
@@ -158,10 +174,54 @@ below by offset.
 
 Histogram bin ``b`` (0 to 15) of a channel counts the block times in which
 the channel used ``16 b`` to ``16 b + 15`` pool cycles; bin 15 also counts
-every larger figure. Histograms are captured by SNAPSHOT as well. Without
-``HIST_EN`` their addresses end with PSLVERR.
+every larger figure. Histograms are captured by SNAPSHOT as well. In a build
+without ``HIST_EN`` every address from 0x200 to 0x2FF is unmapped: a read
+or a write there ends with PSLVERR, a read returns zero and a write has no
+effect.
 
-5 Ordering rules
+5 Resets
+========
+
+The core reset (``i_rst_n``) and the APB reset (``i_presetn``) are
+independent, and either may be asserted alone at any time for one cycle of
+its own clock or more. The register crossing carries a reset indication in
+each direction and holds it until the other side has answered it, so a
+short reset is never missed by the other clock. No access is taken by logic
+that is in reset or whose side of the crossing has not yet reopened. The
+effect of each reset is listed below.
+
+.. table:: Resets
+
+   ===================  ============================================================================
+   Event                Effect
+   ===================  ============================================================================
+   Core reset alone     The datapath, the calendars, the registers and the counters return to their
+                        reset values. An access made during the reset ends with PSLVERR and no
+                        effect, and its access phase lasts at most 34 pclk cycles, the PREADY cycle
+                        included. An access in flight when the reset starts ends with PSLVERR and no
+                        effect, unless its answer had already reached the APB side, in which case
+                        it completes normally and the reset then clears what it wrote. The APB
+                        side keeps running.
+   APB reset alone      The APB slave returns to idle with PREADY low and the access in flight is
+                        abandoned. Its request is applied once if the core saw it before it saw the
+                        reset, and otherwise not at all. The core keeps its registers and counters
+                        running.
+   Both resets          Each acts as it does alone, in either order and at any distance.
+   End of a reset       The crossing reopens within 10 core cycles plus 10 pclk cycles after
+                        either reset ends. An access set up meanwhile waits with PREADY low and
+                        then completes normally, so an access in the first pclk cycle after either
+                        reset ends completes whenever the core clock period is at most twice the
+                        pclk period.
+                        An access still waiting after 32 pclk cycles ends with PSLVERR and no
+                        effect.
+   ===================  ============================================================================
+
+The core reset is synchronous, so both the reset and the PSLVERR bound need
+a running core clock. While the core clock is stopped the crossing cannot
+answer: an access waits with PREADY low and does not complete until the
+core clock runs again or the APB reset is asserted.
+
+6 Ordering rules
 ================
 
 Where two requests meet on one address or resource, the outcome is given
@@ -176,14 +236,18 @@ below.
    interrupt event and W1C of its bit, same cycle   the bit stays set
    MAP write and a soft reset release               the write is checked against the resets in force in the
                                                     core cycle in which it is applied
-   MAP write while a closing beat is pending        refused, STATUS[8] set
+   MAP write while a closing beat is pending or     refused with PSLVERR and no effect, STATUS[8] set
+   the flip path is busy
    two flips on one bit                             both applied, in any order; the result is their XOR
    toggle read-modify-write and readout, one bank   readout first; a write never targets the block being read
    toggle read-modify-write and arrival clear       clear first; they never target the same block
    crossing update and own clear, one codeword      clear, then XOR; the issue rule keeps them apart
    lending and the owner, one pool cycle            the owner issues if it can
    APB access during core reset                     PSLVERR, no effect
-   APB reset during an access                       abandoned on the APB side; a request that has already
-                                                    crossed is applied once by the core after the reset
-   APB access while an earlier request is pending   PREADY waits until the core has answered it
+   core reset and the answer to an access           normal completion if the answer reached the APB side
+                                                    first, otherwise PSLVERR and no effect
+   APB reset during an access                       abandoned on the APB side; applied once if the core saw
+                                                    the request before the reset, otherwise not at all
+   APB access before the crossing has reopened      PREADY waits up to 32 pclk cycles for the crossing, then
+                                                    PSLVERR and no effect
    ===============================================  =========================================================

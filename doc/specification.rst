@@ -179,7 +179,8 @@ s[27]``, and ``s`` becomes ``{s[29:0], output}``. Output ``k`` (from 0) is
 XORed onto information column ``k``. Overhead columns are left clear. Every
 row therefore starts from a state that depends only on its place in the
 superframe, so an idle client or a client sending constant bytes still
-gives a random-looking line.
+gives a random-looking line. The same generator makes the transmit fill of
+section 6.1.
 
 3.6 Staircase code
 ------------------
@@ -510,28 +511,78 @@ or a map change, a channel starts at a superframe start with a zero
 previous block. The interleaver, the ten Hamming encoders and the Gray
 mapper produce 160 symbols per accepted cycle.
 
+6.1 Fill
+--------
+
+A line cycle whose calendar slot belongs to a channel with no superframe
+under way carries fill in place of a row group. This holds from the end of
+the core reset until the channel's first superframe starts, during a
+transmit soft reset and until the next superframe after it, and for a slot
+whose channel is not in the build. The fill keeps the line free of the
+constant symbols that an all-zero cycle would give.
+
+The fill comes from the scrambler generator of section 3.5, started at the
+end of the core reset from ``s = {7'h55, 12'hFFF, 12'hA5C}``, the state of
+row 4095, which no superframe uses. For every line cycle, fill or not, the
+generator makes 1,190 outputs. Transmit line cycles are counted from 0 at
+the end of the core reset, one for each accepted cycle, and in a fill cycle
+``n`` output ``1190 n + k`` of the generator (from 0) is word bit
+``k % 119`` of Hamming word ``k / 119``. The words are
+encoded and mapped like those of any other cycle, so every fill cycle is a
+valid line cycle. A soft reset or a map change does not restart the
+generator.
+
+With an idle client in 1x400G the first superframe starts 264 line cycles
+after the core reset (42,240 symbols), and fill covers them. The longest
+run of one symbol measured from the end of the core reset is given in the
+description of the transmit unit.
+
 7 Resets
 ========
+
+The core reset and the APB reset are synchronous and independent, and each
+may be asserted alone at any time. No port accepts a transfer while the
+logic behind it is in reset: the transmit client port takes no beat during
+a core reset or in the cycle it ends in, the line input ignores symbols
+during a core reset, and the APB port completes no access while the APB
+slave is in reset and ends every access with PSLVERR while the core is in
+reset. The register crossing carries a reset indication each way and holds
+it until the other side has answered, so a reset of one cycle is never
+missed by the other clock. Each event is listed below.
 
 .. table:: Reset behaviour
 
    ===========================  =================================================================
    Event                        Action
    ===========================  =================================================================
-   Core reset                   Datapath, calendars and registers return to their defaults.
-                                An APB access during it ends with PSLVERR and no effect.
-   APB reset alone              The access in flight is abandoned on the APB side. If its
-                                request has already crossed, the core applies it once after
-                                the reset. The core keeps running.
+   Core reset                   Datapath, calendars, registers and counters return to their
+                                reset values, and the transmit fill restarts. An APB access made
+                                during the reset ends with PSLVERR and no effect, and its access
+                                phase lasts at most 34 pclk cycles, the PREADY cycle included.
+                                An access in flight when the reset starts ends the same way,
+                                unless its answer had already reached the APB side. The APB
+                                slave keeps running.
+   APB reset alone              The APB slave goes idle and the access in flight is abandoned.
+                                Its request is applied once if the core saw it before it saw the
+                                reset, and otherwise not at all. The core keeps running.
+   End of either reset          The register crossing reopens within 10 core plus 10 pclk
+                                cycles, and an access that waits for it completes normally, so
+                                an access in the first pclk cycle after a reset completes. An
+                                access still waiting after 32 pclk cycles ends with PSLVERR.
+   Core clock stopped           The crossing cannot answer. An access waits with PREADY low and
+                                does not complete until the core clock runs again or the APB
+                                reset is asserted.
    Receive soft reset           The channel goes to HUNT and its epoch advances. Its open
                                 packet is closed at once by a closing beat (TLAST and TUSER
                                 set, TKEEP clear, zero data) and the rest of its block is
                                 discarded. Other channels are unaffected.
-   Transmit soft reset          The channel's buffer and framer clear. Its beats are discarded.
+   Transmit soft reset          The channel's buffer and framer clear. Its beats are discarded,
+                                and its slots carry fill until its next superframe.
    Loss of frame                The block in delivery finishes, the window is discarded and the
                                 channel restarts at its next lock.
    Map change                   Accepted only while every channel is in receive and transmit
-                                soft reset and no closing beat is pending; refused otherwise.
+                                soft reset, no closing beat is pending and the flip path is
+                                idle; refused with PSLVERR otherwise.
    ===========================  =================================================================
 
 8 Errors
@@ -548,15 +599,18 @@ mapper produce 160 symbols per accepted cycle.
    Loss of frame                                interrupt, restart at the next lock
    Decoder failure or tail rejection            codeword unchanged, counted
    Program not finished at a block event        rest abandoned, counted, interrupt
-   Tail decode past its deadline                skipped, counted, interrupt
+   Record that cannot land before its deadline  rejected, counted, interrupt
    Operation of an old epoch or recycled slot   discarded, counted, assertion
    Flip-path share full                         that channel stops issuing, others continue
    Block leaves with a nonzero syndrome         TUSER set, counted, interrupt
    Egress FIFO overflow                         rest of packet dropped, packet closed, counted
    Transmit underrun                            zero fill, counted, interrupt
    TDEST names an unused or reset channel       beat accepted, discarded, counted
-   Map write while a channel is active          refused, status bit
-   APB access to an unmapped address            PSLVERR
+   Map write while a channel is active, a       refused: no effect, STATUS[8], PSLVERR
+   closing beat is pending or the flip path
+   is busy
+   APB access to an unmapped address            PSLVERR, no effect
+   APB access during a core reset               PSLVERR, no effect (section 7)
    ===========================================  ===============================================
 
 9 Latency

@@ -27,7 +27,7 @@ sequencer, the Hamming encoders, the mapper and the output queue are shared.
                placement          channel    scrambler  column      a tail         |
                                                         remainders                 |
                                                                                    v
-   o_sym <-- output queue <-- Gray mapper <-- 10 Hamming encoders <-- line sequencer
+   o_sym <-- output queue <-- Gray mapper <-- 10 Hamming encoders <-- line sequencer <-- fill
                                                                     (calendar order)
 
 The per-channel parts are sized by the largest weight the channel can take in
@@ -84,7 +84,10 @@ below.
 -----------
 
 A beat is taken when its channel has room for a whole beat, or when it is
-to be dropped. A beat whose TDEST names a channel in transmit soft reset, a
+to be dropped. ``o_tready`` is low during a core reset and in the first
+cycle after it, so no beat is taken, not even to be dropped, while the
+buffers behind the port are held in reset. A beat presented in the first
+cycle after the reset is taken in the next one. A beat whose TDEST names a channel in transmit soft reset, a
 channel absent from the map or a channel beyond ``NUM_CH`` is taken,
 dropped, and counted by ``o_discard`` of that channel one cycle later (a
 channel beyond ``NUM_CH`` has no counter). The decision uses ``i_tx_rst`` of
@@ -171,9 +174,13 @@ The line sequencer builds line cycles in calendar order ahead of the output
 handshake, as far as the four-entry output queue allows. The calendar slot
 advances with every built cycle, which is the same as advancing on every
 accepted cycle because the queue keeps order. The owner of the slot sends
-its next cycle. A channel that has not started or is in soft reset sends a
-zero-information cycle in its slots: all information bits zero, so every
-Hamming word is zero and every sample is +96. Its slots are never skipped. After
+its next cycle. A channel that has not started or is in soft reset sends
+fill in its slots, and its slots are never skipped. The fill generator
+(``asb_tx_fill``) holds the 31-bit state of the scrambler generator and
+steps it by 1,190 outputs for every cycle built, fill or not, so the fill
+of a cycle depends only on its place in the line since the core reset. The
+1,190 outputs and the next state are parities of the state over masks
+built at elaboration (Specification, section 6.1). After
 the Hamming encoders the mapper keeps, per axis, the sign bit and the level
 bit, and the constant bits of the samples are tied.
 
@@ -190,7 +197,7 @@ fills the buffer before the first row is not underrun by the first burst.
 The framer then builds from superframe row 0 with a zero previous block,
 and the superframe starts at the channel's first slot
 (``ch_first_slot``, slot 0 in 1x400G) once its first row group is ready.
-Until then the channel's slots carry zero-information cycles. Rows zero
+Until then the channel's slots carry fill. Rows zero
 filled before the first client byte, which only happen after the 255-cycle
 wait, do not pulse ``o_underrun``.
 
@@ -243,14 +250,17 @@ single-400G build), and pytest reaches both builds through ``test_tx_4ch``
 and ``test_tx_1ch``. Only the ports of the testbench top are visible to
 cocotb, because full visibility slows the simulation by an order of magnitude. The reference model ``txmodel.py`` is written from the
 specification: it frames, scrambles, encodes the staircase by polynomial
-long division, interleaves, Hamming-encodes and maps. The client drives
+long division, interleaves, Hamming-encodes and maps, and it makes the
+fill of every line cycle. The client drives
 beats by ``o_space`` and checks that ``o_tready`` follows it.
 
-Each test decodes every channel of the captured line: symbols on the grid,
-every Hamming word valid, zero remainders for every staircase codeword of
-every complete block pair (the first block against the zero block), and the
-marker and descriptor in symbols 0 to 7 and 16 to 23 of every superframe
-start. It then recovers which rows carry client bytes and which are zero
+Each test decodes every channel of the captured line. The channel cycles
+before a channel's start must equal the model's fill of the same line
+cycles, and the start is the first cycle that differs. From there the test
+checks symbols on the grid, every Hamming word valid, zero remainders for
+every staircase codeword of every complete block pair (the first block
+against the zero block), and the marker and descriptor in symbols 0 to 7
+and 16 to 23 of every superframe start. It then recovers which rows carry client bytes and which are zero
 filled (any other row fails), rebuilds the channel with the model from the
 client bytes and that row plan, and compares every sample.
 
@@ -273,16 +283,23 @@ The tests are listed below with what they cover.
                                   discarded, channels 0, 1 and 3 equal to a run without the
                                   reset, a beat in the first cycle after the reset, new chain
    ``soft_reset_1x400g``          the same for the 400G channel, line never stops
-   ``idle_client_line``           idle and zero-byte client in 1x400G: lines equal, longest run
-                                  of one symbol at most 16 (8 measured)
+   ``idle_client_line``           idle and zero-byte client in 1x400G from the end of the core
+                                  reset: fill before the superframe equal to the model, lines
+                                  equal from the superframe start, longest run of one symbol
+                                  over the whole line at most 16 (8 measured, section 8)
    ``interleaver_spread``         17 bits of each word in each row of its group, RTL words
                                   against model rows
    =============================  ==============================================================
 
 The four-channel build passes all nine tests and the single-400G build the
-five that apply to it. On an 8-core machine the four-channel run takes
-about 50 s of simulation and the single-400G run about 10 s, and each build
-takes about a minute, more when the machine is shared.
+five that apply to it. On a shared 8-core machine the four-channel run took
+290 s and the single-400G run 76 s, each after a build of a few minutes.
+
+In ``idle_client_line`` the longest run of one symbol over the whole line
+from the end of the core reset is 8 symbols for both the idle and the
+zero-byte client (3,069 line cycles each), and it lies in the descriptor.
+The 264 fill cycles of the idle client before its first superframe have a
+longest run of 3 symbols.
 
 9 Known limitations
 ===================
