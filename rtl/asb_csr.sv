@@ -105,6 +105,7 @@ module asb_csr
     .i_ack       (core_ack_r),
     .i_link_rst  (link_rst_r),
     .i_link_echo (link_echo_r),
+    .i_link_up   (link_up_r),
     .i_rdata     (resp_rdata_r),
     .i_err       (resp_err_r)
   );

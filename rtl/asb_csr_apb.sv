@@ -32,6 +32,7 @@ module asb_csr_apb #(
   input  logic        i_ack,
   input  logic        i_link_rst,
   input  logic        i_link_echo,
+  input  logic        i_link_up,
   input  logic [31:0] i_rdata,
   input  logic        i_err
 );
@@ -50,15 +51,16 @@ module asb_csr_apb #(
   logic ack_s;
   logic core_rst_s;
   logic core_echo_s;
+  logic core_up_s;
 
   asb_sync #(
-    .WIDTH  (3),
+    .WIDTH  (4),
     .STAGES (2)
   ) u_sync (
     .i_clk   (i_pclk),
     .i_rst_n (i_presetn),
-    .i_d     ({i_ack, i_link_rst, i_link_echo}),
-    .o_q     ({ack_s, core_rst_s, core_echo_s})
+    .i_d     ({i_ack, i_link_rst, i_link_echo, i_link_up}),
+    .o_q     ({ack_s, core_rst_s, core_echo_s, core_up_s})
   );
 
   // ---------------------------------------------------------------------------
@@ -89,9 +91,11 @@ module asb_csr_apb #(
   assign o_link_rst  = link_rst_r;
   assign o_link_echo = link_echo_r;
 
-  // A request leaves one cycle after the echo of a core reset falls, so the
-  // core sees the echo fall no later than the toggle.
-  assign ready = link_up_r && !core_rst_s && !link_echo_r;
+  // Requests wait for the core link to be seen open, not only for its reset
+  // indication to fall. The indication can fall and rise again when a second
+  // core reset cuts the core's join step, and a request sent in that gap
+  // would then be withdrawn after the core had taken it.
+  assign ready = link_up_r && core_up_s && !core_rst_s;
 
   // ---------------------------------------------------------------------------
   // Access state
