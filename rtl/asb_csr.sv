@@ -156,15 +156,20 @@ module asb_csr
     end
   end
 
-  // The acknowledge rests at zero while the APB side is in reset, and the
-  // core takes requests again one cycle after it last saw that reset.
+  // While the link is not open the acknowledge follows the request toggle,
+  // so every request that arrives then is answered with an error and never
+  // applied. The core takes requests again one cycle after it last saw the
+  // APB side in reset.
   assign active  = link_up_r && !apb_rst_s && !link_echo_r;
   assign pending = (req_s != core_ack_r);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !active) begin
+    if (!i_rst_n) begin
       cs_r       <= CS_IDLE;
       core_ack_r <= 1'b0;
+    end else if (!active) begin
+      cs_r       <= CS_IDLE;
+      core_ack_r <= req_s;
     end else begin
       unique case (cs_r)
         CS_IDLE: begin
@@ -415,9 +420,10 @@ module asb_csr
 
   // The response is data, held from one answer to the next. A core reset
   // clears an acknowledge that may complete a pending request on the APB
-  // side, so that request is answered with an error.
+  // side, and a closed link answers pending requests, so both answers carry
+  // an error.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || !active) begin
       if (pending) begin
         resp_rdata_r <= 32'd0;
         resp_err_r   <= 1'b1;

@@ -131,9 +131,9 @@ module asb_csr_apb #(
         end
       end
       ST_REQ: begin
-        // A core reset drops the request. The answer is taken only when the
-        // toggles have agreed for two cycles, so an acknowledge cleared by a
-        // core reset one cycle ahead of its reset indication is not taken.
+        // A core reset ends the access at once. The answer is taken only when
+        // the toggles have agreed for two cycles, so an acknowledge cleared by
+        // a core reset one cycle ahead of its reset indication is not taken.
         if (core_rst_s) begin
           done_err  = 1'b1;
           state_nxt = ST_IDLE;
@@ -176,10 +176,12 @@ module asb_csr_apb #(
   // ---------------------------------------------------------------------------
   // Request toggle and payload
   // ---------------------------------------------------------------------------
-  // Both toggles rest at zero while either side is in reset. The payload is
-  // data, held from a start until the next one.
+  // A core reset never moves the toggle back, because a withdrawn request
+  // would read as a new one at a core that has already taken it. The core
+  // answers a request it cannot serve instead. The payload is data, held
+  // from a start until the next one.
   always_ff @(posedge i_pclk) begin
-    if (!i_presetn || core_rst_s) begin
+    if (!i_presetn) begin
       o_req <= 1'b0;
     end else if (start) begin
       o_req <= !o_req;
@@ -221,9 +223,9 @@ module asb_csr_apb #(
   endproperty
   a_one_request: assert property (p_one_request);
 
-  // the toggle moves only by a start or back to rest
+  // the toggle moves only by a start or an APB reset
   property p_toggle_source;
-    @(posedge i_pclk) $changed(o_req) |-> $past(i_presetn && start) || !o_req;
+    @(posedge i_pclk) $changed(o_req) |-> $past(i_presetn && start) || $past(!i_presetn);
   endproperty
   a_toggle_source: assert property (p_toggle_source);
 
