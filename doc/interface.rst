@@ -216,6 +216,10 @@ effect of each reset is listed below.
                         effect.
    ===================  ============================================================================
 
+When core resets follow one another before the crossing has reopened, an
+access that the last of them ends with PSLVERR can still be applied once
+after it. No access is ever applied twice.
+
 The core reset is synchronous, so both the reset and the PSLVERR bound need
 a running core clock. While the core clock is stopped the crossing cannot
 answer: an access waits with PREADY low and does not complete until the

@@ -561,7 +561,9 @@ missed by the other clock. Each event is listed below.
                                 phase lasts at most 34 pclk cycles, the PREADY cycle included.
                                 An access in flight when the reset starts ends the same way,
                                 unless its answer had already reached the APB side. The APB
-                                slave keeps running.
+                                slave keeps running. When core resets follow one another
+                                before the crossing has reopened, an access ended with PSLVERR
+                                by the last of them can still be applied once after it.
    APB reset alone              The APB slave goes idle and the access in flight is abandoned.
                                 Its request is applied once if the core saw it before it saw the
                                 reset, and otherwise not at all. The core keeps running.
