@@ -29,8 +29,9 @@ CNT_BASE, HIST_BASE = 0x100, 0x200
 
 STATUS_REFUSED, STATUS_READY = 0x100, 0x200
 
-# APB cycles from the setup phase to PREADY of an access during a core reset
-PSLVERR_BOUND = 36
+# APB cycles from the setup phase to PREADY of an access during a core reset:
+# the setup cycle and an access phase of at most 34 cycles
+PSLVERR_BOUND = 1 + 34
 
 CH_MASK = (1 << NUM_CH) - 1
 INT_MASK = (1 << (8 * NUM_CH)) - 1
