@@ -92,9 +92,8 @@ module asb_csr_apb #(
   assign o_link_echo = link_echo_r;
 
   // Requests wait for the core link to be seen open, not only for its reset
-  // indication to fall. The indication can fall and rise again when a second
-  // core reset cuts the core's join step, and a request sent in that gap
-  // would then be withdrawn after the core had taken it.
+  // indication to fall, because the indication also falls for a moment when
+  // a second core reset cuts the core's join step.
   assign ready = link_up_r && core_up_s && !core_rst_s;
 
   // ---------------------------------------------------------------------------
