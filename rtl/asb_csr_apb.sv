@@ -32,6 +32,7 @@ module asb_csr_apb #(
   input  logic        i_ack,
   input  logic        i_link_rst,
   input  logic        i_link_echo,
+  input  logic        i_link_up,
   input  logic [31:0] i_rdata,
   input  logic        i_err
 );
@@ -50,15 +51,16 @@ module asb_csr_apb #(
   logic ack_s;
   logic core_rst_s;
   logic core_echo_s;
+  logic core_up_s;
 
   asb_sync #(
-    .WIDTH  (3),
+    .WIDTH  (4),
     .STAGES (2)
   ) u_sync (
     .i_clk   (i_pclk),
     .i_rst_n (i_presetn),
-    .i_d     ({i_ack, i_link_rst, i_link_echo}),
-    .o_q     ({ack_s, core_rst_s, core_echo_s})
+    .i_d     ({i_ack, i_link_rst, i_link_echo, i_link_up}),
+    .o_q     ({ack_s, core_rst_s, core_echo_s, core_up_s})
   );
 
   // ---------------------------------------------------------------------------
@@ -89,9 +91,10 @@ module asb_csr_apb #(
   assign o_link_rst  = link_rst_r;
   assign o_link_echo = link_echo_r;
 
-  // A request leaves one cycle after the echo of a core reset falls, so the
-  // core sees the echo fall no later than the toggle.
-  assign ready = link_up_r && !core_rst_s && !link_echo_r;
+  // Requests wait for the core link to be seen open, not only for its reset
+  // indication to fall, because the indication also falls for a moment when
+  // a second core reset cuts the core's join step.
+  assign ready = link_up_r && core_up_s && !core_rst_s;
 
   // ---------------------------------------------------------------------------
   // Access state
@@ -127,9 +130,9 @@ module asb_csr_apb #(
         end
       end
       ST_REQ: begin
-        // A core reset drops the request. The answer is taken only when the
-        // toggles have agreed for two cycles, so an acknowledge cleared by a
-        // core reset one cycle ahead of its reset indication is not taken.
+        // A core reset ends the access at once. The answer is taken only when
+        // the toggles have agreed for two cycles, so an acknowledge cleared by
+        // a core reset one cycle ahead of its reset indication is not taken.
         if (core_rst_s) begin
           done_err  = 1'b1;
           state_nxt = ST_IDLE;
@@ -172,10 +175,12 @@ module asb_csr_apb #(
   // ---------------------------------------------------------------------------
   // Request toggle and payload
   // ---------------------------------------------------------------------------
-  // Both toggles rest at zero while either side is in reset. The payload is
-  // data, held from a start until the next one.
+  // A core reset never moves the toggle back, because a withdrawn request
+  // would read as a new one at a core that has already taken it. The core
+  // answers a request it cannot serve instead. The payload is data, held
+  // from a start until the next one.
   always_ff @(posedge i_pclk) begin
-    if (!i_presetn || core_rst_s) begin
+    if (!i_presetn) begin
       o_req <= 1'b0;
     end else if (start) begin
       o_req <= !o_req;
@@ -217,9 +222,9 @@ module asb_csr_apb #(
   endproperty
   a_one_request: assert property (p_one_request);
 
-  // the toggle moves only by a start or back to rest
+  // the toggle moves only by a start or an APB reset
   property p_toggle_source;
-    @(posedge i_pclk) $changed(o_req) |-> $past(i_presetn && start) || !o_req;
+    @(posedge i_pclk) $changed(o_req) |-> $past(i_presetn && start) || $past(!i_presetn);
   endproperty
   a_toggle_source: assert property (p_toggle_source);
 
