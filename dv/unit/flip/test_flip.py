@@ -129,6 +129,7 @@ class FlipTb:
         self.dut.i_iss_valid.value = 0
         self.idle_result()
         self.clear_logs()
+        self.last_take = 0
         for _ in range(4):
             await RisingEdge(self.dut.i_clk)
         await FallingEdge(self.dut.i_clk)
@@ -301,11 +302,12 @@ class FlipTb:
     def drive(self):
         dut = self.dut
         t = self.cycle
-        # toggle handshakes of this cycle, one engine per channel and bank
+        # toggle handshakes of this cycle, one engine per channel and bank,
+        # timed from the reset so that a restarted run sees the same pattern
         ready = 0
         for i in range(NUM_CH * BANKS):
             c, b = divmod(i, BANKS)
-            if self.ready_fn(c, b, t) and not (self.rmw_busy and self.last_take >> i & 1):
+            if self.ready_fn(c, b, t - self.reset_cycle) and not (self.rmw_busy and self.last_take >> i & 1):
                 ready |= 1 << i
         dut.i_tog_ready.value = ready
         take = self.tog_valid & ready
@@ -876,6 +878,24 @@ async def test_drain_worst(dut):
     assert sum(n for (_, _, n) in tb.late_log) == tb.late[ch] == 11 * len(tb.late_log)
 
 
+@cocotb.test()
+async def test_evt_assertion(dut):
+    """A block event forced while G2 column updates into the G1 slot are still
+    queued in syndrome bank 0 must fire the block-event assertion. The run is
+    expected to stop there; the runner checks the message."""
+    tb = await setup(dut, map_code=0)
+    ch = 0
+    tb.arr[ch] = 6
+    tb.check_state = False
+    tb.submit(bank0_result(Iss(ch, slot_sub(tb.arr[ch], 4), 4, 0, 0, tb.arr[ch]), 0,
+                           row_toggle=False))
+    while not tb.results_in:
+        await tb.cycles(1)
+    await tb.cycles(11)
+    tb.block_event(ch)
+    await tb.cycles(40)
+
+
 # -----------------------------------------------------------------------------
 # Per-channel ports and service
 # -----------------------------------------------------------------------------
@@ -1085,10 +1105,12 @@ def run_groups(select):
             ("gen", ["test_generation_discard"], ["+asb_flip_stale_ok"]),
             ("drain", ["test_drain_bound", "test_drain_worst"], []),
             ("nolate", ["test_random_no_late"], []),
+            ("evt", ["test_evt_assertion"], []),
         )
         for name, tests, plus in (g for g in groups if g[0] in select):
             xml = build_dir / f"results_{name}.xml"
             xml.unlink(missing_ok=True)
+            log = build_dir / f"sim_{name}.log"
             # Under pytest the runner exits on a failed test and raises on a
             # simulator error. The results file decides, and a missing one fails.
             try:
@@ -1099,12 +1121,19 @@ def run_groups(select):
                     test_dir=build_dir,
                     build_dir=build_dir,
                     results_xml=str(xml),
+                    log_file=log if name == "evt" else None,
                     extra_env={"ASB_NUM_CH": str(num_ch)},
                     plusargs=["+verilator+rand+reset+2", "+verilator+seed+7",
                               f"+verilator+coverage+file+{build_dir / f'coverage_{name}.dat'}"] + plus,
                 )
             except (SystemExit, RuntimeError):
                 pass
+            if name == "evt":
+                # this run must stop on the assertion, so its log decides
+                text = log.read_text() if log.is_file() else ""
+                if "a_evt_frozen" not in text:
+                    failures.append(f"block-event assertion did not fire, NUM_CH={num_ch}")
+                continue
             if not xml.is_file():
                 failures.append(f"no results from {name}, NUM_CH={num_ch}")
                 continue
@@ -1124,6 +1153,11 @@ def test_flip():
 
 def test_flip_drain():
     failures = run_groups(("drain",))
+    assert not failures, "; ".join(failures)
+
+
+def test_flip_evt_assertion():
+    failures = run_groups(("evt",))
     assert not failures, "; ".join(failures)
 
 
