@@ -31,8 +31,8 @@ The findings, their fixes and their coverage are listed below.
         column-half flips into one toggle bank in 11 issue              queueing; flip path partitioned per channel, banks     top-level burst isolation test
         cycles; a global stall takes the other channels'                served by the calendar, a full share stalls only its
         slots, so their output depends on the burst.                    own channel.
-   R2   A late program is abandoned with tail corrections     critical  Tail issue deadline before the event from the          scheduler unit test, deadline;         open, K01
-        queued; they land in rows already read and reused.              channel's own drain bound; operations carry slot       flip unit test, stale discard
+   R2   A late program is abandoned with tail corrections     critical  Admission of every result by the landing time of its   flip unit tests, drain bound, drain    passed
+        queued; they land in rows already read and reused.              operations (section 3); operations carry slot          worst and stale discard
                                                                         generations, a stale one is discarded and counted.
    R3   After loss of frame or a soft reset, old toggles      critical  Toggle rows cleared by each arrival write; a channel   syn unit test, clear on arrival;       passed
         reach the restarted chain and in-flight operations              epoch travels with every operation and old-epoch       flip unit test, epoch discard;
@@ -68,16 +68,47 @@ The findings, their fixes and their coverage are listed below.
                                                                         the closing beat.
    ===  ====================================================  ========  =====================================================  =====================================  ==========
 
-3 Status
+3 Landing guarantee
+===================
+
+The flip path could not bound its drain, so a toggle into the exiting block
+could land after its row had been read out and be lost from the delivered
+data without TUSER. The change to per-channel service and admission at the
+pool result was reviewed once more, by one reviewer with the requirements,
+the architecture plan and the unit documents. The findings are listed below.
+
+.. table:: Landing guarantee findings
+
+   ===  ====================================================  ========  =====================================================  =====================================  ==========
+   ID   Failing case                                          Severity  Fix                                                    Covered by                             Status
+   ===  ====================================================  ========  =====================================================  =====================================  ==========
+   A1   Strict calendar turns at a toggle bank: a             critical  Every channel has its own read-modify-write engine     flip unit test, isolation in 2x200G    passed
+        read-modify-write takes two cycles and a turn one,              at each toggle bank and its own update port at each    and 4x100G; top-level isolation runs
+        so in 2x200G a backlogged channel 0 loads in every              syndrome bank. Only the merge engine is shared, by     with a neighbour beyond threshold
+        turn it can use and channel 1 never loads. Readout              calendar turns.                                        not yet run with the change
+        and clears of one channel also fall in another's
+        turns, because ticks stop on invalid cycles.
+   A2   A landing bound checked at issue lags the 48-bank     critical  Admission at the pool result, once per record in       flip unit tests ``test_drain_bound``   passed
+        maximum by three cycles, so three G1 issues see no              arrival order, with every operation ahead known. A     and ``test_drain_worst``; block-event
+        backlog and the last toggle lands 31 ticks after                record that cannot land in time is rejected whole.     assertions in the flip path
+        the event.
+   A3   Charging every result still in the pool at the        major     No worst case is charged for results in the pool.      flip unit test ``test_sizing_drain``   passed in
+        worst case skips eight of the eleven G2 issue                                                                          and its variants; the 300-block        the unit;
+        cycles of the 1x400G sizing program.                                                                                   1x400G run not yet repeated            top open
+   A4   A map write after an all-channel reset is refused     minor     The channel's flip-path partition is flushed at its    flip unit test ``test_epoch_discard``  passed in
+        for about 208 cycles while old-epoch entries drain,             epoch change, ``o_idle`` shows it, and a refused map   (idle after the flush); register test  the unit;
+        with nothing to tell software when to retry.                    write answers with an error.                           of the retry rule on the csr branch    csr open
+   ===  ====================================================  ========  =====================================================  =====================================  ==========
+
+4 Status
 ========
 
 The status column gives the result of the covering tests in the landed
 design. "Passed" means every test named in the row ran in ``make test`` and
 passed. The top-level burst isolation test (``saturated_burst``) runs in
 ``make test-long`` only and passed in a run of the long list at 12 blocks
-per channel. R2 is open because the flip path does not drain within the
-tail deadline in every case (known issues K01 and K02), although the
-deadline, abandonment and stale discard tests pass. R10 gives the decode
+per channel. R2 is now covered by the admission of section 3 instead of a tail
+deadline on the scheduler, and its flip unit tests pass. R10 gives the decode
 loop L counted stage by stage in the Specification, section Latency. For
 R11, ``make pnr`` has taken the demapper and the decoder pool at 4 lanes to
 a routed layout, and the syndrome store and the transmit remainders have

@@ -415,14 +415,26 @@ decodes.
 5.4 Deadline and abandonment
 ----------------------------
 
-Every toggle into the exiting block must land before its readout starts at
-the next block event. No tail (G1) decode starts when fewer than
-``TAIL_DEADLINE`` (40) ticks of the channel remain before its next block
-event, and the flip path lands every operation of a channel within that
-bound. A refused tail decode is skipped and counted. A program that has not
-finished at the block event is abandoned there and counted. Both raise an
-interrupt, and a run in which either happens is not expected to match the
-reference model.
+Every toggle must land before its block is read out, and every crossing
+update before the uncorrectable flag of its group is taken. A toggle into
+the block slot at distance ``d`` from the arriving block is due at block
+event ``E(7 - d)``, and an update into the group slot at distance ``d`` at
+``E(max(1, 6 - d))``, where E1 is the next event of the channel. A G1 decode
+thus toggles the exiting block and updates FROZEN by E1.
+
+The flip path admits the pool result of each issue cycle only when every
+operation it makes can land before its deadline at the channel's own
+service rate (flip unit document, section Admission), and rejects it whole
+otherwise: no clear, no toggle and no update. The codewords of a rejected
+result are counted as late rejections and raise an interrupt. With ``T``
+ticks to the next event shown by the syndrome store, a channel of weight
+``w`` is taken to have ``(T - 1 + 218 (k - 1)) × 4 / w - 8`` cycles left to
+event ``E(k)``, counted from the decision. The scheduler places no deadline
+on the start of a decode.
+
+A program that has not finished at the block event is abandoned there and
+counted. Both late rejection and abandonment raise an interrupt, and a run
+in which either happens is not expected to match the reference model.
 
 5.5 Epochs and generations
 --------------------------
@@ -454,11 +466,15 @@ Syndrome updates and toggles travel in separate per-bank queues. Each
 syndrome bank applies one update per cycle, and each toggle bank one
 read-modify-write per two cycles, with readout and arrival clears first.
 
-The flip path is partitioned per channel. Each channel has its own share of
-every queue, reserved when its codewords issue, and each bank serves
-channels by the pool calendar, lending service that its owner does not
-need. A full share stops only that channel's issue. No operation is ever
-dropped.
+The flip path is partitioned per channel and nothing in it is lent. Each
+channel has its own share of the result space and of every queue, reserved
+when its codewords issue, its own update port at every syndrome bank and its
+own toggle request port at every toggle bank. The merge engine serves
+channel ``c`` only in the pool cycles ``t`` whose calendar slot ``t % 4``
+belongs to ``c``. A full share stops only that channel's issue. No admitted
+operation is ever dropped. An epoch change flushes the channel's partition
+at once, and ``o_idle`` of the flip path shows when a channel holds nothing
+in it or in the pool.
 
 5.8 Scheduler
 -------------
@@ -548,8 +564,12 @@ mapper produce 160 symbols per accepted cycle.
    Loss of frame                                interrupt, restart at the next lock
    Decoder failure or tail rejection            codeword unchanged, counted
    Program not finished at a block event        rest abandoned, counted, interrupt
-   Tail decode past its deadline                skipped, counted, interrupt
-   Operation of an old epoch or recycled slot   discarded, counted, assertion
+   Result whose operations cannot land before   rejected whole, codewords counted, interrupt
+   their deadlines
+   Epoch change                                 the channel's flip-path partition flushed,
+                                                old results from the pool discarded and
+                                                counted
+   Operation of a recycled slot                 discarded, counted, assertion
    Flip-path share full                         that channel stops issuing, others continue
    Block leaves with a nonzero syndrome         TUSER set, counted, interrupt
    Egress FIFO overflow                         rest of packet dropped, packet closed, counted
@@ -595,9 +615,9 @@ The latency of each stage is given below.
    Block memory                arrival tick                    rows read out to the egress     3       RTL, top
    Syndrome read               issue register                  syndromes at the pool           1       unit, top
    Pool                        syndromes                       results                         4       unit, top
-   Flip path, clear            decode issue                    own clear seen by the issue     8       top
+   Flip path, clear            decode issue                    own clear seen by the issue     10      unit
                                                                rule
-   Flip path, update           decode issue                    crossing update seen by the     10      top
+   Flip path, update           decode issue                    crossing update seen by the     12      unit
                                                                issue rule
    Egress                      launching tick                  beat at the output              9       top
    Egress                      block event                     first beat of the exiting       12-22   top
@@ -633,18 +653,20 @@ whose queue is empty.
    ``t``       issue rule and grant in the scheduler
    ``t + 1``   issue register, syndrome store read
    ``t + 2``   syndromes at the pool input
-   ``t + 6``   pool results at the flip path, stale check
-   ``t + 7``   own clears applied at the end of the cycle, busy flag cleared
-   ``t + 8``   own clears seen by the issue rule
-   ``t + 9``   crossing updates applied at the end of the cycle, pending flag
+   ``t + 6``   pool results at the flip path, stale check, key bitmaps
+   ``t + 7``   admission: key counts, deadlines and slacks
+   ``t + 8``   admission decision
+   ``t + 9``   own clears applied at the end of the cycle, busy flag cleared
+   ``t + 10``  own clears seen by the issue rule
+   ``t + 11``  crossing updates applied at the end of the cycle, pending flag
                cleared
-   ``t + 10``  crossing updates seen by the issue rule
+   ``t + 12``  crossing updates seen by the issue rule
    ==========  ===================================================================
 
-L is therefore 10 cycles, within the limit of 13. A top-level simulation
-at a line BER of about 6e-3 showed these cycles for the isolated issues
-that were examined. An update that waits in a busy bank queue is seen later
-by its time in the queue.
+L is therefore 12 cycles, within the limit of 13. The flip unit test
+measures the clear and update cycles for isolated issues; the top level has
+not been run with the admission stages. An update that waits in a busy bank
+queue is seen later by its time in the queue.
 
 9.3 End to end
 --------------

@@ -11,43 +11,77 @@ asb_flip
 
 ``asb_flip`` takes the pool results of one issue cycle per clock and turns
 every accepted decode into its own clears, its toggles and its crossing
-updates. The clears go to the syndrome store one cycle after the result. The
-flips of the issue cycle are merged, so that toggles into one row become one
-masked read-modify-write and updates into one codeword become one XOR value,
-and the merged operations travel in separate per-bank queues towards the
-syndrome store (48 banks by codeword) and the toggle memory (48 banks by
-row). Every queue, and the result space in front of them, is partitioned per
-channel in proportion to the channel weights, so a channel that fills its
-share stops only its own issue.
+updates. Before anything of a record is applied, the record is admitted: the
+unit computes a conservative landing time for each of its operations from
+the channel's own backlog and checks it against the block event at which the
+target is used. A record that cannot land in time is rejected whole, like a
+decoder failure, and its codewords are counted as late rejections.
+
+The flips of an admitted record are merged, so that toggles into one row
+become one masked read-modify-write and updates into one codeword become one
+XOR value, and the merged operations travel in separate per-bank queues
+towards the syndrome store (48 banks by codeword) and the toggle memory (48
+banks by row). The flip path is partitioned per channel and nothing in it is
+lent. Every channel has its own share of the result space, the column
+vectors and every queue, its own update port at every syndrome bank and its
+own toggle request port at every toggle bank. The merge engine is the one
+shared stage, and it serves a channel only in the channel's own pool
+calendar turns. The timing of a channel's operations is therefore a function
+of its own issues alone.
 
 The unit also keeps the pending state that the scheduler's issue rule reads.
 ``o_busy`` counts the issue cycles of a group slot whose own clears have not
 been applied, and ``o_pend`` shows crossing updates into a slot that are known
-and not yet applied. Both change at the clock edge at which the store applies
-the corresponding operation. The unit is built from the modules below.
+and not yet applied. The unit is built from the modules below.
 
 .. table:: Modules
 
    ==========================  =========================================================
    Module                      Work
    ==========================  =========================================================
-   ``asb_flip``                result intake, clears, busy and pending counts, shares,
-                               statistics
+   ``asb_flip``                result intake and key bitmaps, clears, busy and pending
+                               counts, shares, idle flags, statistics
+   ``asb_flip_adm``            landing-time admission and the channels' backlog
    ``asb_flip_merge``          result space, merge engine, column vectors
    ``asb_flip_sel`` (48)       key selection of one bank
    ``asb_flip_form`` (48)      toggle and update entries of one bank
-   ``asb_flip_syn_bank`` (48)  update queue and output of one syndrome bank
-   ``asb_flip_tog_bank`` (48)  toggle queue and request of one toggle bank
-   ``asb_flip_pkg``            entry types, partitions, generation check, ``P(i)`` table
+   ``asb_flip_syn_bank`` (48)  update queues and per-channel update ports of one bank
+   ``asb_flip_tog_bank`` (48)  toggle queues and per-channel requests of one bank
+   ``asb_flip_pkg``            entry types, partitions, admission constants,
+                               generation check, ``P(i)`` table
    ==========================  =========================================================
 
-2 Pipeline
+2 Ports
+=======
+
+The ports that differ from a plain result-in, operation-out unit are listed
+below. Channel-indexed ports carry only the work of their channel.
+
+.. table:: Ports
+
+   =================  ======  ==========================================================
+   Port               Dir     Use
+   =================  ======  ==========================================================
+   ``i_evt_ticks``    in      ticks of each channel to its next block event, as shown by
+                              the syndrome store
+   ``o_upd_*``        out     one crossing update per channel and syndrome bank and
+                              cycle (valid, slot, row index, 30-bit value)
+   ``o_tog_*``        out     one masked read-modify-write request per channel and
+                              toggle bank (valid, slot, row index, 510-bit mask)
+   ``i_tog_ready``    in      acceptance of each channel's request by its own engine
+   ``o_idle``         out     the channel has nothing of its epoch in the pool, the
+                              admission stages, the result space, the column vectors or
+                              the queues
+   ``o_late_reject``  out     codewords of a record rejected by the landing check in this
+                              cycle
+   =================  ======  ==========================================================
+
+3 Pipeline
 ==========
 
 The result of an issue arrives ``LANE_STAGES + 1`` cycles after the issue
 (six cycles with the current pool). The stages below follow it, counted from
-the result cycle ``R``. The times hold when the merge engine is free and the
-codeword's banks are not busy.
+the result cycle ``R``.
 
 .. table:: Flip path stages
 
@@ -55,19 +89,23 @@ codeword's banks are not busy.
    Cycle    Work
    =======  ===============================================================
    R        stale check, accepted lanes, error positions split into bank
-            and row index, record register loaded
-   R+1      ``o_clr_*`` valid, applied at the end of the cycle; busy drops
-            at the same edge; record written to the result space; merge
-            selection on the record (engine free)
-   R+2      entry formation, XOR values and toggle payloads; queue writes
-   R+3      update register valid, applied at the end of the cycle;
+            and row index, key bitmaps of every bank
+   R+1      admission stage A: key counts, merge turns and deadlines of
+            every bank, slacks against them
+   R+2      admission stage D: the decision against the backlog, which is
+            updated at the end of the cycle
+   R+3      ``o_clr_*`` of an admitted record valid, applied at the end of
+            the cycle; busy drops at the same edge; record written to the
+            result space; merge selection on the record in an own turn
+   R+4      entry formation, XOR values and toggle payloads; queue writes
+   R+5      update register valid, applied at the end of the cycle;
             pending drops at the same edge
-   R+4      first toggle request valid
+   R+6      first toggle request valid
    =======  ===============================================================
 
 The figures that count toward the loop latency L are given below from the
 issue cycle ``t``. The update figure is the one measured by
-``test_busy_pend_timing``, three cycles after the result.
+``test_busy_pend_timing``, five cycles after the result.
 
 .. table:: Latency from the issue
 
@@ -75,14 +113,17 @@ issue cycle ``t``. The update figure is the one measured by
    Event                                    Valid       Seen by the issue rule
    =======================================  ==========  ======================
    pool result                              ``t + 6``
-   own clears, busy drops                   ``t + 7``   ``t + 8``
-   unqueued crossing update, pending drops  ``t + 9``   ``t + 10``
-   first toggle request                     ``t + 10``
+   own clears, busy drops                   ``t + 9``   ``t + 10``
+   unqueued crossing update, pending drops  ``t + 11``  ``t + 12``
+   first toggle request                     ``t + 12``
    =======================================  ==========  ======================
 
-The loop latency L is therefore 10 cycles, below the limit of 13.
+The loop latency L is therefore 12 cycles, two more than before admission
+and within the limit of 13. The two cycles are the admission stages. The
+decision cannot come earlier because it needs the key counts of all 48
+banks of the record, and those follow from the decoded error positions.
 
-3 Merge
+4 Merge
 =======
 
 An error position ``i`` of lane ``l`` (codeword ``c = l + 48 hi``) is split
@@ -97,21 +138,24 @@ with the same key form one entry, and the lanes that carry the key form its
 lane mask. A lane's row-half toggles always share one row and form one entry
 of their own.
 
-The engine works on one record at a time. In each cycle every bank takes the
-key of its first pending flip and the key of its last pending flip, each with
-all flips that share it, and writes up to two toggle entries and two update
-entries. A record with more keys in one bank takes more cycles, and at the
-acceptance load most records take one or two. A key whose queue share is full
-waits, and a record that makes no progress is set aside so that the engine
-serves another channel. Records of one channel are merged in order. The
-engine takes records by the pool calendar, the owner of the cycle first and
-the others in turn.
+Cycle ``t`` belongs to the channel of calendar slot ``t mod 4`` under the map,
+and the engine works only on that channel's oldest record. In each turn every
+bank takes the key of its first pending flip and the key of its last pending
+flip, each with all flips that share it, and writes up to two toggle entries
+and two update entries. A bank with ``u`` update keys and its own row toggle
+``r`` (0 or 1) therefore needs at most ``ceil((u + r) / 2)`` turns, since only
+its first turn can hold a second column key back for lack of a third toggle
+write. A key whose queue share is full waits. Records of one channel are
+merged in order, each keeping its progress between the channel's turns. The
+engine reads the next turn's record one cycle ahead, so a record that arrives
+in a cycle that is not an own turn is merged from the third cycle after its
+arrival on.
 
 The update value of a key is the XOR of ``P(c)`` (row half) or ``P(510 + c)``
 (column half) over the lanes of its mask. ``P`` is a constant table built at
 elaboration from the field arithmetic of ``asb_pkg``.
 
-4 Entries
+5 Entries
 =========
 
 Queue entries are kept small. A toggle entry names its row and carries its
@@ -137,20 +181,19 @@ refers to it is left in any bank. An update entry carries its slot, row index
 and 30-bit value. Every entry also carries the issue's epoch, superframe count
 and arriving block index.
 
-5 Shares and service
+6 Shares and service
 ====================
 
 The result space, the column vectors and each queue are divided among the
 channels by weight, four units of depth per unit of weight. A reservation is
 taken in the result space at issue and held until the record is merged, or
-released at once when the result has nothing to merge. The release of a
-merged record is registered and takes effect one cycle after the merge ends,
-because the end of a merge is known only late in its cycle. The reservation
-is one record high in that cycle, which can only delay an issue.
-``o_share_ok`` is set while the channel's reservations plus two stay within
-its share, which covers the issue already on the bus and the one being
-decided. A full share shows as ``o_stall`` in every such cycle. The shares
-are given below.
+released as soon as the result has nothing to merge or the record is
+rejected. The release of a merged record is registered and takes effect one
+cycle after the merge ends, because the end of a merge is known only late in
+its cycle. ``o_share_ok`` is set while the channel's reservations plus two
+stay within its share, which covers the issue already on the bus and the one
+being decided. A full share shows as ``o_stall`` in every such cycle. The
+shares are given below.
 
 .. table:: Shares per channel
 
@@ -165,141 +208,194 @@ are given below.
 
 Queue space is reserved by the merge engine in the cycle that selects a key
 and written one cycle later, so a bank never receives an entry without room.
-A syndrome bank applies one update per cycle to the channel that owns the
-calendar slot, or lends the cycle to the next channel with work. An entry
-that arrives in an empty share goes straight to the output register. A
-toggle bank keeps its own calendar turn, advanced at every chance to load a
-request, so each channel gets its weight of the read-modify-write slots
-whatever the accept pattern of the memory. Nothing is dropped except stale
-operations.
+Every channel takes its own head entry at every syndrome bank in every cycle
+and presents it on its own update port. An entry that arrives in an empty
+share goes straight to the output register. At every toggle bank each
+channel has its own request register, loaded whenever it is empty or its
+request is taken, so the channel's requests follow only the accept pattern
+of its own engine. Nothing is dropped except stale operations, and no port
+ever carries another channel's work.
 
 The channel map is registered at the input of the unit, because it steers
 the partitions of every bank and the addresses of the record RAM. A map
 change therefore reaches the flip path one cycle after the scheduler. The
-map is written only while every channel is held in reset, so that cycle is
-never seen.
+map is written only while ``o_idle`` is high for every channel.
 
-6 Stale operations
-==================
+7 Admission
+===========
+
+7.1 Deadlines
+-------------
+
+Every toggle must land before its block is read out, and every crossing
+update before the uncorrectable flag of its group is taken. The deadline of
+an operation follows from the distance ``d`` of its target slot from the
+arriving block, counted at the decision (the issue's distance plus the block
+events since the issue). The rules below give the tightest classes of the
+table in the architecture plan and are exact for every operation.
+
+.. table:: Deadline of an operation
+
+   ==========================  ==============================  ===================
+   Operation                   Due at                          Example
+   ==========================  ==============================  ===================
+   toggle into block ``d``     event ``E(7 - d)``              G1 column half: E1
+   update into group ``d``     event ``E(max(1, 6 - d))``      G1 to FROZEN: E1
+   ==========================  ==============================  ===================
+
+Events from E3 on are checked as E3. A record with an operation whose event
+has already passed (a target recycled since the issue) is rejected.
+
+The check converts ticks to cycles conservatively. With ``T`` ticks shown on
+``i_evt_ticks`` in the cycle before the decision, a channel of weight ``w``
+gets its ticks at least ``4 / w`` cycles apart, and the store shows a tick
+five cycles after it arrives, so the event tick of ``E(k)`` arrives no
+earlier than ``(T - 1 + 218 (k - 1)) × 4 / w - 4`` cycles after that cycle.
+An update must be applied two cycles before the event tick, and a toggle
+must be accepted before the readout of row 0 starts. The latest landing
+cycle counted from the decision is therefore taken as
+``(T - 1 + 218 (k - 1)) × 4 / w - 8``, which leaves one cycle for updates and
+three for toggles.
+
+7.2 Service figures
+-------------------
+
+The admission relies on the service figures below. The toggle figures
+follow from the memory's guarantee that a request presented continuously
+is accepted within 2 cycles of the previous accept and that the channel's
+own readout and clear accesses of a bank take at most 4 cycles in any
+window of 16 (the block memory document). Then ``n`` accepts take no more
+than ``1 + (2n - 1) + 4 ceil(L / 16)`` cycles in a window ``L``, which is
+within ``L = 3n + 9`` for every ``n``.
+
+.. table:: Service figures of one channel
+
+   ===========================  ================================================
+   Stage                        Guarantee
+   ===========================  ================================================
+   merge engine                 one turn every ``4 / w`` cycles; bank of ``u``
+                                update keys and own row toggle ``r`` written
+                                within ``ceil((u + r) / 2)`` turns
+   syndrome bank                one update a cycle, in order
+   toggle bank                  ``n`` requests accepted within ``3n + 9`` cycles
+                                of the start of a backlog, in order
+   ===========================  ================================================
+
+7.3 Landing bound
+-----------------
+
+For every channel and bank the unit keeps the toggle horizon ``Ht`` and the
+update horizon ``Hu`` (the cycle by which every admitted entry of the bank has
+been accepted or presented), the number of admitted entries that have not
+left the queue, the last merge turn ``M`` of the admitted records, and bounds
+``G`` and ``U`` on the horizons of all banks. All are counted in cycles from
+the present and count down by one every cycle. A record of ``nt`` toggle and
+``nu`` update entries in bank ``b`` (``turns`` merge turns there, and the
+channel's turn period ``P = 4 / w``) is timed as follows.
+
+* Its first merge turn is no later than ``F + P - 1`` with ``F = max(M + 1, 3)``,
+  because records of a channel merge in order and a record is available to
+  the engine from the third cycle after the decision.
+* Its entries in bank ``b`` are written by ``F + turns P``. The toggles land
+  by ``max(Ht, F + turns P + 9) + 3 nt`` and the updates by
+  ``max(Hu, F + turns P) + nu``, because the bank serves the channel's queue in
+  order at the rates of section 7.2.
+* Where the entries admitted into bank ``b`` and the record's own would
+  exceed the channel's share, or every column vector of the channel may be
+  taken, the merge may wait. ``F`` is then taken from ``max(M, G + 2w, U)``, by
+  which every earlier entry has left every queue and every earlier column
+  vector is free. A bank that holds more entries than its share adds the time
+  for its first entries to leave, ``P + 9 + 3 (nt - share)`` for toggles and
+  ``P + 1 + (nu - share)`` for updates.
+
+The record is admitted when every bound is within its deadline. The horizons
+then take the new bounds. A record is never charged for results still in
+the pool, and nothing of another channel and no other bank of the channel
+can hold its entries, except through the two waits above. The check runs
+once per record in arrival order, so its state is never stale. For timing,
+the counts, turns, deadlines and slacks of every bank are formed in stage A,
+and stage D compares the state against slacks only. The loop that carries
+the state from one record to the next is a maximum, an add and a maximum on
+12-bit values. Synthesis of the unit with the admission has not been run.
+
+The bounds of single records on an empty flip path are given below, from
+the decision, for the largest entry counts of one bank.
+
+.. table:: Bounds of a single record, cycles after the decision
+
+   ======  ===============================  =============  ==============
+   Weight  Bank load                        Last toggle    Last update
+   ======  ===============================  =============  ==============
+   4       11 column keys and a row toggle  54            14
+   4       one column key                   16             4
+   1       11 column keys and a row toggle  3 + 6 × 4 + 9  3 + 24 + 11
+           (share 4)                        + 36 + 33
+   ======  ===============================  =============  ==============
+
+A tail record with one bank of 12 toggle entries at weight 4 therefore needs
+at least 63 ticks before the event. The whole G1 decode of the drain case
+(11 such records) needs 11 × 36 toggle cycles in one bank, more than a block
+time, so most of it is rejected. At the acceptance BER the first decode of the
+newest group makes one or two entries per bank and record, and nothing is
+rejected (section 9).
+
+8 Epochs and stale operations
+=============================
+
+An epoch change flushes the channel's partition in the same cycle: the
+records in the admission stages, the result space and the merge engine, the
+column vectors, the queue pointers and the held requests and updates, and
+the admission backlog. Old-epoch results still in the pool are discarded at
+intake and counted in ``o_stale``. The flush itself is not counted. The
+channel's busy and pending counts and its reservations restart at zero, so
+``o_idle`` rises one or two cycles after the change when no result of the new
+epoch is in flight.
 
 An operation is stale when its epoch differs from the channel's epoch or when
 its target slot has been recycled. The target held distance ``d`` from the
 arriving block at issue, and the channel has advanced by ``a`` blocks since
 (from the superframe count and the arriving block index, modulo 28). The slot
-is recycled once ``d + a`` reaches 7. Stale results are dropped at intake,
-stale records before merging, and stale entries when they leave a queue. An
-update or toggle request that becomes stale while it waits in its output
-register is withdrawn, and a toggle request is withdrawn without a handshake
-in that case. Each discard counts one in ``o_stale``, which reports up to 63
-per cycle and carries the rest over. Epoch discards are expected after a
-restart. A discard for a recycled slot fires an assertion, which a test that
-provokes one turns off with ``+asb_flip_stale_ok``.
+is recycled once ``d + a`` reaches 7. Stale results are dropped at intake and
+stale entries when they leave a queue. An update or toggle request that
+becomes stale while it waits in its output register is withdrawn, and a
+toggle request is withdrawn without a handshake in that case. Each discard
+counts one in ``o_stale``, which reports up to 63 per cycle and carries the
+rest over. With admission no stale discard of a recycled slot occurs in
+normal operation, so each fires an assertion, which a test that provokes one
+turns off with ``+asb_flip_stale_ok``.
 
-At an epoch change the channel's busy and pending counts restart at zero, and
-operations of the old epoch neither raise nor lower them. Queue space and
-result records of the old epoch stay reserved until they are discarded.
+The assertions at the end of the modules check the guarantee in every
+simulation. At each block event of a channel no entry, held request or
+waiting record of the channel targets the exiting block slot, and no update
+targets the FROZEN or G1 slot whose flag is taken. No toggle request is ever
+presented for the slot whose readout has started.
 
-7 Drain bound
-=============
-
-Only the toggles of a tail decode into the exiting block and its updates
-into the FROZEN group must land before the block event. Its row-half toggles
-and its updates into G2 go to slots that stay in the window.
-
-The worst case is counted per bank for a channel of weight ``w``. One issue
-cycle puts at most 12 toggle entries into a toggle bank, one column key for
-each of the 11 rows of the bank in the older block (10 for banks 30 to 47)
-and the row-half toggle of the lane with the bank's index. It puts at most
-22 update entries into a syndrome bank, 11 keys in each half.
-
-A toggle bank loads a request at most once every two cycles and loses about
-one cycle in ten to readout reads and arrival clears (two accesses for each
-of the 10.6 rows that a bank holds per block). The bank's calendar turn gives
-the channel at least ``w`` of every four loads, so the channel's entries
-leave at one per 2.2 ticks of the channel at every weight. A syndrome bank
-applies one update per tick of the channel. The update entries of a record
-enter their queues only as the record is merged, so a full toggle share
-also holds back the updates behind it.
-
-An operation waits for every entry ahead of it in its toggle bank. These are
-the channel's queue share of ``4 w`` entries and, because records of one
-channel are merged in order, the entries of every record ahead of it in the
-result share, which holds ``4 w`` records. With its own issue cycle this is
-at most ``52 w`` entries. The bound below adds the six cycles of the pool and
-the three of intake and merging.
-
-.. table:: Worst-case drain of one tail operation
-
-   ======  ===============  ===================
-   Weight  Entries          Drain (ticks)
-   ======  ===============  ===================
-   4       208              about 467
-   2       104              about 233
-   1       52               about 117
-   ======  ===============  ===================
-
-A whole tail decode adds its own 11 issue cycles, up to 132 toggle entries
-and 121 FROZEN updates in one bank, which take about 290 ticks by themselves.
-This is more than the block time of 218 ticks at every weight. No deadline on
-the start of a tail decode can therefore cover the bound. A rule on the work
-queued at the start does not cover the decode's own flips, which are known
-only six cycles after each issue, and a smaller share stalls the issue but
-does not speed up the landing of flips already made. The deadline of 40
-ticks holds only for loads that drain within it. A later operation into the
-exiting block or the FROZEN group is discarded by the generation check,
-counted in ``o_stale`` and asserted.
-
-The cases below were run in both builds with the two-cycle read-modify-write
-and one toggle bank cycle in ten taken by readout. The figures are cycles of
-weight 4 from the first issue of the tail decode and were the same in both
-builds.
-
-.. table:: Measured drain of tail operations
-
-   ========================================  ========  ===========  =============  ===========
-   Case                                      Entries   Issue span   Last exiting   Last FROZEN
-                                             ahead                  block toggle   update
-   ========================================  ========  ===========  =============  ===========
-   one flip behind two records of 11 keys    22        1            53             29
-   G1 decode of 12 entries per issue cycle   0         11           273            242
-   the same behind 16 such G4 issue cycles   192       229          641            610
-   ========================================  ========  ===========  =============  ===========
-
-The sizing load of the specification is the first decode of the newest group
-at the acceptance BER (501 flips in 11 issue cycles in the unit test, with
-readout taking one toggle bank cycle in ten). It issues without a stall,
-and its landing times are given below for two models of the toggle memory.
-
-.. table:: Sizing load, cycles from the last issue to the last update and the last toggle accept
-
-   ====================================  ===========  ===========
-   Toggle memory model                   Last update  Last toggle
-   ====================================  ===========  ===========
-   one request a cycle                   26           27
-   two-cycle read-modify-write           26           36
-   ====================================  ===========  ===========
-
-8 Verification
+9 Verification
 ==============
 
 ``dv/unit/flip/test_flip.py`` drives pool results into the unit with a Python
 model of the merged operations and scores every toggle bit, update value and
 clear, accumulated by XOR per row and codeword, so that a lost or doubled
-operation shows. Busy is checked cycle by cycle against the issues in flight,
-and pending is checked never to clear while an update into the slot is
-outstanding. Both shipped builds (four channels and one) are run, and the
-stall test, which needs a second channel, runs in the four-channel build
-only. The tests with the two-cycle read-modify-write hold a bank's ready low
-in the cycle after each accept, as the toggle memory does.
+operation shows. Records that the unit rejects are read from
+``o_late_reject`` three cycles after their result, must count exactly their
+active codewords and must leave nothing behind. The testbench keeps the time
+of each channel (ticks in its own calendar slots, block events) and checks
+that every toggle and update that lands does so before its deadline, taken
+from the events themselves (section 7.1) and not from the unit's bound. It
+models a toggle engine per channel and bank: ready low in the cycle after
+each accept and, in the tests named with the readout model, in two cycles of
+every eight for the channel's own readout and clears. Busy is checked cycle by
+cycle against the issues in flight, and pending is checked never to clear
+while an update into the slot is outstanding. Both shipped builds (four
+channels and one) are run. The tests that need a second channel run in the
+four-channel build only.
 
-The service order of toggle bank 0 is checked against a model of the rule in
-section 5. The bank's ready is held low while the shares of the backlogged
-channels fill, and after the release the model replays the bank's turn, one
-step for every cycle without a request or with ready high, and its lending
-pointer. Each load is compared while the queued content alone decides it,
-that is 16 loads for three backlogged channels of weights 2, 1 and 1. The
-three order tests need a third channel and run in the four-channel build
-only. The service order of the syndrome banks is not checked.
+The lending order of the toggle banks is withdrawn with the per-channel
+ports, and so are its tests. In their place the scoreboard is keyed by the
+port's channel, so an operation on another channel's port fails it,
+``test_port_channels`` checks that each channel's engine is served at its own
+rate whatever the others do, and the isolation tests compare a channel's
+landing times cycle by cycle with and without a backlogged neighbour.
 
 The unit tests are listed below.
 
@@ -310,27 +406,67 @@ The unit tests are listed below.
    ============================  ====================================================
    ``test_random_ops``           random results on every channel, random toggle
                                  back-pressure, decoder failures and rejections
+   ``test_random_no_late``       the same load draws no late rejection (fails at
+                                 weight 1, known issue)
    ``test_row_burst``            48 lanes flipping one row in each of 11 issue
                                  cycles: one RMW and one update per issue cycle
-   ``test_ready_stall``          toggle ready held low on one channel's banks: that
-                                 channel stalls, the other issues all its work
-   ``test_epoch_discard``        old-epoch operations discarded, new epoch exact
-   ``test_generation_discard``   queued tail toggles discarded at the block event
-   ``test_busy_pend_timing``     single codewords, update landing 3 cycles after
+   ``test_ready_stall``          channel 0's engines never ready on half the banks:
+                                 that channel stalls, channel 1 issues all its work
+   ``test_epoch_discard``        flush at an epoch change, old results counted,
+                                 new epoch exact, idle within two cycles
+   ``test_generation_discard``   queued tail toggles discarded at a forced block
+                                 event
+   ``test_busy_pend_timing``     single codewords, update landing 5 cycles after
                                  the result
-   ``test_sizing_drain``         the sizing load within the deadline
-   ``test_sizing_drain_rmw``     the sizing load against the two-cycle
-                                 read-modify-write
-   ``test_tog_calendar_order``   1x200G+2x100G, three channels backlogged in toggle
-                                 bank 0: every load serves the owner of the bank's
-                                 turn, 16 turns in the map's order
-   ``test_tog_lend_order``       4x100G with channel 0 idle: its turns are lent to
-                                 channels 1, 2 and 3 in ring order, one each
-   ``test_tog_lend_order_200g``  1x200G+2x100G with channel 1 idle: its turns are
-                                 lent to channels 0 and 2 in turn
-   ``test_drain_bound``          a tail decode behind a full toggle share lands
-                                 within 40 ticks (fails, 53)
-   ``test_drain_worst``          the worst case of the drain bound, a whole tail
-                                 decode alone and behind a full result share,
-                                 lands within 40 ticks (fails, 273 and 641)
+   ``test_sizing_drain``         the sizing load, readout one bank cycle in ten
+   ``test_sizing_drain_rmw``     the same with the two-cycle read-modify-write
+   ``test_sizing_drain_bound``   the same against the slowest guaranteed engine
+   ``test_drain_bound``          a tail record behind 22 toggle entries of its
+                                 bank, 45 ticks before the event: rejected whole
+   ``test_drain_worst``          a whole G1 decode of 12 entries per record in one
+                                 bank, alone and behind 16 G4 records: the records
+                                 that cannot land are rejected, the rest land in time
+   ``test_port_channels``        1x200G+2x100G, three channels backlogged in bank
+                                 0: own ports only, each engine at its own rate
+   ``test_isolation_200g``       2x200G, channel 0's backlog at its maximum:
+                                 channel 1's updates, toggles and clears at the
+                                 same cycles as with channel 0 idle
+   ``test_isolation_4x100g``     the same in 4x100G, channel 2 backlogged,
+                                 channel 1 compared
+   ``test_upd_order``            1x400G, three records into syndrome bank 0: the
+                                 port applies them in merge order, one a cycle
+   ``test_upd_order_200g``       the same for both channels of 2x200G at once
+   ``test_evt_assertion``        a block event forced with G1 updates queued: the
+                                 block-event assertion must stop the run
    ============================  ====================================================
+
+The measured figures are given in the table below. They were read from the
+logs of the flip unit tests (``make test`` with ``TEST_ARGS="-k flip"``) in
+both builds, where the two agree. The sizing load is the unit test's form
+of the first decode of the newest group at the acceptance BER (501 flips in
+11 issue cycles, 1x400G), issued with a whole block time to the next event.
+
+.. table:: Measured figures
+
+   ==========================================  =============================================
+   Case                                        Result
+   ==========================================  =============================================
+   sizing load, one request a cycle, readout   no late rejection; last update 28 cycles and
+   one bank cycle in ten                       last toggle accept 29 cycles after the last
+                                               issue
+   sizing load, two-cycle read-modify-write,   no late rejection; 28 and 38 cycles
+   readout one bank cycle in ten
+   sizing load, two-cycle read-modify-write,   no late rejection; 28 and 51 cycles
+   readout four cycles in sixteen
+   tail record behind 22 entries of its bank,  rejected whole, 1 codeword counted; the two
+   53 ticks before the event                   records ahead land in time
+   whole G1 decode, 12 entries per record in   3 records admitted and landed in time, 8
+   bank 0, a block time before the event       rejected (88 codewords)
+   the same behind 16 G4 records               all 11 rejected; no operation late
+   single codewords                            update 5 cycles after the result
+   update order, 1x400G and 2x200G             18 updates of bank 0 per channel in merge
+                                               order, one a cycle
+   random load of ``test_random_ops``,         late rejections of 27 and 135 codewords in
+   4x100G, no event near                       channels 0 and 3 (known issue); none in the
+                                               one-channel build
+   ==========================================  =============================================
