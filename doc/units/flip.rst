@@ -323,14 +323,15 @@ the decision, for the largest entry counts of one bank.
 
 .. table:: Bounds of a single record, cycles after the decision
 
-   ======  ===============================  =============  ==============
-   Weight  Bank load                        Last toggle    Last update
-   ======  ===============================  =============  ==============
-   4       11 column keys and a row toggle  54            14
-   4       one column key                   16             4
-   1       11 column keys and a row toggle  3 + 6 × 4 + 9  3 + 24 + 11
-           (share 4)                        + 36 + 33
-   ======  ===============================  =============  ==============
+   ======  ===================================  ===========  ===========
+   Weight  Load of the bank                     Last toggle  Last update
+   ======  ===================================  ===========  ===========
+   4       one column key                       16           5
+   4       11 column keys and the row toggle    54           20
+   1       one column key                       19           8
+   1       11 column keys and the row toggle,   109          50
+           more than the share of 4
+   ======  ===================================  ===========  ===========
 
 A tail record with one bank of 12 toggle entries at weight 4 therefore needs
 at least 63 ticks before the event. The whole G1 decode of the drain case
