@@ -175,13 +175,13 @@ module asb_flip_adm
   // first merge turn, and the extra wait of a record larger than the share
   function automatic logic [K_W-1:0] tog_k(logic [TURN_W-1:0] turns, logic [NKEY_W-1:0] nt,
                                            logic [1:0] s);
-    tog_k = (K_W'(turns) << s) + K_W'(TOG_LAT) + K_W'(TOG_RATE) * K_W'(nt);
+    tog_k = (K_W'(turns) << s) + K_W'(TOG_LAT) + K_W'(tog_cost(nt));
   endfunction
 
   function automatic logic [K_W-1:0] tog_x(logic [NKEY_W-1:0] nt, logic [QCNT_W-1:0] size,
                                            logic [1:0] s);
     tog_x = (K_W'(nt) > K_W'(size))
-            ? ((K_W'(1) << s) + K_W'(TOG_LAT) + K_W'(TOG_RATE) * (K_W'(nt) - K_W'(size))) : '0;
+            ? ((K_W'(1) << s) + K_W'(TOG_LAT) + K_W'(tog_cost(NKEY_W'(nt - NKEY_W'(size))))) : '0;
   endfunction
 
   function automatic logic [K_W-1:0] syn_x(logic [NKEY_W-1:0] nu, logic [QCNT_W-1:0] size,
@@ -192,7 +192,7 @@ module asb_flip_adm
   typedef struct packed {
     logic              tv;                               // toggle entries present
     logic              uv;                               // update entries present
-    logic [5:0]        t3;                               // 3 x toggle entries
+    logic [5:0]        t3;                               // toggle service of the entries
     logic [NKEY_W-1:0] nt;
     logic [NKEY_W-1:0] nu;
     logic [K_W-1:0]    kt;
@@ -228,7 +228,7 @@ module asb_flip_adm
       a_chk[b].uv  = (a_nu[b] != '0);
       a_chk[b].nt  = a_nt[b];
       a_chk[b].nu  = a_nu[b];
-      a_chk[b].t3  = 6'(TOG_RATE) * 6'(a_nt[b]);
+      a_chk[b].t3  = 6'(tog_cost(a_nt[b]));
       a_chk[b].kt  = tog_k(a_turns[b], a_nt[b], a_sh);
       a_chk[b].kwt = a_chk[b].kt + xt;
       a_chk[b].ku  = (K_W'(a_turns[b]) << a_sh) + K_W'(a_nu[b]);
@@ -280,6 +280,7 @@ module asb_flip_adm
   logic [K_W-1:0]        d_u_k_r;
   logic [K_W-1:0]        d_u_x_r;
   logic [NKEY_W-1:0]     d_u_n_r;
+  logic [NKEY_W-1:0]     d_nt_max_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -308,10 +309,11 @@ module asb_flip_adm
       d_m_x_r     <= (xt_max > xu_max) ? xt_max : xu_max;
       d_g_k_r     <= tog_k(a_turns_max, a_nt_max, a_sh);
       d_g_x_r     <= xt_max;
-      d_g_t3_r    <= 6'(TOG_RATE) * 6'(a_nt_max);
+      d_g_t3_r    <= 6'(tog_cost(a_nt_max));
       d_u_k_r     <= (K_W'(a_turns_max) << a_sh) + K_W'(a_nu_max);
       d_u_x_r     <= xu_max;
       d_u_n_r     <= a_nu_max;
+      d_nt_max_r  <= a_nt_max;
     end
   end
 
@@ -346,11 +348,45 @@ module asb_flip_adm
     tmax = (a > b) ? a : b;
   endfunction
 
+  // The all-bank horizons are rebuilt every cycle from the largest bank
+  // horizon. Summing each record's largest bank instead would charge a long
+  // group decode as if all its entries sat in one bank, and a record held by
+  // a full queue would then be rejected at the acceptance load.
+  logic [NUM_CH-1:0][TIME_W-1:0] ht_max;
+  logic [NUM_CH-1:0][TIME_W-1:0] hu_max;
+
+  // balanced tree, six levels for 48 banks
+  function automatic logic [TIME_W-1:0] bank_max(logic [BANKS-1:0][TIME_W-1:0] h);
+    logic [BANKS-1:0][TIME_W-1:0] level;
+    int                           n;
+    level = h;
+    n     = BANKS;
+    while (n > 1) begin
+      for (int i = 0; i < n / 2; i++) begin
+        level[i] = (level[2*i] > level[2*i+1]) ? level[2*i] : level[2*i+1];
+      end
+      if (n % 2 == 1) level[n/2] = level[n-1];
+      n = (n + 1) / 2;
+    end
+    bank_max = level[0];
+  endfunction
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      ht_max[c] = bank_max(ht_r[c]);
+      hu_max[c] = bank_max(hu_r[c]);
+    end
+  end
+
   always_comb begin
     logic [TIME_W-1:0] m;
     logic [TIME_W-1:0] g;
     logic [TIME_W-1:0] u;
-    logic              wait_q;
+    logic              wait_t;
+    logic              wait_u;
+    logic              wait_cv;
+    logic [TIME_W+1:0] rel_t;
+    logic [TIME_W+1:0] rel_u;
     m = mh_r[d_ch_r];
     g = gh_r[d_ch_r];
     u = uh_r[d_ch_r];
@@ -360,14 +396,25 @@ module asb_flip_adm
     // A bank whose share cannot take the record behind what is admitted, or a
     // full column vector share, may hold the merge. The record is then timed
     // from the moment every earlier entry has left.
-    wait_q = 1'b0;
+    wait_t = 1'b0;
+    wait_u = 1'b0;
     for (int b = 0; b < BANKS; b++) begin
-      wait_q |= ($signed({2'b0, blt_r[d_ch_r][b]}) > (BL_W+2)'(d_chk_r[b].ft))
-                || ($signed({2'b0, blu_r[d_ch_r][b]}) > (BL_W+2)'(d_chk_r[b].fu));
+      wait_t |= ($signed({2'b0, blt_r[d_ch_r][b]}) > (BL_W+2)'(d_chk_r[b].ft));
+      wait_u |= ($signed({2'b0, blu_r[d_ch_r][b]}) > (BL_W+2)'(d_chk_r[b].fu));
     end
-    may_wait = wait_q || (d_has_col_r && (cvq_r[d_ch_r] >= cv_size[d_ch_r]));
-    base_w   = tmax(tmax((TIME_W+1)'(m), (TIME_W+1)'(g) + (TIME_W+1)'(cv_size[d_ch_r])),
-                    (TIME_W+1)'(u));
+    wait_cv  = d_has_col_r && (cvq_r[d_ch_r] >= cv_size[d_ch_r]);
+    may_wait = wait_t || wait_u || wait_cv;
+
+    // A full toggle share frees room for the record once all but its last
+    // (share - entries) admitted entries have left. Accepts of one engine are
+    // at least two cycles apart and updates one, so that moment is the bound
+    // on the last accept or landing less those spacings.
+    rel_t  = (TIME_W+2)'(g) - (TIME_W+2)'(2 * tq_size[d_ch_r]) + (TIME_W+2)'(2 * d_nt_max_r);
+    rel_u  = (TIME_W+2)'(u) - (TIME_W+2)'(sq_size[d_ch_r]) + (TIME_W+2)'(d_u_n_r);
+    base_w = (TIME_W+1)'(m);
+    if (wait_t && !rel_t[TIME_W+1]) base_w = tmax(base_w, rel_t[TIME_W:0]);
+    if (wait_u && !rel_u[TIME_W+1]) base_w = tmax(base_w, rel_u[TIME_W:0]);
+    if (wait_cv) base_w = tmax(base_w, (TIME_W+1)'(g) + (TIME_W+1)'(cv_size[d_ch_r]));
 
     for (int b = 0; b < BANKS; b++) begin
       bank_ok[b] = ($signed({2'b0, ht_r[d_ch_r][b]}) <= d_chk_r[b].qt)
@@ -386,9 +433,9 @@ module asb_flip_adm
                        first + (TIME_W+1)'(may_wait ? d_chk_r[b].kwu : d_chk_r[b].ku)) - 1'b1;
     end
     mh_new = first + (TIME_W+1)'(d_m_k_r) + (may_wait ? (TIME_W+1)'(d_m_x_r) : '0) - (TIME_W+1)'(2);
-    gh_new = tmax((TIME_W+1)'(g) + (TIME_W+1)'(d_g_t3_r),
+    gh_new = tmax((TIME_W+1)'(ht_max[d_ch_r]) + (TIME_W+1)'(d_g_t3_r),
                   first + (TIME_W+1)'(d_g_k_r) + (may_wait ? (TIME_W+1)'(d_g_x_r) : '0)) - 1'b1;
-    uh_new = tmax((TIME_W+1)'(u) + (TIME_W+1)'(d_u_n_r),
+    uh_new = tmax((TIME_W+1)'(hu_max[d_ch_r]) + (TIME_W+1)'(d_u_n_r),
                   first + (TIME_W+1)'(d_u_k_r) + (may_wait ? (TIME_W+1)'(d_u_x_r) : '0)) - 1'b1;
   end
 
@@ -404,7 +451,7 @@ module asb_flip_adm
   // they are pulled back whenever every admitted entry of the channel has left
   // its queues. A toggle taken from a queue is then accepted within one
   // service step, and an update is presented in the next cycle.
-  localparam logic [TIME_W-1:0] GH_EMPTY = TIME_W'(TOG_RATE + TOG_LAT);
+  localparam logic [TIME_W-1:0] GH_EMPTY = TIME_W'(3 + TOG_LAT);
   localparam logic [TIME_W-1:0] UH_EMPTY = TIME_W'(1);
 
   logic [NUM_CH-1:0] tog_empty;
@@ -445,10 +492,10 @@ module asb_flip_adm
           blu_r[c][b] <= blu_r[c][b] + (take ? BL_W'(d_chk_r[b].nu) : '0) - BL_W'(i_syn_pop[b][c]);
         end
         mh_r[c]  <= take ? clip(mh_new) : dec_sat(mh_r[c]);
-        gh_r[c]  <= take ? clip(gh_new) : tog_empty[c] ? tmin(dec_sat(gh_r[c]), GH_EMPTY)
-                                                      : dec_sat(gh_r[c]);
-        uh_r[c]  <= take ? clip(uh_new) : syn_empty[c] ? tmin(dec_sat(uh_r[c]), UH_EMPTY)
-                                                      : dec_sat(uh_r[c]);
+        gh_r[c]  <= take ? clip(gh_new) : tog_empty[c] ? tmin(dec_sat(ht_max[c]), GH_EMPTY)
+                                                      : dec_sat(ht_max[c]);
+        uh_r[c]  <= take ? clip(uh_new) : syn_empty[c] ? tmin(dec_sat(hu_max[c]), UH_EMPTY)
+                                                      : dec_sat(hu_max[c]);
         cvq_r[c] <= cvq_r[c] + (CV_W+1)'(take && d_has_col_r) - (CV_W+1)'(i_cv_free[c]);
 
         // epoch change: the channel's backlog is gone with its partition

@@ -38,11 +38,16 @@ package asb_flip_pkg;
   localparam int BL_W      = 9;                          // admitted entries per bank, 16 records of 22
   localparam int NKEY_W    = 5;                          // entries of one record in one bank
   localparam int TURN_W    = 4;                          // merge turns of one record
-  localparam int TOG_RATE  = 3;
-  localparam int TOG_LAT   = 9;
+  localparam int TOG_LAT   = 5;
   localparam int BLK_TICKS_MIN = 218;                    // ticks between two block events, at least
   localparam int DL_MARGIN = 8;                          // event tick and store lag, plus one
   localparam int E_MAX     = 3;                          // later events are checked as E3
+
+  // Toggle service of n entries, ceil(5 n / 2) cycles: two a request and at
+  // most two readout or clear cycles of the channel in any ten.
+  function automatic logic [7:0] tog_cost(logic [NKEY_W-1:0] n);
+    tog_cost = (8'(n) * 8'd5 + 8'd1) >> 1;
+  endfunction
 
   localparam int BUSY_W    = 6;
   localparam int PEND_W    = 11;
