@@ -355,18 +355,17 @@ module asb_flip_adm
   logic [NUM_CH-1:0][TIME_W-1:0] ht_max;
   logic [NUM_CH-1:0][TIME_W-1:0] hu_max;
 
-  // balanced tree, six levels for 48 banks
+  // balanced tree over the banks padded to 64, six levels
+  localparam int MAX_LEVELS = 6;
+
   function automatic logic [TIME_W-1:0] bank_max(logic [BANKS-1:0][TIME_W-1:0] h);
-    logic [BANKS-1:0][TIME_W-1:0] level;
-    int                           n;
-    level = h;
-    n     = BANKS;
-    while (n > 1) begin
-      for (int i = 0; i < n / 2; i++) begin
-        level[i] = (level[2*i] > level[2*i+1]) ? level[2*i] : level[2*i+1];
+    logic [(1 << MAX_LEVELS)-1:0][TIME_W-1:0] level;
+    level = '0;
+    for (int b = 0; b < BANKS; b++) level[b] = h[b];
+    for (int k = MAX_LEVELS - 1; k >= 0; k--) begin
+      for (int i = 0; i < (1 << k); i++) begin
+        level[i] = (level[i] > level[i + (1 << k)]) ? level[i] : level[i + (1 << k)];
       end
-      if (n % 2 == 1) level[n/2] = level[n-1];
-      n = (n + 1) / 2;
     end
     bank_max = level[0];
   endfunction
