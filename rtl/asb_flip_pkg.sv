@@ -19,8 +19,8 @@ package asb_flip_pkg;
 
   localparam int RS_DEPTH  = 16;                         // result records, all channels
   localparam int RS_W      = 4;
-  localparam int CV_DEPTH  = 8;                          // stored column vectors, all channels
-  localparam int CV_W      = 3;
+  localparam int CV_DEPTH  = 16;                         // stored column vectors, all channels
+  localparam int CV_W      = 4;
   localparam int TQ_DEPTH  = 16;                         // toggle entries per bank
   localparam int SQ_DEPTH  = 16;                         // update entries per bank
   localparam int Q_W       = 4;
@@ -30,8 +30,8 @@ package asb_flip_pkg;
   // ---------------------------------------------------------------------------
   // Admission. Times are counted in cycles after the decision cycle. The toggle
   // service figures follow from a memory that accepts a request presented
-  // continuously within 2 cycles of the previous accept and takes at most 4
-  // cycles of any 16 for the channel's readout and clears (rate 3, latency 9).
+  // continuously within 2 cycles of the previous accept and takes at most 2
+  // cycles of any 10 for the channel's readout and clears (rate 5/2, latency 5).
   // ---------------------------------------------------------------------------
   localparam int TIME_W    = 12;                         // horizons, 0..4095
   localparam int SLACK_W   = 14;                         // signed slacks
