@@ -125,9 +125,14 @@ module asb_flip_tog_bank
       pop_cur[c]   = (pop_ent[c].stamp.epoch == i_epoch[c]);
       pop_live[c]  = pop_cur[c] && !gen_stale(pop_ent[c].stamp.sf_cnt, pop_ent[c].stamp.arr_blk,
                                               pop_ent[c].slot, i_sf_cnt[c], i_arr_blk[c]);
-      mask[c]      = tog_mask(pop_ent[c].lanes, pop_ent[c].cnt, pop_ent[c].payload,
-                              i_cv[pop_ent[c].cv]);
     end
+  end
+
+  // one expansion per channel, each in its own block to keep the unrolled
+  // bit loops apart
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_mask
+    assign mask[c] = tog_mask(pop_ent[c].lanes, pop_ent[c].cnt, pop_ent[c].payload,
+                              i_cv[pop_ent[c].cv]);
   end
 
   always_comb begin
