@@ -83,14 +83,14 @@ module asb_flip_adm
   slack_t [E_MAX:1] a_dl;
 
   assign a_ch = chx(CHX_W'(i_iss.ch));
-  assign a_sh = sh[a_ch];
+  assign a_sh = sh[chx(a_ch)];
 
   // distance of the issuing group slot from the arriving block now
   always_comb begin
     logic [4:0] now_pos;
     logic [4:0] iss_pos;
     logic [4:0] adv;
-    now_pos = sf_pos(i_sf_cnt[a_ch], i_arr_blk[a_ch]);
+    now_pos = sf_pos(i_sf_cnt[chx(a_ch)], i_arr_blk[chx(a_ch)]);
     iss_pos = sf_pos(i_iss.sf_cnt, i_iss.arr_blk);
     adv     = (now_pos >= iss_pos) ? (now_pos - iss_pos) : (now_pos + 5'd28 - iss_pos);
     a_dist  = 5'(slot_sub(i_iss.arr_blk, i_iss.slot)) + adv;
@@ -100,7 +100,7 @@ module asb_flip_adm
   // last cycle, after the decision, at which an operation due at event k may land
   always_comb begin
     slack_t ticks_left;
-    ticks_left = (i_evt_ticks[a_ch] == '0) ? slack_t'(-1) : slack_t'(i_evt_ticks[a_ch]) - slack_t'(1);
+    ticks_left = (i_evt_ticks[chx(a_ch)] == '0) ? slack_t'(-1) : slack_t'(i_evt_ticks[chx(a_ch)]) - slack_t'(1);
     for (int k = 1; k <= E_MAX; k++) begin
       a_dl[k] = ((ticks_left + slack_t'((k - 1) * BLK_TICKS_MIN)) <<< a_sh) - slack_t'(DL_MARGIN);
     end
@@ -221,8 +221,8 @@ module asb_flip_adm
       logic [K_W-1:0] xu;
       dlt = (a_ncol[b] != '0) ? a_dl_ct : a_dl_rt;
       dlu = (a_ncol[b] != '0) ? a_dl_cu : a_dl_ru;
-      xt  = tog_x(a_nt[b], tq_size[a_ch], a_sh);
-      xu  = syn_x(a_nu[b], sq_size[a_ch], a_sh);
+      xt  = tog_x(a_nt[b], tq_size[chx(a_ch)], a_sh);
+      xu  = syn_x(a_nu[b], sq_size[chx(a_ch)], a_sh);
 
       a_chk[b].tv  = (a_nt[b] != '0);
       a_chk[b].uv  = (a_nu[b] != '0);
@@ -254,8 +254,8 @@ module asb_flip_adm
       a_chk[b].rw = (rwt < rwu) ? rwt : rwu;
       if (a_chk[b].r < slack_t'(3))  a_chk[b].r  = SLACK_NO;
       if (a_chk[b].rw < slack_t'(3)) a_chk[b].rw = SLACK_NO;
-      a_chk[b].ft = 7'(tq_size[a_ch]) - 7'(a_nt[b]);
-      a_chk[b].fu = 7'(sq_size[a_ch]) - 7'(a_nu[b]);
+      a_chk[b].ft = 7'(tq_size[chx(a_ch)]) - 7'(a_nt[b]);
+      a_chk[b].fu = 7'(sq_size[chx(a_ch)]) - 7'(a_nu[b]);
     end
   end
 
@@ -285,7 +285,7 @@ module asb_flip_adm
     if (!i_rst_n) begin
       d_valid_r <= 1'b0;
     end else begin
-      d_valid_r <= i_valid && !i_flush[a_ch];
+      d_valid_r <= i_valid && !i_flush[chx(a_ch)];
     end
   end
 
@@ -293,8 +293,8 @@ module asb_flip_adm
     if (i_valid) begin
       logic [K_W-1:0] xt_max;
       logic [K_W-1:0] xu_max;
-      xt_max       = tog_x(a_nt_max, tq_size[a_ch], a_sh);
-      xu_max       = syn_x(a_nu_max, sq_size[a_ch], a_sh);
+      xt_max       = tog_x(a_nt_max, tq_size[chx(a_ch)], a_sh);
+      xu_max       = syn_x(a_nu_max, sq_size[chx(a_ch)], a_sh);
       d_ch_r      <= a_ch;
       d_epoch_r   <= i_iss.epoch;
       d_slot_r    <= i_iss.slot;
@@ -351,27 +351,27 @@ module asb_flip_adm
     logic [TIME_W-1:0] g;
     logic [TIME_W-1:0] u;
     logic              wait_q;
-    m = mh_r[d_ch_r];
-    g = gh_r[d_ch_r];
-    u = uh_r[d_ch_r];
+    m = mh_r[chx(d_ch_r)];
+    g = gh_r[chx(d_ch_r)];
+    u = uh_r[chx(d_ch_r)];
 
-    d_live = d_valid_r && (d_epoch_r == i_epoch[d_ch_r]) && !i_flush[d_ch_r];
+    d_live = d_valid_r && (d_epoch_r == i_epoch[chx(d_ch_r)]) && !i_flush[chx(d_ch_r)];
 
     // A bank whose share cannot take the record behind what is admitted, or a
     // full column vector share, may hold the merge. The record is then timed
     // from the moment every earlier entry has left.
     wait_q = 1'b0;
     for (int b = 0; b < BANKS; b++) begin
-      wait_q |= ($signed({2'b0, blt_r[d_ch_r][b]}) > (BL_W+2)'(d_chk_r[b].ft))
-                || ($signed({2'b0, blu_r[d_ch_r][b]}) > (BL_W+2)'(d_chk_r[b].fu));
+      wait_q |= ($signed({2'b0, blt_r[chx(d_ch_r)][b]}) > (BL_W+2)'(d_chk_r[b].ft))
+                || ($signed({2'b0, blu_r[chx(d_ch_r)][b]}) > (BL_W+2)'(d_chk_r[b].fu));
     end
-    may_wait = wait_q || (d_has_col_r && (cvq_r[d_ch_r] >= cv_size[d_ch_r]));
-    base_w   = tmax(tmax((TIME_W+1)'(m), (TIME_W+1)'(g) + (TIME_W+1)'(cv_size[d_ch_r])),
+    may_wait = wait_q || (d_has_col_r && (cvq_r[chx(d_ch_r)] >= cv_size[chx(d_ch_r)]));
+    base_w   = tmax(tmax((TIME_W+1)'(m), (TIME_W+1)'(g) + (TIME_W+1)'(cv_size[chx(d_ch_r)])),
                     (TIME_W+1)'(u));
 
     for (int b = 0; b < BANKS; b++) begin
-      bank_ok[b] = ($signed({2'b0, ht_r[d_ch_r][b]}) <= d_chk_r[b].qt)
-                   && ($signed({2'b0, hu_r[d_ch_r][b]}) <= d_chk_r[b].qu)
+      bank_ok[b] = ($signed({2'b0, ht_r[chx(d_ch_r)][b]}) <= d_chk_r[b].qt)
+                   && ($signed({2'b0, hu_r[chx(d_ch_r)][b]}) <= d_chk_r[b].qu)
                    && (may_wait ? ($signed({1'b0, base_w}) < d_chk_r[b].rw)
                                 : ($signed({2'b0, m}) < d_chk_r[b].r));
     end
@@ -380,9 +380,9 @@ module asb_flip_adm
     // new horizons, one cycle on
     first = tmax((may_wait ? base_w : (TIME_W+1)'(m)) + 1'b1, (TIME_W+1)'(3));
     for (int b = 0; b < BANKS; b++) begin
-      ht_new[b] = tmax((TIME_W+1)'(ht_r[d_ch_r][b]) + (TIME_W+1)'(d_chk_r[b].t3),
+      ht_new[b] = tmax((TIME_W+1)'(ht_r[chx(d_ch_r)][b]) + (TIME_W+1)'(d_chk_r[b].t3),
                        first + (TIME_W+1)'(may_wait ? d_chk_r[b].kwt : d_chk_r[b].kt)) - 1'b1;
-      hu_new[b] = tmax((TIME_W+1)'(hu_r[d_ch_r][b]) + (TIME_W+1)'(d_chk_r[b].nu),
+      hu_new[b] = tmax((TIME_W+1)'(hu_r[chx(d_ch_r)][b]) + (TIME_W+1)'(d_chk_r[b].nu),
                        first + (TIME_W+1)'(may_wait ? d_chk_r[b].kwu : d_chk_r[b].ku)) - 1'b1;
     end
     mh_new = first + (TIME_W+1)'(d_m_k_r) + (may_wait ? (TIME_W+1)'(d_m_x_r) : '0) - (TIME_W+1)'(2);
@@ -489,15 +489,15 @@ module asb_flip_adm
   always_comb begin
     o_pend = '0;
     o_busy = '0;
-    if (i_valid && (i_iss.epoch == i_epoch[a_ch])) begin
+    if (i_valid && (i_iss.epoch == i_epoch[chx(a_ch)])) begin
       o_busy[a_ch] = 1'b1;
       if (i_has_row) o_pend[a_ch][slot_add(i_iss.slot, SLOT_W'(1))] = 1'b1;
       if (i_has_col) o_pend[a_ch][slot_sub(i_iss.slot, SLOT_W'(1))] = 1'b1;
     end
     if (d_live) begin
-      o_busy[d_ch_r] = 1'b1;
-      if (d_has_row_r) o_pend[d_ch_r][slot_add(d_slot_r, SLOT_W'(1))] = 1'b1;
-      if (d_has_col_r) o_pend[d_ch_r][slot_sub(d_slot_r, SLOT_W'(1))] = 1'b1;
+      o_busy[chx(d_ch_r)] = 1'b1;
+      if (d_has_row_r) o_pend[chx(d_ch_r)][slot_add(d_slot_r, SLOT_W'(1))] = 1'b1;
+      if (d_has_col_r) o_pend[chx(d_ch_r)][slot_sub(d_slot_r, SLOT_W'(1))] = 1'b1;
     end
   end
 

@@ -158,11 +158,11 @@ module asb_flip_merge
   assign m = chx(CHX_W'(slot_owner(i_map, i_cal)));
 
   always_comb begin
-    cur_ok = cur_valid_r && (cur_ch_r == m) && !i_flush[m];
-    nxt_ok = nxt_valid_r && !cur_ok && (nxt_ch_r == m) && rs_any_r[m]
-             && (rs_head_r[m] == nxt_rel_r) && !i_flush[m];
-    arr_ok = i_rec_valid && !cur_ok && !nxt_ok && (chx(arr_ch) == m) && !rs_any_r[m]
-             && !i_flush[m];
+    cur_ok = cur_valid_r && (cur_ch_r == m) && !i_flush[chx(m)];
+    nxt_ok = nxt_valid_r && !cur_ok && (nxt_ch_r == m) && rs_any_r[chx(m)]
+             && (rs_head_r[chx(m)] == nxt_rel_r) && !i_flush[chx(m)];
+    arr_ok = i_rec_valid && !cur_ok && !nxt_ok && (chx(arr_ch) == m) && !rs_any_r[chx(m)]
+             && !i_flush[chx(m)];
     work_valid = cur_ok || nxt_ok || arr_ok;
     work_new   = !cur_ok;
     if (cur_ok) begin
@@ -293,14 +293,14 @@ module asb_flip_merge
   always_comb begin
     pick = chx(CHX_W'(slot_owner(i_map, i_cal + 2'd1)));
     if (work_valid && (m == pick)) begin
-      rd_en    = rs_more_r[pick];
-      pick_rel = rs_inc(rs_head_r[pick], rs_size[pick]);
+      rd_en    = rs_more_r[chx(pick)];
+      pick_rel = rs_inc(rs_head_r[chx(pick)], rs_size[chx(pick)]);
     end else begin
-      rd_en    = rs_any_r[pick];
-      pick_rel = rs_head_r[pick];
+      rd_en    = rs_any_r[chx(pick)];
+      pick_rel = rs_head_r[chx(pick)];
     end
-    rd_en  = rd_en && !i_flush[pick];
-    rd_idx = rs_base[pick] + pick_rel;
+    rd_en  = rd_en && !i_flush[chx(pick)];
+    rd_idx = rs_base[chx(pick)] + pick_rel;
   end
 
   // ---------------------------------------------------------------------------
