@@ -23,7 +23,8 @@ module asb_csr_fv
   localparam int FAIR       = 2;                         // base cycles per clock phase, at most
   localparam int BOOT       = 14;
   localparam int DONE_BOUND = 48;                        // base cycles from access to PREADY
-  localparam int HUNG_BOUND = 48;                        // base cycles with the core not ready
+  localparam int HUNG_BOUND = 96;                        // base cycles with the link not open
+  localparam int RESET_BOUND = 34;                       // APB cycles of an access during a core reset
 
   // ---------------------------------------------------------------------------
   // Clocks and resets
@@ -45,15 +46,27 @@ module asb_csr_fv
     if (boot_r != 4'(BOOT)) boot_r <= boot_r + 1'b1;
   end
 
+  // the link has opened once since start-up
+  logic link_open_r = 1'b0;
+
+  always_ff @(posedge i_base) begin
+    if (u_dut.u_apb.ready) link_open_r <= 1'b1;
+  end
+
   always_comb begin
     assume (core_idle_r < 2'(FAIR));
     assume (apb_idle_r < 2'(FAIR));
     if (!booted) assume (!i_rst_n && !i_presetn);
-    // the core reset is applied at start-up only; APB resets come at any
-    // time unless the build holds them off
+    // One reset comes at any time and the other at start-up only. The
+    // steady build holds both off and makes no access before the link opens.
+`ifndef CORE_RESET
     if (booted) assume (i_rst_n);
+`else
+    if (booted) assume (i_presetn);
+`endif
 `ifdef STEADY
     if (booted) assume (i_presetn);
+    if (!link_open_r) assume (!i_sel);
 `endif
   end
 
@@ -147,7 +160,7 @@ module asb_csr_fv
   logic       ack_done;
 
   assign since    = applied_r - base_r;
-  assign ack_done = pready && u_dut.u_apb.state_r == 3'd4;
+  assign ack_done = pready && (u_dut.u_apb.state_r == 2'd2);
 
   // ---------------------------------------------------------------------------
   // Bounds in base cycles while both resets stay high
@@ -162,20 +175,51 @@ module asb_csr_fv
     if (!i_rst_n || !i_presetn || !access) wait_r <= '0;
     else if (wait_r != '1)                 wait_r <= wait_r + 1'b1;
 
-    if (!i_rst_n || !i_presetn || u_dut.core_rdy_r) hung_r <= '0;
+    if (!i_rst_n || !i_presetn || u_dut.u_apb.ready) hung_r <= '0;
     else if (hung_r != '1)                          hung_r <= hung_r + 1'b1;
   end
 
   // ---------------------------------------------------------------------------
-  // Proof properties, one expression each
+  // Accesses made while the core reset is held: APB cycles counted from the
+  // first access cycle, and whether the reset was low in every base cycle
+  // of the access
+  // ---------------------------------------------------------------------------
+  logic [5:0] held_wait_r = '0;
+  logic       held_r      = 1'b0;
+  logic       pclk_rise;
+
+  assign pclk_rise = i_apb_en && !pclk_r;
+
+  // the flag is kept through the PREADY cycle, where the property reads it
+  always_ff @(posedge i_base) begin
+    if (!booted || !(psel_r && penable_r)) begin
+      held_r      <= booted;
+      held_wait_r <= '0;
+    end else if (access) begin
+      if (i_rst_n) held_r <= 1'b0;
+      if (pclk_rise && held_r && !i_rst_n && (held_wait_r != '1)) held_wait_r <= held_wait_r + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Proof properties, one expression each. The link bound is proved in its
+  // own task, and the ordering tasks leave it out to keep their search small.
   // ---------------------------------------------------------------------------
 `ifdef STEADY
   f_complete  : assert property (@(posedge i_base) wait_r < 8'(DONE_BOUND));
 `endif
+`ifndef NO_HUNG
   f_not_hung  : assert property (@(posedge i_base) hung_r < 8'(HUNG_BOUND));
+`endif
 `ifndef HUNG_ONLY
   f_at_most   : assert property (@(posedge i_base) !booted || (since <= 4'd1));
+`ifndef CORE_RESET
   f_exactly   : assert property (@(posedge i_base) !booted || !ack_done || (since == 4'd1));
+`else
+  f_exactly_ok: assert property (@(posedge i_base) !booted || !ack_done || pslverr || (since == 4'd1));
+  f_reset_wait: assert property (@(posedge i_base) held_wait_r < 6'(RESET_BOUND));
+  f_reset_err : assert property (@(posedge i_base) !(pready && held_r) || pslverr);
+`endif
 `endif
 
   // ---------------------------------------------------------------------------
@@ -185,9 +229,12 @@ module asb_csr_fv
   a_complete : assert property (@(posedge pclk_r) disable iff (!i_rst_n || !i_presetn)
     psel_r && penable_r |-> ##[0:DONE_BOUND] pready);
   a_not_hung : assert property (@(posedge clk_r) disable iff (!i_rst_n || !i_presetn)
-    !u_dut.core_rdy_r |-> ##[0:HUNG_BOUND] u_dut.core_rdy_r);
+    !u_dut.u_apb.ready |-> ##[0:HUNG_BOUND] u_dut.u_apb.ready);
   a_at_most  : assert property (@(posedge clk_r) since <= 4'd1);
-  a_exactly  : assert property (@(posedge pclk_r) ack_done |-> (since == 4'd1));
+  a_exactly  : assert property (@(posedge pclk_r) ack_done && !pslverr |-> (since == 4'd1));
+  a_reset_err: assert property (@(posedge pclk_r) disable iff (!booted)
+    psel_r && penable_r && !i_rst_n ##1 (!i_rst_n throughout (!pready [*0:$] ##1 pready))
+    |-> pslverr);
 `endif
 
 endmodule

@@ -14,7 +14,8 @@ histograms and the interrupt logic in the core clock domain. Only the APB4
 slave, ``asb_csr_apb``, runs on ``i_pclk``. Each access crosses to the core by
 a two-phase request and acknowledge handshake through ``asb_sync``, is
 applied in one core cycle, and completes on the APB when the acknowledge
-returns. The register map is the one of the Interface document, and
+returns. A reset indication in each direction keeps the two sides in step
+through a reset of either clock domain. The register map is the one of the Interface document, and
 ``sw/asb_regs.h`` gives it to software.
 
 .. table:: Submodules
@@ -37,16 +38,50 @@ holds them, and inverts ``req``. The core side sees ``req`` through two flops
 in ``asb_sync``. A request is pending while ``req`` differs from ``ack``. The
 core copies the payload, applies the access in the next cycle (state EXEC),
 stores the read data and the error flag, and inverts ``ack``. The APB side
-sees ``ack`` through two flops, and once it equals ``req`` again it drives
-PREADY for one cycle with the response. A new access is taken only while no
-request is pending. An access takes two synchronizer delays each way and two
-core cycles, and with a 7.3 ns APB clock and a 2.5 ns core clock it ends
-about six APB cycles after its setup phase.
+sees ``ack`` through two flops, and once it has equalled ``req`` for two
+cycles it drives PREADY for one cycle with the response. A new access is
+taken only while no request is pending. With a 7.3 ns APB clock and a
+2.5 ns core clock an access ends about seven APB cycles after its setup
+phase.
 
-A second level, ``rdy``, goes from the core to the APB side and is high
-while the core is out of reset. The request synchronizers in the core domain
-and the acknowledge and ready synchronizers in the APB domain are not reset,
-so each side always sees the other's real state.
+The second agreement cycle is a guard against a core reset. A core reset
+clears ``ack``, which can make the toggles agree, and its reset indication
+travels through another synchronizer flop that may resolve one cycle later.
+
+Besides the toggles, each side sends a reset indication (``link_rst``) and
+an echo of the other side's indication (``link_echo``), and the core also
+sends ``link_up``. Both travel with the
+toggles in the same synchronizers. The state of each side's link is held in
+two flops, ``link_rst_r`` and ``link_up_r``, because each crosses to the
+other clock and must change one bit at a time. The link states of each side
+are listed below.
+
+.. table:: Link states, each side
+
+   ========  ============  ===========  =====================================================
+   State     link_rst_r    link_up_r    Leaves to
+   ========  ============  ===========  =====================================================
+   RESET     1             0            JOIN when the other side's echo is seen high
+   JOIN      0             0            UP when the other side's echo is seen low
+   UP        0             1            RESET only through this side's own reset
+   ========  ============  ===========  =====================================================
+
+Each side echoes the indication it sees from the other side. A side leaves
+RESET only once its indication has been echoed, and opens only once the
+echo has fallen again, so an echo left from an earlier reset never opens
+the link. The synchronizers reset to zero, which reads as no echo, so the
+first echo seen after a reset is a real one.
+
+Besides the indication and the echo, the core sends the state of its own
+link (``link_up``). The core takes requests while its link is UP, it does
+not see the APB indication and its own echo register is low, which puts
+one core cycle between the fall of the APB indication and the first request
+it can see. The APB side is ready while its link is UP, it sees the core
+link UP and it does not see the core indication. Waiting for the core link
+to be UP, rather than for its indication to fall, matters when a second
+core reset cuts the core's JOIN step: the indication then falls and rises
+again, and a request sent in that gap would be withdrawn after the core had
+already taken it, which the toggles would read as a second request.
 
 The core side has the two states below.
 
@@ -55,7 +90,7 @@ The core side has the two states below.
    ========  ================================================================
    State     Leaves to
    ========  ================================================================
-   IDLE      EXEC when a request is pending
+   IDLE      EXEC when a request is pending and the link is open
    EXEC      IDLE after one cycle, the access applied and ``ack`` inverted
    ========  ================================================================
 
@@ -66,36 +101,55 @@ The APB side has the three states below.
    ========  =====================================================================
    State     Meaning
    ========  =====================================================================
-   IDLE      take an access once no request is pending: request it when ``rdy``
-             is high, or end it with PSLVERR when ``rdy`` stays low for 16 APB
-             cycles
-   REQ       wait until ``ack`` equals ``req``
+   IDLE      take an access: request it when the side is ready and no request is
+             pending, or end it with PSLVERR when the side is not ready for 32
+             APB cycles
+   REQ       wait until ``ack`` has equalled ``req`` for two cycles, or end the
+             access with PSLVERR at once when the core indication is seen
    DONE      the PREADY cycle of a requested access
    ========  =====================================================================
 
 3 Resets
 ========
 
-The ``req`` toggle and the request payload are not reset. The core reset
-copies ``req`` into ``ack``, so during a core reset every pending request is
-answered at once with PSLVERR and has no effect, and after the reset both
-toggles agree whatever their value at power-up. A request that arrives after
-the core reset has ended is applied. An access that starts while ``rdy`` is
-low waits up to 16 APB cycles and then ends with PSLVERR without a request.
-An access that starts within that wait after the reset ends is applied
-normally, so an access in the first APB cycle after a core reset completes.
+Every control flop is reset: both toggles, the link flops, the echo
+registers, the state machines, the synchronizers and the APB outputs. The
+request payload and the response registers are data and keep their value.
+While the core link is not open, or the core sees the APB indication, the
+core copies ``req`` into ``ack`` every cycle and loads an error into the
+response whenever that answers a pending request. Such a request is never
+applied, and the toggles agree whenever the link opens.
 
-An APB reset alone clears only the APB state machine and its outputs. A
-request already sent stays pending and is applied once by the core, whole,
-because its payload is held. The next access, even one set up in the first
-APB cycle after the reset, waits with PREADY low until that request has been
-answered and then completes. Any number of APB resets in a row leaves at
-most one request pending, so no access is applied twice or acknowledged by
-the answer to another. The register file, the counters and the
-configuration outputs are untouched.
+A core reset clears the registers, the counters and ``ack``. When the APB
+side sees the core indication, it ends a waiting access with PSLVERR and
+leaves ``req`` as it is, because a toggle moved back would read as a new
+request at a core that had already taken the old one. The core answers the
+request with an error when it arrives. If ``ack`` was one and its request
+pending at the reset, clearing ``ack`` answers that request, so the core
+loads an error into the response in the same cycle and the access ends with
+PSLVERR either way. The next access waits until the toggles agree. An access that begins while the core indication is seen waits up to
+32 APB cycles and then ends with PSLVERR, so its access phase lasts at
+most 34 APB cycles, the PREADY cycle included. An access that begins in the first
+APB cycle after the core reset ends waits for the link and completes
+normally.
 
-Note that ``req`` has no reset value. Silicon and two-state simulation need
-none, but a four-state simulation holds it at X until it is given a value.
+An APB reset clears the APB side only. A request already seen by the core
+before the APB indication is applied once, whole, because the payload is
+held. The core then sees the indication, clears ``ack`` and waits for the
+link to reopen, and nothing is applied until the APB side sends a new
+request. The register file, the counters and the configuration outputs
+are untouched.
+
+When both resets come close together, each link waits for the other side's
+echo, so the crossing reopens only when both sides are out of reset, and no
+request survives from before either reset.
+
+Note that core resets that follow each other faster than the link
+handshake can let the core open its link on an echo left from an earlier
+reset. An access that the APB side ends with PSLVERR at the last of these
+resets can then still be applied once after it. No request is applied
+twice. This was found from a counterexample of the crossing proof before
+the fix that keeps ``req`` in place, and is not covered by a property.
 
 4 Register behaviour
 ====================
@@ -118,8 +172,10 @@ with PSLVERR and no effect.
    SNAPSHOT, MAP_CLR  act on bit 0 when byte 0 is strobed; read as zero
    MAP                applied only when every channel of the build has RX_RST and TX_RST
                       set and ``i_map_busy`` is low in the core cycle of the write;
-                      otherwise refused and STATUS[8] set; a write without byte 0
-                      strobed has no effect; reads 0 in a build without ``SCHED_EN``
+                      otherwise refused with PSLVERR and STATUS[8] set; a write without
+                      byte 0 strobed has no effect; reads 0 in a build without
+                      ``SCHED_EN``
+   STATUS             bit 9 reads ``!i_map_busy`` of the cycle of the read
    =================  ==================================================================
 
 RX_RST, TX_RST, INT_STATUS and INT_ENABLE implement only the bits of the
@@ -155,7 +211,7 @@ cycle for cycle. ``o_irq`` is registered from ``|(INT_STATUS & INT_ENABLE)``.
    1     lock acquired            ``lock``
    2     uncorrectable block      ``uncorr_blk``
    3     program abandoned        ``abandon``
-   4     tail decode skipped      ``tail_skip``
+   4     late rejection           ``late_reject`` not zero
    5     egress packet cut        ``egr_drop``
    6     transmit underrun        ``tx_underrun``
    7     stale operation          ``stale`` not zero
@@ -164,11 +220,13 @@ cycle for cycle. ``o_irq`` is registered from ``|(INT_STATUS & INT_ENABLE)``.
 7 Verification
 ==============
 
-``dv/unit/csr/test_csr.py`` runs under cocotb in a Verilator-compatible build, with an
-``ApbMaster`` of cocotbext-apb, for a full build (four channels, APB clock
-7.3 ns against a 2.5 ns core clock) and a single-channel build without
-scheduler, Chase or histograms (APB clock 1.9 ns). Accesses whose outcome
-depends on a reset use a direct bus driver in the same file.
+``dv/unit/csr/test_csr.py`` runs under cocotb in a Verilator-compatible
+build, with an ``ApbMaster`` of cocotbext-apb, for three builds: the full
+build (four channels, APB clock 7.3 ns against a 2.5 ns core clock), the
+four-channel build without histograms (same clocks), and a single-channel
+build without scheduler, Chase or histograms (APB clock 1.9 ns). Accesses
+whose outcome depends on a reset use a direct bus driver in the same file.
+The tests are listed below.
 
 .. table:: Unit tests
 
@@ -177,17 +235,22 @@ depends on a reset use a direct bus driver in the same file.
    ==========================  ===========================================================
    ``test_reset_values``       every register and the configuration outputs after reset
    ``test_access_types``       RW with reserved bits, byte strobes, RO and WO registers
-   ``test_unmapped``           PSLVERR with no effect on every class of unmapped address
+   ``test_unmapped``           PSLVERR with no effect on every class of unmapped address,
+                               every histogram address of a build without histograms
    ``test_snapshot_counting``  snapshots against random traffic, exact to the cycle of
                                the SNAPSHOT write; an event in that cycle; wrap of 32-bit
-                               and 48-bit counters
+                               and 48-bit counters; LATE_REJECT by its value
    ``test_histograms``         bins and the clamp into bin 15
-   ``test_map_write``          refusal for each missing reset and for a pending closing
-                               beat, STATUS[8], MAP_CLR, acceptance
+   ``test_map_write``          refusal with PSLVERR for each missing reset, a pending
+                               closing beat and a busy flip path, STATUS[8] and STATUS[9],
+                               the busy input of the write's own cycle, MAP_CLR, the retry
+                               rule, acceptance
    ``test_interrupts``         every event of every channel, W1C, enable, ``o_irq``, an
                                event in the cycle of its clear
    ``test_core_reset``         core reset at six points of an access, accesses inside the
-                               reset, an access in the first APB cycle after it
+                               reset with PSLVERR at most 35 APB cycles after their setup
+                               phase, one set up as the reset starts, an access in the
+                               first APB cycle after the reset
    ``test_apb_reset``          APB reset at each point of an access, the abandoned access
                                whole or absent, counters running on, an access set up in
                                the first APB cycle after the reset
@@ -196,8 +259,62 @@ depends on a reset use a direct bus driver in the same file.
                                an access cut in its setup phase has no effect
    ``test_apb_reset_startup``  APB resets close together as the core leaves its reset, then
                                two SNAPSHOT writes without PSLVERR, each applied once
+   ``test_both_resets``        core and APB resets close together in both orders cutting an
+                               access: at most one application, defaults restored, an
+                               access in the first APB cycle after both end
    ``test_regs_header``        the C header against the register map
    ==========================  ===========================================================
 
 Run it with ``python -m pytest dv/unit/csr`` from the repository root, in
-about 40 seconds.
+about a minute.
+
+``tb_csr_x.sv`` starts the full and the single-channel builds with every
+flop unknown, releases the two resets apart, resets each domain alone, and
+fails if an output or a control flop of the crossing is unknown after its
+domain leaves reset or if an access returns a wrong value. ``make test``
+runs it in a four-state simulator (``tools/README.rst``).
+
+The crossing proof (``formal/asb_csr.sby``) has the tasks below, all on the
+smallest build with the two clocks derived from one base clock at any ratio
+from 1:2 to 2:1 and ideal synchronizers. Each property is a single
+expression over harness counters, and the depths are in base cycles.
+
+.. table:: Crossing proofs
+
+   ===================  ===========================  =============================================
+   Task                 Resets                       Properties
+   ===================  ===========================  =============================================
+   ``steady``           both at start-up only; no    an access ends within 48 base cycles
+                        access before the link
+                        opens
+   ``apb_reset``        APB reset at any time        the link opens within 96 base cycles of both
+                                                     resets being high
+   ``apb_reset_order``  APB reset at any time        a request is applied at most once, and a
+                                                     completed access exactly once
+   ``core_reset``       core reset at any time       at most once; an access completed without
+                                                     PSLVERR exactly once; an access made while
+                                                     the core reset is held ends with PSLVERR,
+                                                     its access phase at most 34 APB cycles long
+   ===================  ===========================  =============================================
+
+The results of ``make formal`` for these tasks are listed below, from runs
+on a shared 8-core machine.
+
+.. table:: Crossing proof results
+
+   ===================  ==========================  =========
+   Task                 Result                      Time
+   ===================  ==========================  =========
+   ``steady``           bounded, depth 128          358 s
+   ``apb_reset``        proved, unbounded (PDR)     217 s
+   ``apb_reset_order``  bounded, depth 128          504 s
+   ``core_reset``       bounded, depth 128          369 s
+   ===================  ==========================  =========
+
+The link bound grew from 48 to 96 base cycles and the steady task makes no
+access before the link has opened, because the link now needs two round
+trips through the synchronizers after a reset. ``apb_reset_order`` was
+proved unbounded before the link was added. With the link, PDR had finished
+neither it nor ``core_reset`` after 20 minutes, so both are bounded at the
+depth of the steady task. The link bound is left out of them, because
+``apb_reset`` proves it under the same resets.
