@@ -65,6 +65,8 @@ class ChannelResult:
     events: list = field(default_factory=list)
     segments: list = field(default_factory=list)     # (restart tick, end tick or None)
     stats: dict = field(default_factory=dict)
+    # every block read out, delivered or not: (segment, index, toggles per row)
+    readouts: list = field(default_factory=list)
 
 
 # ---------------------------------------------------------------------------
@@ -316,6 +318,8 @@ class RxModel:
             rows = groups.reshape(-1, ROW_BITS)
             for b in range(SF_BLOCKS):
                 exit_block = dec.push_block(rows[b * BLK_ROWS:(b + 1) * BLK_ROWS])
+                if exit_block is not None:
+                    result.readouts.append((seg_no, exit_block.index, exit_block.row_toggles))
                 if exit_block is None or not exit_block.deliver:
                     continue
                 i = exit_block.index

@@ -93,3 +93,19 @@ def line_ber(sent_bits, received_hard):
     a = np.asarray(sent_bits)
     b = np.asarray(received_hard)
     return float(np.count_nonzero(a != b)) / a.size
+
+
+def invert_bits(samples, cycle, bits):
+    """Invert line bits of one cycle of clean samples by moving their symbol level.
+
+    A sign label is inverted by negating the sample, and a level label by
+    swapping the outer and inner level (96 and 32) on the same side.
+    """
+    out = np.array(samples, dtype=np.int8, copy=True)
+    for b in np.atleast_1d(bits):
+        s, field = divmod(int(b), 8)
+        axis, label = divmod(field, 2)
+        v = int(out[cycle, s, axis])
+        v = -v if label == 0 else int(np.sign(v)) * (128 - abs(v))
+        out[cycle, s, axis] = np.int8(max(-128, min(127, v)))
+    return out

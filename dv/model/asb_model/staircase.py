@@ -20,14 +20,15 @@ MAX_PASSES = 64
 class ExitBlock:
     """A block read out of the window."""
 
-    __slots__ = ("index", "bits", "uncorrectable", "deliver", "toggles")
+    __slots__ = ("index", "bits", "uncorrectable", "deliver", "toggles", "row_toggles")
 
-    def __init__(self, index, bits, uncorrectable, deliver, toggles):
+    def __init__(self, index, bits, uncorrectable, deliver, toggles, row_toggles=None):
         self.index = index
         self.bits = bits
         self.uncorrectable = uncorrectable
         self.deliver = deliver
         self.toggles = toggles
+        self.row_toggles = row_toggles
 
 
 class StaircaseDecoder:
@@ -77,8 +78,8 @@ class StaircaseDecoder:
         if j >= 0:
             flag = bool(np.any(self.syn[j] != 0) or np.any(self.syn[j + 1] != 0))
             bits = self.blocks[j]
-            toggles = int(np.count_nonzero(bits != self.raw[j]))
-            exit_block = ExitBlock(j, bits, flag, j >= 2, toggles)
+            row_toggles = np.count_nonzero(bits != self.raw[j], axis=1)
+            exit_block = ExitBlock(j, bits, flag, j >= 2, int(row_toggles.sum()), row_toggles)
             if j >= 2:
                 self.cover["double_flip"] += int(np.count_nonzero(self.flip_count[j] >= 2))
                 self.cover["exit_uncorrectable"] += int(flag)
