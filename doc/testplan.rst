@@ -100,8 +100,8 @@ list of a shipped build. Each test prints its figure and appends it to
 The tests are listed below. Each builds its line with the model on a fixed
 seed and, except ``smoke_1x400g`` and ``marker_corruption``, locks at the
 first marker (``SYNC.LOCK`` of 1). ``make test`` runs the tests marked CI on
-the default build and ``smoke_1x400g`` on the single-channel build;
-``make test-long`` runs every test on both builds with 300 blocks per
+the default build and the lists of section 8 on the other builds;
+``make test-long`` runs every test on every build with 300 blocks per
 channel. The internal invariant checkers run in every test.
 
 .. table:: Top-level tests
@@ -242,3 +242,110 @@ reference at Es/N0 13.2, 13.9 and 14.4 dB (1,071,000, 1,428,000 and
 3,094,000 bits: +1.43%, +1.29% and +1.92%) with the scale set from the
 noise as round(1.5 * 2^14 / sigma^2). With the reset scale 0x20 it is
 17.6%, 33.7% and 48.0% above the reference.
+
+8 Build, latency, counter and reset tests
+=========================================
+
+Every shipped build runs a top-level test list of its own, and the tests of
+this section stand in ``dv/top/build_tests.py``. ``make test`` runs the
+lists below, and ``make test-long`` runs on every build the union of the
+lists with the long tests, leaving out on the single-channel build the tests
+that need a map other than 1x400G.
+
+.. table:: Top-level tests by build in make test
+
+   ============  ===================================================================
+   Build         Tests
+   ============  ===================================================================
+   default       the CI tests of section 4, ``registers_build``, ``latency`` in
+                 every map, ``counters`` in 1x400G, ``core_reset``, ``apb_reset``
+   no_chase      ``smoke_1x400g``, ``awgn_hard_1x400g``, ``registers_build``,
+                 ``latency`` and ``counters`` in 1x400G, ``core_reset``,
+                 ``apb_reset``
+   no_hist       ``smoke_1x400g``, ``registers_build``, ``latency`` in 1x400G,
+                 ``core_reset``, ``apb_reset``
+   single        ``smoke_1x400g``, ``awgn_1x400g``, ``target_zero_drops`` in
+                 1x400G, ``registers_build``, ``latency`` in 1x400G,
+                 ``core_reset``, ``apb_reset``
+   ============  ===================================================================
+
+The tests of this section are described below.
+
+.. table:: Build, latency, counter and reset tests
+
+   =====================  ============================================================  ==========
+   Test                   Stimulus and check                                            List
+   =====================  ============================================================  ==========
+   ``registers_build``    BUILD against the build under test, reset values, RW fields   CI
+                          with reserved bits and byte strobes, RO and WO registers,
+                          counters and histograms of every channel read after a
+                          snapshot with no line, PSLVERR for the histograms of a
+                          build without them, for the registers of absent channels
+                          and for unmapped and misaligned addresses
+   ``awgn_hard_1x400g``   1x400G at sigma 11.5 with rotation, random start and 3%       CI
+                          idle cycles, bit-exact against the model of the build
+                          (hard-decision SEC-DED without Chase)
+   ``latency``            16 blocks per channel at moderate noise with clean markers;   CI, long
+                          the cycles from the first input cycle of a block's first
+                          row group to the first and the last beat of its packet
+                          are the same for every block of one index, and the first
+                          equals the figure of its rate (table below)
+   ``counters``           a line of three superframes that stops two ticks of every     CI, long
+                          channel past the last one, so that the last block event
+                          happens and no later row is read out; after a snapshot,
+                          PREFEC, CORR, UNCORR, DEC_FAIL, TAIL_REJECT and
+                          SLOT_USED of every channel equal the model's
+   ``core_reset``         core reset of 200 cycles in mid-packet with the line, the     CI
+                          client stream and APB accesses running; then a line whose
+                          first marker cycle, a client beat, TREADY and the
+                          transmit ready come in the first cycle after the reset,
+                          and an APB write in the first APB cycle after it
+   ``apb_reset``          eight APB resets, each cutting a write of INT_ENABLE at a     CI
+                          later APB cycle, under line and client traffic and STATUS
+                          polling, each followed by a read in the first APB cycle
+                          after the reset
+   =====================  ============================================================  ==========
+
+The expected end-to-end latency of the first beat is the specification's
+table for the default build. The build without Chase expects seven cycles
+less, the difference of the two inner decoders in the stage table, and the
+other builds expect the figures of the default build, because the latency of
+a channel depends only on its rate. No figure is given for the last beat, so
+it is only checked for constancy and recorded.
+
+The counter test needs the model's toggle count of every row read out,
+including the rows of ``B(0)`` and ``B(1)``, which are read out but not
+delivered. The rows read out are taken from the arrival schedule of the
+channel's ticks. CORR is expected to count no row of the slots read out
+before ``B(0)`` replaces them. PREFEC is taken over every tick of the
+channel from its first marker, because the line starts at that marker and
+locks at it. 1x200G+2x100G is not run, because no line length ends two
+ticks past a superframe on channels of both weights.
+
+The reset tests expect the outcomes below.
+
+.. table:: Reset outcomes
+
+   ====================  =======================================  =======================================
+   Port                  Core reset alone                         APB reset alone
+   ====================  =======================================  =======================================
+   APB                   every access started in the reset ends   a cut write is applied once or not at
+                         with PSLVERR within 20 APB cycles of     all; a read in the first APB cycle
+                         its setup phase and has no effect; a     after the reset completes without
+                         write in the first APB cycle after the   PSLVERR; the registers keep their
+                         reset is applied                         values and the counters run on
+   Receive symbols       a line from the first cycle locks at     the line is never disturbed; every
+                         its second marker (reset SYNC) and is    block is bit-exact
+                         bit-exact
+   Receive stream        ``o_rx_tvalid`` low in the reset; the    every block delivered in order
+                         packets of the new line bit-exact
+   Transmit stream       ``o_tx_tready`` low in the reset; the    the client stream reaches the line
+                         beat held in the first cycle is the      whole
+                         first client byte on the line
+   Transmit symbols      ``o_tx_valid`` low in the reset; the     the line equals the model's
+                         line from the first cycle equals the
+                         model's
+   ====================  =======================================  =======================================
+
+The bound of 20 APB cycles is the testbench's and must follow the figure of
+the specification's reset section.

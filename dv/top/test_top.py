@@ -57,6 +57,33 @@ LONG_TESTS = [
 ]
 SINGLE_CI_TESTS = ["smoke_1x400g"]
 
+# tests of build_tests.py that every build runs in make test
+BUILD_CI_TESTS = [
+    "build_tests:registers_build",
+    "build_tests:latency/chmap=0",
+    "build_tests:core_reset",
+    "build_tests:apb_reset",
+]
+BUILD_LONG_TESTS = [
+    "build_tests:latency/chmap=1",
+    "build_tests:latency/chmap=2",
+    "build_tests:latency/chmap=3",
+    "build_tests:counters/chmap=1",
+    "build_tests:counters/chmap=3",
+]
+
+# make test by build
+BUILD_TESTS = {
+    "default": CI_TESTS + BUILD_CI_TESTS + ["build_tests:latency/chmap=1",
+                                            "build_tests:latency/chmap=2",
+                                            "build_tests:latency/chmap=3",
+                                            "build_tests:counters/chmap=0"],
+    "no_chase": ["smoke_1x400g", "build_tests:awgn_hard_1x400g"] + BUILD_CI_TESTS
+                + ["build_tests:counters/chmap=0"],
+    "no_hist": ["smoke_1x400g"] + BUILD_CI_TESTS,
+    "single": SINGLE_CI_TESTS + ["awgn_1x400g", "target_zero_drops/chmap=0"] + BUILD_CI_TESTS,
+}
+
 # tests that need a map other than 1x400G, left out of the single-channel build
 MULTI_CHANNEL = ("awgn_4x100g", "chmap=1", "chmap=2", "chmap=3", "saturated_burst",
                  "rx_reset_one_channel", "target_isolation", "target_fairness")
@@ -67,19 +94,22 @@ def selected_tests(build):
     long_run = os.environ.get("ASB_TOP_ALL") or os.environ.get("ASB_LONG")
     if only:
         tests = [t for t in only.split(",") if t]
-    elif build == "single" and not long_run:
-        tests = SINGLE_CI_TESTS
+    elif long_run:
+        # every build runs the tests of every build's list
+        tests = [t for b in filelist.BUILDS for t in BUILD_TESTS[b]]
+        tests += LONG_TESTS + BUILD_LONG_TESTS
+        tests = list(dict.fromkeys(tests))
     else:
-        tests = CI_TESTS + (LONG_TESTS if long_run else [])
+        tests = BUILD_TESTS[build]
     if build == "single":
         tests = [t for t in tests if not any(m in t for m in MULTI_CHANNEL)]
     return tests
 
 
 def selected_builds():
-    """ASB_BUILD picks one build; by default the default and single builds run."""
+    """ASB_BUILD picks one build; by default every shipped build runs."""
     only = os.environ.get("ASB_BUILD")
-    return [only] if only else ["default", "single"]
+    return [only] if only else list(filelist.BUILDS)
 
 
 CASES = [(b, t) for b in selected_builds() for t in selected_tests(b)]
@@ -171,6 +201,7 @@ def test_top(build, name):
         "PYTHONPATH": os.pathsep.join([str(HERE), str(ROOT / "dv" / "model"), str(ROOT / "dv"),
                                        os.environ.get("PYTHONPATH", "")]),
         "ASB_SEED": str(SEED),
+        "ASB_BUILD": build,
     }
     start = time.time()
     # cocotb exits 0 when a test fails, so the verdict comes from the results file

@@ -1,0 +1,693 @@
+# =============================================================================
+# build_tests.py : build, latency, counter and reset tests of asb_top
+# =============================================================================
+
+import os
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+
+import asb_stim as stim
+from asb_env import AsbEnv, record_result, sim_cycle, target_make
+from asb_model import channel, line, receive, transmit
+from asb_model.chain import emission_schedule
+from asb_model.params import (BLK_ROWS, GRP_ROWS, GRP_TICKS, HAM_WORDS, LINE_BITS,
+                              MAP_NAMES, SF_BLOCKS, SF_TICKS, SLOTS, channels, weight)
+from asb_regs import (COUNTERS, HIST_BINS, ID_VALUE, REGS, RESET_VALUES, counter_addr,
+                      hist_addr, int_bit, sync_value)
+from asb_scoreboard import compare_channel
+from top_tests import (FAST_SYNC, RESET_SYNC, WATCHDOG_NS, assert_no_loss, bring_up,
+                       decode_tx_line, dump_packets, expect, infer_rows, run_and_check)
+
+SEED = int(os.environ.get("ASB_SEED", "1"))
+BUILD_NAME = os.environ.get("ASB_BUILD", "default")
+
+# hard-decision output BER about 9e-4, a quarter of the outer code's threshold
+SIGMA_HARD = 11.5
+
+# End-to-end latency of the default build by weight and block index, first beat
+LATENCY_FIRST = {
+    4: (1566, 1569, 1568, 1568, 1567, 1567, 1567),
+    2: (3099, 3105, 3103, 3103, 3101, 3101, 3101),
+    1: (6165, 6177, 6173, 6173, 6169, 6169, 6169),
+}
+# The hard-decision decoder takes 2 cycles where Chase takes 9.
+HARD_DECODER_SAVING = 7
+LATENCY_BLOCKS = 16
+
+# An APB access in core reset must end with PSLVERR within this many APB cycles
+# of its setup phase.
+CORE_RESET_ERROR_BOUND = 20
+CORE_RESET_CYCLES = 200
+
+
+def expected_build():
+    return {"chase": BUILD_NAME != "no_chase", "sched": BUILD_NAME != "single",
+            "hist": BUILD_NAME != "no_hist", "channels": 1 if BUILD_NAME == "single" else 4,
+            "lanes": 48}
+
+
+def line_sigma(env):
+    return stim.SIGMA_MODERATE if env.build["chase"] else SIGMA_HARD
+
+
+# ---------------------------------------------------------------------------
+# Direct port drivers
+# ---------------------------------------------------------------------------
+# These drive on the falling edge and sample the ready and valid outputs
+# there, so that a transfer can be placed in an exact cycle next to a reset.
+# Cycle c runs from rising edge c to rising edge c + 1, so its falling edge
+# reads sim_cycle() = c + 1.
+def cycle_at_fall():
+    return sim_cycle() - 1
+
+
+class RxBeatCycles:
+    """Cycle of every beat on the receive stream, read mid-cycle."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycles = []
+        self._task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        d = self.dut
+        while True:
+            await FallingEdge(d.i_clk)
+            if d.o_rx_tvalid.value and d.i_rx_tready.value:
+                self.cycles.append(cycle_at_fall())
+
+class ApbPort:
+    """APB4 accesses driven directly, with their PREADY cycle counted."""
+
+    def __init__(self, dut):
+        self.dut = dut
+
+    async def idle(self):
+        await FallingEdge(self.dut.i_pclk)
+        self.dut.i_psel.value = 0
+        self.dut.i_penable.value = 0
+
+    async def setup(self, addr, write=False, data=0, strb=0xF):
+        d = self.dut
+        d.i_psel.value = 1
+        d.i_penable.value = 0
+        d.i_pwrite.value = int(write)
+        d.i_paddr.value = addr
+        d.i_pwdata.value = data
+        d.i_pstrb.value = strb if write else 0
+
+    async def finish(self, limit=400):
+        """Access phase after a setup phase driven at the last falling edge.
+
+        Returns (read data, PSLVERR, APB cycles from the setup phase to PREADY),
+        or None when PREADY does not come within limit cycles.
+        """
+        d = self.dut
+        await FallingEdge(d.i_pclk)
+        d.i_penable.value = 1
+        cycles = 1
+        while cycles <= limit:
+            await FallingEdge(d.i_pclk)
+            cycles += 1
+            if d.o_pready.value:
+                data = int(d.o_prdata.value)
+                error = bool(d.o_pslverr.value)
+                await RisingEdge(d.i_pclk)
+                d.i_psel.value = 0
+                d.i_penable.value = 0
+                return data, error, cycles
+        d.i_psel.value = 0
+        d.i_penable.value = 0
+        return None
+
+    async def access(self, addr, write=False, data=0, strb=0xF, limit=400):
+        await FallingEdge(self.dut.i_pclk)
+        await self.setup(addr, write, data, strb)
+        return await self.finish(limit)
+
+
+class TxStream:
+    """Client beats on i_tx_*, a transfer counted where TVALID and TREADY meet."""
+
+    def __init__(self, dut, data, dest=0):
+        self.dut = dut
+        self.data = data
+        self.dest = dest
+        self.position = 0
+        self.accepted = []
+        self.refused_in_reset = []
+        self.enabled = False
+        self._task = cocotb.start_soon(self._run())
+
+    def _present(self):
+        d = self.dut
+        chunk = self.data[self.position:self.position + 160]
+        d.i_tx_tvalid.value = int(self.enabled and len(chunk) == 160)
+        d.i_tx_tdata.value = int.from_bytes(chunk.ljust(160, b"\0"), "little")
+        d.i_tx_tkeep.value = (1 << 160) - 1
+        d.i_tx_tdest.value = self.dest
+        d.i_tx_tlast.value = 0
+
+    async def _run(self):
+        d = self.dut
+        while True:
+            await FallingEdge(d.i_clk)
+            self._present()
+            if d.i_tx_tvalid.value and d.o_tx_tready.value:
+                if not d.i_rst_n.value:
+                    self.refused_in_reset.append(cycle_at_fall())
+                self.accepted.append(cycle_at_fall())
+                self.position += 160
+                await RisingEdge(d.i_clk)
+
+    def sent_bytes(self):
+        return self.data[:self.position]
+
+
+class TxLine:
+    """Records o_tx_sym on the cycles where O_TX_VALID and I_TX_READY meet."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.values = []
+        self.cycles = []
+        self.in_reset = []
+        self.recording = False
+        self._task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        d = self.dut
+        while True:
+            await FallingEdge(d.i_clk)
+            if d.o_tx_valid.value and d.i_tx_ready.value:
+                if not d.i_rst_n.value:
+                    self.in_reset.append(cycle_at_fall())
+                if self.recording:
+                    self.values.append(d.o_tx_sym.value.to_unsigned())
+                    self.cycles.append(cycle_at_fall())
+
+    def samples(self):
+        return np.stack([line.unpack_cycle(v) for v in self.values])
+
+
+def check_tx_line(samples, stream):
+    """The 1x400G transmit line carries the client stream from its first byte.
+
+    Every whole superframe on the line must equal the model's, with the rows
+    that the design zero-filled taken as underruns. Returns (superframes,
+    client bytes carried).
+    """
+    first, stride, cycles = decode_tx_line(samples, 0, 0)
+    n_sf = cycles.shape[0] // SF_TICKS
+    assert n_sf >= 1, "no whole superframe on o_tx_sym"
+    underrun, errors, carried = infer_rows(cycles[:n_sf * SF_TICKS], stream, 0)
+    assert not errors, f"rows neither client bytes in order nor zero: {errors[:5]}"
+    assert carried > 0, "no client byte reached o_tx_sym"
+    ctx = transmit.ChannelTx(0, 0)
+    ctx.push(stream)
+    for s in range(n_sf):
+        _, expected = ctx.build_superframe(underrun=underrun[s])
+        got = samples[first + s * SF_TICKS:first + (s + 1) * SF_TICKS]
+        bad = np.nonzero(np.any(line.map_bits(expected) != got, axis=(1, 2)))[0]
+        assert bad.size == 0, f"superframe {s}: {bad.size} cycles differ, first at {bad[0]}"
+    return n_sf, carried
+
+
+# ---------------------------------------------------------------------------
+# 1 Registers of the build
+# ---------------------------------------------------------------------------
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def registers_build(dut):
+    """BUILD fields, reset values, access types and the addresses of absent
+    channels and histograms, for the build under test."""
+    want = expected_build()
+    env = AsbEnv(dut, SEED)
+    fields = await env.reset()
+    assert fields == want, f"BUILD reads {fields}, expected {want} for build {BUILD_NAME}"
+    regs = env.regs
+    chs = list(range(want["channels"]))
+    ch_bits = (1 << want["channels"]) - 1
+    int_mask = (1 << (8 * want["channels"])) - 1
+
+    # identity and reset values
+    assert await regs.read("ID") == ID_VALUE
+    for name, value in RESET_VALUES.items():
+        got = await regs.read(name)
+        assert got == value, f"{name} reset value {got:#x}, expected {value:#x}"
+    status = await regs.read("STATUS")
+    assert status & 0x10F == 0, f"STATUS {status:#x} after reset"
+
+    # read-write fields, reserved bits and byte strobes
+    rw = {"SCALE": 0xFFFF, "SYNC": 0x000F0F0F, "INT_ENABLE": int_mask,
+          "RX_RST": ch_bits, "TX_RST": ch_bits}
+    for name, mask in rw.items():
+        for pattern in (0xFFFFFFFF, 0x5A5AA5A5):
+            await regs.write(name, pattern)
+            got = await regs.read(name)
+            assert got == pattern & mask, f"{name}: wrote {pattern:#x}, read {got:#x}"
+        await regs.write(name, 0)
+    await regs.write("SCALE", 0x1234)
+    await regs.write("SCALE", 0xABCD, strb=0x2)
+    got = await regs.read("SCALE")
+    assert got == 0xAB34, f"SCALE with byte 1 strobed reads {got:#x}"
+    await regs.write("SCALE", RESET_VALUES["SCALE"])
+    await regs.write("SYNC", RESET_VALUES["SYNC"])
+
+    # read-only and write-only registers
+    for name in ("ID", "BUILD", "STATUS"):
+        before = await regs.read(name)
+        await regs.write(name, ~before & 0xFFFFFFFF)
+        assert await regs.read(name) == before, f"write changed RO register {name}"
+    for name in ("SNAPSHOT", "MAP_CLR"):
+        await regs.write(name, 1)
+        assert await regs.read(name) == 0, f"{name} does not read as zero"
+
+    # MAP, which only a build with the scheduler can change
+    if want["sched"]:
+        await regs.set_map(3)
+        await regs.set_map(0)
+    else:
+        assert await regs.read("MAP") == 0
+    await regs.write("RX_RST", 0)
+    await regs.write("TX_RST", 0)
+
+    # counters and histograms of every channel, and of absent channels
+    await regs.snapshot()
+    for ch in range(4):
+        present = ch in chs
+        for name in COUNTERS:
+            value = await regs.read(counter_addr(ch, name), error=not present)
+            if present and name != "TX_UNDERRUN":
+                assert value == 0, f"channel {ch} {name} reads {value} with no line"
+        for b in range(HIST_BINS):
+            has = present and want["hist"]
+            value = await regs.read(hist_addr(ch, b), error=not has)
+            if has:
+                assert value == 0, f"channel {ch} histogram bin {b} reads {value}"
+            if not has:
+                await regs.write(hist_addr(ch, b), 0xFFFFFFFF, error=True)
+
+    # unmapped addresses
+    for addr in (0x030, 0x0FC, 0x001, 0x102, 0x300, 0x7FC, 0xFFC):
+        await regs.read(addr, error=True)
+        await regs.write(addr, 0, error=True)
+    assert await regs.read("INT_ENABLE") == 0
+    record_result("registers_build", f"{BUILD_NAME}: BUILD {fields}, "
+                  f"histograms {'present' if want['hist'] else 'absent, PSLVERR'}")
+
+
+# ---------------------------------------------------------------------------
+# 2 AWGN with hard-decision inner decoding
+# ---------------------------------------------------------------------------
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def awgn_hard_1x400g(dut):
+    """1x400G at a noise level where SEC-DED decoding leaves the outer code well
+    inside its budget, bit-exact against the model of the build."""
+    blocks = 3
+    env = await bring_up(dut, 0)
+    rng = np.random.default_rng(SEED + 1200)
+    s = stim.build_line(0, stim.superframes_needed(blocks), SEED + 1200, sigma=SIGMA_HARD,
+                        rotation=int(rng.integers(1, 160)), start_cycle=int(rng.integers(0, 400)))
+    s.valid = stim.gaps(len(s.packed), 0.03, SEED + 1201)
+    results, scores, _ = await run_and_check(env, s, 0, blocks, name="awgn_hard")
+    await assert_no_loss(env, [0])
+    stats = results[0].stats[0]
+    assert stats["flips"] > 0, "the outer decoder corrected nothing"
+    record_result("awgn_hard_1x400g", f"{BUILD_NAME}: {scores[0].matched} blocks bit-exact, "
+                  f"sigma {SIGMA_HARD}, inner decoder chase={env.build['chase']}, "
+                  f"{stats['prefec']} inner and {stats['flips']} outer corrections in the model")
+
+
+# ---------------------------------------------------------------------------
+# 3 End-to-end latency
+# ---------------------------------------------------------------------------
+def expected_latency(env, chmap, ch):
+    figures = LATENCY_FIRST[weight(chmap, ch)]
+    if not env.build["chase"]:
+        figures = tuple(f - HARD_DECODER_SAVING for f in figures)
+    return figures
+
+
+def block_start_cycles(meta, ch):
+    """Line cycle of the first cycle of each block's first row group, by
+    (superframe of the channel, block index)."""
+    own = np.nonzero(meta["ch"] == ch)[0]
+    starts = np.nonzero((meta["ch"] == ch) & (meta["sf_pos"] == 0))[0]
+    out = {}
+    for sf, start in enumerate(starts):
+        base = int(np.searchsorted(own, start))
+        for blk in range(SF_BLOCKS):
+            tick = base + GRP_TICKS * ((BLK_ROWS * blk) // GRP_ROWS)
+            if tick < own.size:
+                out[(sf, blk)] = int(own[tick])
+    return out
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.parametrize(chmap=[0, 1, 2, 3])
+async def latency(dut, chmap):
+    """Cycles from a block's first input cycle to the first and the last beat of
+    its packet, the same for every block of one index and equal to the
+    figure of its rate."""
+    env = await bring_up(dut, chmap)
+    beats = RxBeatCycles(dut)
+    s = stim.build_line(chmap, stim.superframes_needed(LATENCY_BLOCKS), SEED + 1300 + chmap,
+                        sigma=line_sigma(env), clean_markers=True)
+    results, _ = expect(env, s, chmap, max_packets=LATENCY_BLOCKS + 4)
+    results, scores, start = await run_and_check(env, s, chmap, LATENCY_BLOCKS, results=results,
+                                                 name=f"latency{chmap}")
+    first_sent = env.rx.sent_cycles.index(start)
+    # the two monitors may disagree on the beat of the current cycle only
+    assert abs(len(beats.cycles) - len(env.sink.beats)) <= 1, (
+        f"{len(beats.cycles)} beats seen mid-cycle, {len(env.sink.beats)} by the sink")
+    beat_cycle = {id(b): c for b, c in zip(env.sink.beats, beats.cycles)}
+    errors = []
+    text = []
+    for ch in channels(chmap):
+        starts = block_start_cycles(s.meta, ch)
+        want = expected_latency(env, chmap, ch)
+        expected = [p for p in results[ch].packets if not p.optional]
+        seen = {}
+        for pkt, exp in zip(env.sink.packets[ch], expected):
+            assert pkt.data == exp.data, f"channel {ch}: packet out of step at block {exp.index}"
+            cycle = env.rx.sent_cycles[first_sent + starts[(exp.sf, exp.blk)]]
+            seen.setdefault(exp.blk, []).append((beat_cycle[id(pkt.beats[0])] - cycle,
+                                                 beat_cycle[id(pkt.beats[-1])] - cycle))
+        for blk in range(SF_BLOCKS):
+            figures = seen.get(blk, [])
+            if len(figures) < 2:
+                errors.append(f"channel {ch} B{blk}: {len(figures)} blocks measured, 2 needed")
+                continue
+            if len(set(figures)) > 1:
+                errors.append(f"channel {ch} B{blk}: latency varies, {sorted(set(figures))}")
+            first = {f for f, _ in figures}
+            if first != {want[blk]}:
+                errors.append(f"channel {ch} B{blk}: first beat after {sorted(first)} cycles, "
+                              f"expected {want[blk]}")
+        text.append(f"ch{ch} first " + "/".join(
+            ",".join(str(f) for f in sorted({f for f, _ in seen.get(b, ())}))
+            for b in range(SF_BLOCKS)) + " last " + "/".join(
+            ",".join(str(x) for x in sorted({x for _, x in seen.get(b, ())}))
+            for b in range(SF_BLOCKS)))
+    record_result(f"latency[{MAP_NAMES[chmap]}]", f"{BUILD_NAME}: " + "; ".join(text)
+                  + f" ({target_make()})")
+    assert not errors, "; ".join(errors[:8])
+
+
+# ---------------------------------------------------------------------------
+# 4 Counters against the model
+# ---------------------------------------------------------------------------
+def counter_line(chmap, superframes, seed, sigma):
+    """Line of whole superframes plus the two ticks of every channel that finish
+    the last block event, so that no row of a later block is read out."""
+    w = {weight(chmap, ch) for ch in channels(chmap)}
+    assert len(w) == 1, "the line cannot end two ticks past a superframe on every channel"
+    per = SLOTS // w.pop()
+    rng = np.random.default_rng(seed)
+    tx = transmit.LineTx(chmap)
+    transmit.feed_random(tx, rng, superframes + 1)
+    bits, meta = tx.cycles(per * (SF_TICKS * superframes + 2))
+    clean = line.map_bits(bits)
+    noisy = channel.awgn(clean, sigma, seed + 7)
+    starts = np.nonzero(meta["sf_pos"] == 0)[0]
+    noisy = channel.keep_clean(noisy, clean, starts, channel.marker_symbols())
+    return stim.offset(stim.LineStimulus(chmap, noisy, clean, meta, tx), 0, 0, seed)
+
+
+def rows_read_out(ticks):
+    """(arriving block, row) of every row emitted in the first `ticks` ticks."""
+    schedule = emission_schedule()
+    out = []
+    for sf in range(ticks // SF_TICKS + 1):
+        for t in range(min(len(schedule), ticks - sf * SF_TICKS)):
+            if t < 2 and sf > 0:
+                continue                       # spill rows, listed under the superframe before
+            for r in schedule[t]:
+                out.append((SF_BLOCKS * sf + r // BLK_ROWS, r % BLK_ROWS))
+    return out
+
+
+def model_counters(s, results, ch, build):
+    """Counter values the model predicts for one channel at the end of the line."""
+    own = np.nonzero(s.meta["ch"] == ch)[0]
+    restart = int(np.nonzero(s.meta["sf_pos"][own] == 0)[0][0])
+    ticks = own.size - restart
+    llr = receive.demap(s.samples[own[restart:]])
+    _, changed = receive.chase(llr.reshape(-1, HAM_WORDS, LINE_BITS // HAM_WORDS),
+                               enable=build["chase"])
+    rows = {(index): toggles for seg, index, toggles in results[ch].readouts if seg == 0}
+    corr = sum(int(rows[k - SF_BLOCKS][r]) for k, r in rows_read_out(ticks) if k >= SF_BLOCKS)
+    stats = results[ch].stats[0]
+    return {"PREFEC": int(changed.sum()), "CORR": corr, "DEC_FAIL": stats["failed"],
+            "TAIL_REJECT": stats["rejected"], "SLOT_USED": stats["issue_cycles"]}
+
+
+# 1x200G+2x100G is left out: no line length ends two ticks past a superframe
+# on channels of both weights.
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.parametrize(chmap=[0, 1, 3])
+async def counters(dut, chmap):
+    """PREFEC, CORR, UNCORR, DEC_FAIL, TAIL_REJECT and SLOT_USED of every channel
+    equal the model's after a line that ends on a block event."""
+    superframes = 3
+    env = await bring_up(dut, chmap)
+    s = counter_line(chmap, superframes, SEED + 1400 + chmap, line_sigma(env))
+    results, _ = stim.model_expect(s.samples, chmap, env.build, 0x20, FAST_SYNC)
+    chs = channels(chmap)
+    # the last block flagged in the model is not read out, so it is not delivered
+    need = {ch: len(results[ch].packets) - 1 for ch in chs}
+    env.rx.load(s.packed)
+    await env.run_until(lambda: all(env.sink.packet_count(ch) >= need[ch] for ch in chs),
+                        len(s.packed) * 2 + 4000, what="counters")
+    # the program after the last event and the flip path finish with no line
+    await ClockCycles(dut.i_clk, 2000)
+    names = ["PREFEC_LO", "PREFEC_HI", "CORR_LO", "CORR_HI", "UNCORR", "DEC_FAIL",
+             "TAIL_REJECT", "SLOT_USED", "ABANDON", "EGR_DROP"]
+    values = await env.regs.counters(chs, names)
+    errors = []
+    text = []
+    for ch in chs:
+        score = compare_channel(ch, env.sink.packets[ch], results[ch].packets)
+        if score.errors:
+            dump_packets("counters", ch, env.sink.packets[ch], results[ch].packets)
+        assert not score.errors, f"channel {ch}: " + "; ".join(score.errors[:5])
+        got = values[ch]
+        got["PREFEC"] = got["PREFEC_LO"] | (got["PREFEC_HI"] << 32)
+        got["CORR"] = got["CORR_LO"] | (got["CORR_HI"] << 32)
+        want = model_counters(s, results, ch, env.build)
+        want["UNCORR"] = sum(p.tuser for p in results[ch].packets[:need[ch]])
+        assert got["ABANDON"] == 0 and got["EGR_DROP"] == 0, f"channel {ch}: {got}"
+        assert env.sink.packet_count(ch) == need[ch], (
+            f"channel {ch}: {env.sink.packet_count(ch)} packets, {need[ch]} expected")
+        for name, value in want.items():
+            if got[name] != value:
+                errors.append(f"channel {ch} {name} {got[name]}, model {value}")
+        text.append(f"ch{ch} " + ", ".join(f"{n} {got[n]}" for n in want))
+    record_result(f"counters[{MAP_NAMES[chmap]}]", f"{BUILD_NAME}: " + "; ".join(text))
+    assert not errors, "; ".join(errors)
+
+
+# ---------------------------------------------------------------------------
+# 5 Resets
+# ---------------------------------------------------------------------------
+async def rw_values(regs):
+    return {name: await regs.read(name) for name in RESET_VALUES}
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def core_reset(dut):
+    """Core reset alone under line, client and APB traffic, then a transfer on
+    every port in the first cycle after it."""
+    env = await bring_up(dut, 0)
+    apb = ApbPort(dut)
+    stream = transmit.random_client(np.random.default_rng(SEED + 1500), 3 * transmit.SF_CLIENT_BYTES)
+    tx = TxStream(dut, stream)
+    tx_line = TxLine(dut)
+    tx.enabled = True
+    await env.regs.write("SCALE", 0x3030)
+    await env.regs.write("INT_ENABLE", 0xFF)
+
+    # traffic before the reset
+    before = stim.build_line(0, 3, SEED + 1501, sigma=stim.SIGMA_MODERATE)
+    env.rx.load(before.packed)
+    await env.run_until(lambda: env.sink.packet_count(0) >= 1 and len(env.sink.open[0]) >= 40,
+                        len(before.packed), what="before reset", poll=1)
+
+    # core reset with the line running and APB accesses inside it
+    failures = []
+    watch = {"on": True}
+
+    async def outputs_in_reset():
+        await RisingEdge(dut.i_clk)
+        await RisingEdge(dut.i_clk)
+        while watch["on"]:
+            await FallingEdge(dut.i_clk)
+            if dut.i_rst_n.value:
+                continue
+            for name in ("o_rx_tvalid", "o_tx_tready", "o_tx_valid", "o_irq"):
+                if getattr(dut, name).value:
+                    failures.append(f"cycle {cycle_at_fall()}: {name} high in core reset")
+
+    await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 0
+    reset_start = sim_cycle()
+    env.sink.pause = True
+    dut.i_tx_ready.value = 0
+    monitor = cocotb.start_soon(outputs_in_reset())
+    in_reset = []
+
+    # accesses start early enough to end inside the reset when they meet the bound
+    last_start = reset_start + CORE_RESET_CYCLES - (CORE_RESET_ERROR_BOUND * 3 + 3)
+
+    async def apb_in_reset():
+        k = 0
+        while sim_cycle() < last_start:
+            k += 1
+            write = k % 2 == 1
+            result = await apb.access(REGS["SCALE"], write, 0x4040 + k)
+            in_reset.append((write, result))
+
+    apb_task = cocotb.start_soon(apb_in_reset())
+    await ClockCycles(dut.i_clk, CORE_RESET_CYCLES)
+    await apb_task
+
+    # release, with a transfer on every port in the first cycle
+    after = stim.build_line(0, stim.superframes_needed(2, lock=2), SEED + 1502,
+                            sigma=stim.SIGMA_MODERATE)
+    env.rx.hold_invalid = True
+    await FallingEdge(dut.i_clk)
+    env.rx.clear()
+    env.sink.clear_packets()
+    dut.i_rst_n.value = 1
+    release = cycle_at_fall()
+    dut.i_rx_valid.value = 1
+    dut.i_rx_sym.value = after.packed[0]
+    env.rx.sent.append(after.packed[0])
+    env.rx.sent_cycles.append(release)
+    env.rx.load(after.packed[1:])
+    env.rx.hold_invalid = False
+    dut.i_tx_ready.value = 1
+    dut.i_rx_tready.value = 1
+    env.sink.pause = False
+    tx_line.recording = True
+    watch["on"] = False
+    tx_first = tx.position
+
+    # APB access in the first APB cycle after the release
+    await FallingEdge(dut.i_pclk)
+    await apb.setup(REGS["INT_ENABLE"], True, int_bit(0, "LOCK"))
+    first_apb = await apb.finish()
+    monitor.cancel()
+
+    # outcome
+    assert not failures, "; ".join(failures[:5])
+    late = [(w, r) for w, r in in_reset if r is None or not r[1] or r[2] > CORE_RESET_ERROR_BOUND]
+    assert in_reset, "no APB access completed in core reset"
+    assert not late, (f"{len(late)} of {len(in_reset)} accesses in core reset did not end with "
+                      f"PSLVERR within {CORE_RESET_ERROR_BOUND} APB cycles: {late[:3]}")
+    assert first_apb is not None and not first_apb[1], (
+        f"access in the first APB cycle after core reset: {first_apb}")
+    assert not tx.refused_in_reset, f"client beats taken in core reset: {tx.refused_in_reset[:3]}"
+    values = await rw_values(env.regs)
+    want = dict(RESET_VALUES, INT_ENABLE=int_bit(0, "LOCK"))
+    assert values == want, f"registers after core reset {values}, expected {want}"
+
+    # the line from the first cycle locks at its second marker and is bit-exact
+    results, _ = expect(env, after, 0, sync=RESET_SYNC)
+    need = [p for p in results[0].packets if not p.optional][:2]
+    assert len(need) == 2, "line after the reset too short"
+    await env.run_until(lambda: env.sink.packet_count(0) >= 2 and env.rx.pending() == 0,
+                        len(after.packed) * 2, what="after core reset")
+    score = compare_channel(0, env.sink.packets[0], results[0].packets)
+    if score.errors:
+        dump_packets("core_reset", 0, env.sink.packets[0], results[0].packets)
+    assert not score.errors, "; ".join(score.errors[:5])
+    assert dut.o_irq.value, "lock event not raised after core reset"
+
+    # client stream from the first cycle after the release
+    tx.enabled = False
+    n_sf, carried = check_tx_line(tx_line.samples(), stream[tx_first:tx.position])
+    record_result("core_reset", f"{len(in_reset)} APB accesses in a {CORE_RESET_CYCLES}-cycle "
+                  f"reset from cycle {reset_start}, PSLVERR after "
+                  f"{sorted({r[2] for _, r in in_reset})} APB cycles; after release "
+                  f"{score.matched} blocks bit-exact, {n_sf} transmit superframes with "
+                  f"{carried} client bytes, first APB access in {first_apb[2]} APB cycles")
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def apb_reset(dut):
+    """APB reset alone, cutting accesses at each phase, under line and client
+    traffic and register polling, then an access in its first APB cycle."""
+    blocks = 4
+    env = await bring_up(dut, 0)
+    apb = ApbPort(dut)
+    stream = transmit.random_client(np.random.default_rng(SEED + 1600), 3 * transmit.SF_CLIENT_BYTES)
+    tx = TxStream(dut, stream)
+    tx_line = TxLine(dut)
+    tx.enabled = True
+    tx_line.recording = True
+    tx_first = tx.position
+    s = stim.build_line(0, stim.superframes_needed(blocks), SEED + 1601,
+                        sigma=stim.SIGMA_MODERATE)
+    results, _ = expect(env, s, 0)
+    env.rx.load(s.packed)
+
+    # polling with APB resets cut into writes of INT_ENABLE
+    outcomes = []
+    value = 0
+    for cut in range(8):
+        for _ in range(3):
+            result = await apb.access(REGS["STATUS"])
+            assert result is not None and not result[1], f"STATUS poll: {result}"
+        new = 0x10 + cut
+        await FallingEdge(dut.i_pclk)
+        await apb.setup(REGS["INT_ENABLE"], True, new)
+        ended = False
+        for k in range(cut):
+            await FallingEdge(dut.i_pclk)
+            dut.i_penable.value = 1
+            if dut.o_pready.value:
+                ended = True
+                await RisingEdge(dut.i_pclk)
+                dut.i_psel.value = 0
+                dut.i_penable.value = 0
+                break
+        await FallingEdge(dut.i_pclk)
+        dut.i_presetn.value = 0
+        dut.i_psel.value = 0
+        dut.i_penable.value = 0
+        await ClockCycles(dut.i_pclk, 3)
+        await FallingEdge(dut.i_pclk)
+        dut.i_presetn.value = 1
+        await apb.setup(REGS["INT_ENABLE"])
+        result = await apb.finish()
+        assert result is not None and not result[1], (
+            f"access in the first APB cycle after a reset cut at cycle {cut}: {result}")
+        assert result[0] in (value, new), (
+            f"reset cut at cycle {cut}: INT_ENABLE {result[0]:#x}, expected {value:#x} or {new:#x}")
+        if ended:
+            assert result[0] == new, f"write ended before the reset at cycle {cut} was lost"
+        outcomes.append((cut, "ended" if ended else "applied" if result[0] == new else "absent",
+                         result[2]))
+        value = result[0]
+        await ClockCycles(dut.i_pclk, 20)
+
+    # the core ran on: every block bit-exact and on time, the client stream whole
+    await env.run_until(lambda: env.sink.packet_count(0) >= blocks, len(s.packed) * 2,
+                        what="apb reset")
+    score = compare_channel(0, env.sink.packets[0], results[0].packets)
+    if score.errors:
+        dump_packets("apb_reset", 0, env.sink.packets[0], results[0].packets)
+    assert not score.errors, "; ".join(score.errors[:5])
+    assert score.matched >= blocks
+    await env.regs.write("INT_ENABLE", 0)
+    counters = await assert_no_loss(env, [0])
+    values = await rw_values(env.regs)
+    assert values["SCALE"] == 0x2020 and values["SYNC"] == sync_value(*FAST_SYNC), values
+    tx.enabled = False
+    n_sf, carried = check_tx_line(tx_line.samples(), stream[tx_first:tx.position])
+    record_result("apb_reset", f"8 APB resets cutting a write at APB cycles 0 to 7: "
+                  f"{outcomes}; {score.matched} blocks bit-exact, {n_sf} transmit "
+                  f"superframes with {carried} client bytes, counters {counters}")
