@@ -258,7 +258,8 @@ that need a map other than 1x400G.
    Build         Tests
    ============  ===================================================================
    default       the CI tests of section 4, ``registers_build``, ``latency`` in
-                 every map, ``counters`` in 1x400G, ``core_reset``, ``apb_reset``
+                 every map, ``counters`` and ``corr_counter`` in 1x400G,
+                 ``core_reset``, ``apb_reset``
    no_chase      ``smoke_1x400g``, ``awgn_hard_1x400g``, ``registers_build``,
                  ``latency`` and ``counters`` in 1x400G, ``core_reset``,
                  ``apb_reset``
@@ -290,11 +291,12 @@ The tests of this section are described below.
                           row group to the first and the last beat of its packet
                           are the same for every block of one index, and the first
                           equals the figure of its rate (table below)
-   ``counters``           a line of three superframes that stops two ticks of every     CI, long
-                          channel past the last one, so that the last block event
-                          happens and no later row is read out; after a snapshot,
-                          PREFEC, CORR, UNCORR, DEC_FAIL, TAIL_REJECT and
+   ``counters``           a line of three superframes of the slowest channel and 100    CI, long
+                          ticks more, which stops before the next block event; after
+                          a snapshot, PREFEC, UNCORR, DEC_FAIL, TAIL_REJECT and
                           SLOT_USED of every channel equal the model's
+   ``corr_counter``       the same line; CORR of every channel equals the model's       CI, long
+                          toggles of the rows read out
    ``core_reset``         core reset of 200 cycles in mid-packet with the line, the     CI
                           client stream and APB accesses running; then a line whose
                           first marker cycle, a client beat, TREADY and the
@@ -313,14 +315,21 @@ other builds expect the figures of the default build, because the latency of
 a channel depends only on its rate. No figure is given for the last beat, so
 it is only checked for constancy and recorded.
 
-The counter test needs the model's toggle count of every row read out,
-including the rows of ``B(0)`` and ``B(1)``, which are read out but not
-delivered. The rows read out are taken from the arrival schedule of the
-channel's ticks. CORR is expected to count no row of the slots read out
-before ``B(0)`` replaces them. PREFEC is taken over every tick of the
-channel from its first marker, because the line starts at that marker and
-locks at it. 1x200G+2x100G is not run, because no line length ends two
-ticks past a superframe on channels of both weights.
+The egress launches beats only at the channel's ticks, so the counter test
+runs the line on past the last whole superframe until the last whole block
+has left, and stops it before the next block event so that the design has
+run no program that the model has not. The test needs the model's toggle
+count of every row read out, including the rows of ``B(0)`` and ``B(1)``,
+which are read out but not delivered, and the first rows of the block that
+leaves after the last whole superframe. The rows read out are taken from the
+arrival schedule of the channel's ticks. CORR is expected to count no row of
+the slots read out before ``B(0)`` replaces them. PREFEC is taken over every
+tick of the channel from its first marker, because the line starts at that
+marker and locks at it. An aligned cycle is presented with the input cycle
+that follows it (Specification, Stages), so the last input cycle of the line
+stays in the aligner and is left out of both figures. Whether UNCORR counts a block with TUSER when its
+first beat leaves or its last is not stated, so a partly delivered last
+block may count either way.
 
 The reset tests expect the outcomes below.
 

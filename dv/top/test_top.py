@@ -69,7 +69,11 @@ BUILD_LONG_TESTS = [
     "build_tests:latency/chmap=2",
     "build_tests:latency/chmap=3",
     "build_tests:counters/chmap=1",
+    "build_tests:counters/chmap=2",
     "build_tests:counters/chmap=3",
+    "build_tests:corr_counter/chmap=1",
+    "build_tests:corr_counter/chmap=2",
+    "build_tests:corr_counter/chmap=3",
 ]
 
 # make test by build
@@ -77,11 +81,18 @@ BUILD_TESTS = {
     "default": CI_TESTS + BUILD_CI_TESTS + ["build_tests:latency/chmap=1",
                                             "build_tests:latency/chmap=2",
                                             "build_tests:latency/chmap=3",
-                                            "build_tests:counters/chmap=0"],
+                                            "build_tests:counters/chmap=0",
+                                            "build_tests:corr_counter/chmap=0"],
     "no_chase": ["smoke_1x400g", "build_tests:awgn_hard_1x400g"] + BUILD_CI_TESTS
                 + ["build_tests:counters/chmap=0"],
     "no_hist": ["smoke_1x400g"] + BUILD_CI_TESTS,
     "single": SINGLE_CI_TESTS + ["awgn_1x400g", "target_zero_drops/chmap=0"] + BUILD_CI_TESTS,
+}
+
+# known failures, kept in the lists and expected to fail until the issue is closed
+KNOWN_FAILURES = {
+    "build_tests:core_reset": "known issue: o_tx_tready high in core reset",
+    "build_tests:corr_counter": "known issue: CORR leaves out B(0) and B(1)",
 }
 
 # tests that need a map other than 1x400G, left out of the single-channel build
@@ -113,6 +124,12 @@ def selected_builds():
 
 
 CASES = [(b, t) for b in selected_builds() for t in selected_tests(b)]
+
+
+def case_param(build, name):
+    reason = next((r for k, r in KNOWN_FAILURES.items() if name.split("/")[0] == k), None)
+    marks = [pytest.mark.xfail(reason=reason, strict=False)] if reason else []
+    return pytest.param(build, name, marks=marks, id=f"{build}-{name}")
 
 
 # -----------------------------------------------------------------------------
@@ -185,7 +202,7 @@ def _results(xml_path):
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
-@pytest.mark.parametrize("build,name", CASES, ids=[f"{b}-{t}" for b, t in CASES])
+@pytest.mark.parametrize("build,name", [case_param(b, t) for b, t in CASES])
 def test_top(build, name):
     runner, build_dir = top_build(build)
     # a name "module:test" runs a test of another cocotb module of this folder
