@@ -20,7 +20,7 @@ from asb_scoreboard import compare_channel
 from top_tests import (FAST_SYNC, RESET_SYNC, WATCHDOG_NS, assert_no_loss, bring_up,
                        decode_tx_line, dump_packets, expect, infer_rows, run_and_check)
 
-SEED = int(os.environ.get("ASB_SEED", "1"))
+SEED       = int(os.environ.get("ASB_SEED", "1"))
 BUILD_NAME = os.environ.get("ASB_BUILD", "default")
 
 # hard-decision output BER about 9e-4, a quarter of the outer code's threshold
@@ -34,12 +34,12 @@ LATENCY_FIRST = {
 }
 # The hard-decision decoder takes 2 cycles where Chase takes 9.
 HARD_DECODER_SAVING = 7
-LATENCY_BLOCKS = 16
+LATENCY_BLOCKS      = 16
 
 # An APB access in core reset must end with PSLVERR within this many APB cycles
 # of its setup phase.
 CORE_RESET_ERROR_BOUND = 20
-CORE_RESET_CYCLES = 200
+CORE_RESET_CYCLES      = 200
 
 # Ticks of the slowest channel after the last whole superframe of the counter
 # test. The last whole block leaves within about 40, and a channel of twice the
@@ -543,7 +543,8 @@ async def core_reset(dut):
     every port in the first cycle after it."""
     env = await bring_up(dut, 0)
     apb = ApbPort(dut)
-    stream = transmit.random_client(np.random.default_rng(SEED + 1500), 3 * transmit.SF_CLIENT_BYTES)
+    stream = transmit.random_client(np.random.default_rng(SEED + 1500),
+                                    3 * transmit.SF_CLIENT_BYTES)
     tx = TxStream(dut, stream)
     tx_line = TxLine(dut)
     tx.enabled = True
@@ -678,7 +679,8 @@ async def apb_reset(dut):
     blocks = 4
     env = await bring_up(dut, 0)
     apb = ApbPort(dut)
-    stream = transmit.random_client(np.random.default_rng(SEED + 1600), 3 * transmit.SF_CLIENT_BYTES)
+    stream = transmit.random_client(np.random.default_rng(SEED + 1600),
+                                    3 * transmit.SF_CLIENT_BYTES)
     tx = TxStream(dut, stream)
     tx_line = TxLine(dut)
     tx.enabled = True
