@@ -358,3 +358,9 @@ The reset tests expect the outcomes below.
 
 The bound of 20 APB cycles is the testbench's and must follow the figure of
 the specification's reset section.
+
+``core_reset`` and ``corr_counter`` fail on the design today and are marked as
+expected failures in ``dv/top/test_top.py``, with their known issues.
+``core_reset`` finds ``o_tx_tready`` high through the reset, and every other
+check of the test passes. ``corr_counter`` finds CORR without the toggles of
+``B(0)`` and ``B(1)``.
