@@ -4,6 +4,7 @@
 
 import numpy as np
 
+from .line import CHUNK_CYCLES
 from .params import SYMS
 
 
@@ -34,7 +35,16 @@ def adc(received):
 
 def awgn(samples, sigma, seed):
     """Add white Gaussian noise of deviation sigma (sample units), round, saturate."""
-    return adc(awgn_float(samples, sigma, seed))
+    v = np.asarray(samples)
+    if v.ndim < 1 or v.shape[0] <= CHUNK_CYCLES:
+        return adc(awgn_float(v, sigma, seed))
+    # one generator drawn in slices gives the same noise as one draw of the whole
+    rng = np.random.default_rng(seed)
+    out = np.empty(v.shape, dtype=np.int8)
+    for a in range(0, v.shape[0], CHUNK_CYCLES):
+        part = v[a:a + CHUNK_CYCLES].astype(np.float64)
+        out[a:a + CHUNK_CYCLES] = adc(part + sigma * rng.standard_normal(part.shape))
+    return out
 
 
 def awgn_cycles(samples, sigma, seed, cycles):

@@ -10,6 +10,10 @@ from .params import (GRP_ROWS, GRP_TICKS, HAM_K, HAM_N, HAM_WORDS, LINE_BITS,
 # Gray labels per axis: (label 0, label 1) -> sample
 LEVEL = np.array([[96, 32], [-96, -32]], dtype=np.int64)     # LEVEL[l0, l1]
 
+# Long lines are mapped and demapped in slices of this many cycles, because the
+# int64 intermediates of a 300-block line take several GB at once.
+CHUNK_CYCLES = 4096
+
 # ---------------------------------------------------------------------------
 # Interleaver: info bit j of word w = 10 c + l sits at group position 30 j + w
 # ---------------------------------------------------------------------------
@@ -46,8 +50,13 @@ def deinterleave(info):
 # ---------------------------------------------------------------------------
 def map_bits(bits):
     """Line bits (..., 1280) to samples (..., 160, 4) int8."""
-    bits = np.asarray(bits, dtype=np.int64)
-    b = bits.reshape(bits.shape[:-1] + (SYMS, 4, 2))
+    bits = np.asarray(bits)
+    if bits.ndim == 2 and bits.shape[0] > CHUNK_CYCLES:
+        out = np.empty((bits.shape[0], SYMS, 4), dtype=np.int8)
+        for a in range(0, bits.shape[0], CHUNK_CYCLES):
+            out[a:a + CHUNK_CYCLES] = map_bits(bits[a:a + CHUNK_CYCLES])
+        return out
+    b = bits.astype(np.int64).reshape(bits.shape[:-1] + (SYMS, 4, 2))
     return LEVEL[b[..., 0], b[..., 1]].astype(np.int8)
 
 

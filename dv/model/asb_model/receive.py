@@ -5,6 +5,7 @@
 import numpy as np
 
 from . import framing, hamming
+from .line import CHUNK_CYCLES
 from .params import HAM_K, HAM_N, LINE_BITS, LLR_MAX
 
 N_TEST = 4
@@ -30,6 +31,12 @@ def _scales(scale_x, scale_y):
 
 def demap(samples, scale_x=0x20, scale_y=0x20):
     """Fixed-point LLRs (..., 1280) int8, exactly as the demapper."""
+    samples = np.asarray(samples)
+    if samples.ndim == 3 and samples.shape[0] > CHUNK_CYCLES:
+        out = np.empty((samples.shape[0], LINE_BITS), dtype=np.int8)
+        for a in range(0, samples.shape[0], CHUNK_CYCLES):
+            out[a:a + CHUNK_CYCLES] = demap(samples[a:a + CHUNK_CYCLES], scale_x, scale_y)
+        return out
     f = metrics(samples)
     scaled = (np.abs(f) * _scales(scale_x, scale_y) + 128) >> 8
     llr = np.sign(f) * np.minimum(LLR_MAX, scaled)
