@@ -242,3 +242,88 @@ reference at Es/N0 13.2, 13.9 and 14.4 dB (1,071,000, 1,428,000 and
 3,094,000 bits: +1.43%, +1.29% and +1.92%) with the scale set from the
 noise as round(1.5 * 2^14 / sigma^2). With the reset scale 0x20 it is
 17.6%, 33.7% and 48.0% above the reference.
+
+8 Target tests
+==============
+
+The tests of the requirement targets and of the landing guarantee stand in
+their own cocotb module, ``target_tests``, and are named
+``target_tests:<test>`` in the test lists. The zero-drop target keeps its
+test ``target_zero_drops`` of section 4, which reads the counter at offset
+0x2C (LATE_REJECT) and interrupt event 4 as well. The block counts below
+are per channel. A test runs its variants one after another on one
+simulator, with a core reset and a new configuration between them.
+
+.. table:: Target tests
+
+   ============================  ==================================================  ==============
+   Test                          Stimulus and check                                  List
+   ============================  ==================================================  ==============
+   ``isolation``                 every channel at sigma 14.2 except channel 1,       CI (2x200G),
+                                 which is clean, in loss of frame, at twice the      long (the
+                                 full-budget line BER, in a receive soft reset of    other maps)
+                                 300 cycles at mid-run, or hit by saturated row
+                                 groups; every beat of the other channels equals
+                                 the clean run in data, TLAST, TUSER and cycle,
+                                 and the model's packets bit for bit; with the row
+                                 groups, FLIP_STALL of channel 1 is above zero
+   ``fairness``                  every channel at sigma 24; SLOT_USED snapshots      CI
+                                 every half block time of the slowest channel; the   (1x200G+2x100G),
+                                 share of every window of eight of its block times   long (2x200G,
+                                 over 40 is within 3% of the weight share            4x100G)
+   ``landing``                   in 1x400G channel 0, in 4x100G channel 1, first at  CI (1x400G),
+                                 sigma 24, then at sigma 14.2 with saturated row     long (4x100G)
+                                 groups; every delivered block of that channel is
+                                 bit-exact with the model or carries TUSER, the
+                                 other channels are bit-exact, no stale operation,
+                                 and LATE_REJECT of every channel is reported
+   ``sizing_1x400g``             1x400G at sigma 14.2; the cycles from each block    CI
+                                 event to the last issue of the program, and the
+                                 issue cycles per block time, from the scheduler's
+                                 issue register; LATE_REJECT and ABANDON at zero,
+                                 every block bit-exact
+   ``map_change``                2x200G traffic at sigma 13; a MAP write with        CI
+                                 channels active ends with PSLVERR and STATUS[8];
+                                 every channel is put in soft reset, STATUS is
+                                 read and MAP written at once: the write must be
+                                 accepted if STATUS[9] read 1 and refused with
+                                 PSLVERR and STATUS[8] if it read 0, and after a
+                                 refusal it is accepted once STATUS[9] reads 1;
+                                 4x100G traffic is then bit-exact with the model
+   ============================  ==================================================  ==============
+
+The run lengths are given below.
+
+.. table:: Run lengths of the target tests
+
+   ===================  ===============  ==================
+   Test                 ``make test``    ``make test-long``
+   ===================  ===============  ==================
+   ``isolation``        12 blocks        100 blocks
+   ``landing``          12 blocks        100 blocks
+   ``sizing_1x400g``    12 blocks        300 blocks
+   ``fairness``         40 block times   40 block times
+   ``map_change``       3 blocks         3 blocks
+   ===================  ===============  ==================
+
+A saturated row group replaces every symbol of the three channel cycles of
+one row group by a full-scale sample of random sign. Its seven rows then
+arrive at LLR magnitude 15 with about half of the bits wrong, so every
+column codeword of the next group carries about 3.5 errors and about half
+of them decode, which is the heaviest flip load that one burst makes. One
+row group is hit in blocks 1, 3 and 5 of every superframe after the first,
+away from the marker.
+
+The model does not implement late rejections. A run in which records are
+rejected therefore cannot be expected to match it, and ``landing`` checks
+each delivered block of the overloaded channel as bit-exact with the model
+or flagged with TUSER. Every other check of the target tests is bit-exact.
+
+The program length of ``sizing_1x400g`` counts the cycles from a block event
+to the last issue of channel 0 before the next event. The first six block
+times after the restart decode fewer groups and are left out.
+
+Long lines take the model's memory in slices of 4,096 cycles, so a
+300-block run of four channels peaks at about 3 GB of model memory.
+``make test-long`` runs ``LONG_JOBS`` workers (4 by default) for that
+reason.

@@ -41,6 +41,11 @@ CI_TESTS = [
     "awgn_4x100g",
     "marker_corruption",
     "rx_reset_one_channel",
+    "target_tests:isolation/chmap=1",
+    "target_tests:fairness/chmap=2",
+    "target_tests:sizing_1x400g",
+    "target_tests:landing/chmap=0",
+    "target_tests:map_change/chmap=3",
 ]
 # about 10 minutes more with assertions on, so they run with ASB_LONG or ASB_TOP_ALL
 LONG_TESTS = [
@@ -54,6 +59,11 @@ LONG_TESTS = [
     "target_zero_drops/chmap=2",
     "target_zero_drops/chmap=3",
     "target_isolation/chmap=3",
+    "target_tests:isolation/chmap=2",
+    "target_tests:isolation/chmap=3",
+    "target_tests:fairness/chmap=1",
+    "target_tests:fairness/chmap=3",
+    "target_tests:landing/chmap=3",
 ]
 SINGLE_CI_TESTS = ["smoke_1x400g"]
 
