@@ -11,6 +11,8 @@ BUILD_DIR   := build
 TOP_BLOCKS  ?= 12
 LONG_BLOCKS ?= 300
 JOBS        ?= $(shell nproc)
+# a 300-block run of four channels peaks at about 3 GB
+LONG_JOBS   ?= 4
 TEST_ARGS   ?=
 
 export PYTHONPATH := $(CURDIR)/dv/model:$(CURDIR)/dv
@@ -54,7 +56,8 @@ test: venv
 	ASB_TOP_BLOCKS=$(TOP_BLOCKS) $(VPY) -m pytest -q -p no:cacheprovider -n $(JOBS) --dist loadgroup $(TEST_ARGS) dv
 
 test-long: venv
-	ASB_TOP_BLOCKS=$(LONG_BLOCKS) ASB_LONG=1 $(VPY) -m pytest -q -p no:cacheprovider dv/top dv/inv dv/model/tests
+	ASB_TOP_BLOCKS=$(LONG_BLOCKS) ASB_LONG=1 $(VPY) -m pytest -q -p no:cacheprovider \
+	  -n $(LONG_JOBS) --dist loadgroup dv/top dv/inv dv/model/tests
 
 # -----------------------------------------------------------------------------
 # Fault injection: drawn one-line faults, each on its own copy of rtl/
