@@ -604,8 +604,24 @@ async def map_change(dut, chmap):
     await env.regs.write("TX_RST", 0)
     s2 = stim.build_line(chmap, stim.superframes_needed(blocks), SEED + 1601,
                          sigma=stim.SIGMA_MODERATE, clean_markers=True)
-    _, scores, _ = await run_and_check(env, s2, chmap, blocks, name="map_change")
+    results, _ = expect(env, s2, chmap)
+    need = {ch: required_packets(results[ch].packets, blocks) for ch in channels(chmap)}
+    env.rx.load(s2.packed)
+    await env.run_until(lambda: all(env.sink.packet_count(ch) >= len(need[ch])
+                                    for ch in channels(chmap)),
+                        len(s2.packed) * 2 + 4000, what="traffic after the map change")
+
+    # UNCORR also counts the blocks cut by the resets, so only the packets are compared
+    errors = check_beats(env.sink.beats, channels(chmap)) + env.sink.protocol_errors
+    matched = 0
+    for ch in channels(chmap):
+        score = compare_channel(ch, env.sink.packets[ch], results[ch].packets)
+        if score.errors:
+            dump_packets("map_change", ch, env.sink.packets[ch], results[ch].packets)
+        errors += [f"channel {ch}: {e}" for e in score.errors]
+        matched += score.matched
+    assert not errors, "; ".join(errors[:6])
     await assert_no_loss(env, channels(chmap))
     record_result(f"map_change[{MAP_NAMES[old_map]} to {MAP_NAMES[chmap]}]",
                   f"refused with channels active; all channels in reset: {first}; "
-                  f"{sum(sc.matched for sc in scores.values())} blocks bit-exact in the new map")
+                  f"{matched} blocks bit-exact in the new map")
