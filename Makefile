@@ -11,7 +11,7 @@ BUILD_DIR   := build
 TOP_BLOCKS  ?= 12
 LONG_BLOCKS ?= 300
 JOBS        ?= $(shell nproc)
-# a 300-block run of four channels peaks at about 3 GB
+# a 300-block run of four channels peaks at about 3.6 GB
 LONG_JOBS   ?= 4
 TEST_ARGS   ?=
 

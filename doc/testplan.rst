@@ -323,7 +323,7 @@ The program length of ``sizing_1x400g`` counts the cycles from a block event
 to the last issue of channel 0 before the next event. The first six block
 times after the restart decode fewer groups and are left out.
 
-Long lines take the model's memory in slices of 4,096 cycles, so a
-300-block run of four channels peaks at about 3 GB of model memory.
-``make test-long`` runs ``LONG_JOBS`` workers (4 by default) for that
-reason.
+The model maps, demaps and adds noise to long lines in slices of 4,096
+cycles. A 300-block run of four channels then peaks at about 3.6 GB in the
+simulator process (``target_zero_drops`` in 4x100G), and ``make test-long``
+runs ``LONG_JOBS`` workers (4 by default) for that reason.
