@@ -15,6 +15,7 @@ from contextlib import contextmanager
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
+SVA_DIR = ROOT / "dv" / "sva"
 
 
 def rtl_dir() -> Path:
@@ -25,6 +26,17 @@ def build_dir(name: str) -> Path:
     tag = os.environ.get("ASB_BUILD_TAG")
     base = ROOT / "build"
     return base / tag / name if tag else base / name
+
+
+def bind_sources(*modules) -> list:
+    """Checker files of dv/sva bound into the named RTL modules, or every one."""
+    if not modules:
+        return sorted(SVA_DIR.glob("*_sva.sv"))
+    files = [SVA_DIR / f"{m}_sva.sv" for m in modules]
+    missing = [str(f) for f in files if not f.is_file()]
+    if missing:
+        raise FileNotFoundError(f"no checker file {', '.join(missing)}")
+    return files
 
 
 def coverage_args() -> list:

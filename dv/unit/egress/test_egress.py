@@ -653,7 +653,7 @@ def test_egress(num_ch):
         rtl / "asb_egress_align.sv",
         rtl / "asb_egress_fifo.sv",
         rtl / "asb_egress.sv",
-    ]
+    ] + asb_paths.bind_sources("asb_egress_fifo")
     build_dir = asb_paths.build_dir("egress") / f"ch{num_ch}"
     runner = get_runner("verilator")
     runner.build(
