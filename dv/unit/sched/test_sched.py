@@ -433,7 +433,7 @@ def test_sched(num_ch, sched_en):
         rtl / "asb_pkg.sv",
         rtl / "asb_sched_prog.sv",
         rtl / "asb_sched.sv",
-    ]
+    ] + asb_paths.bind_sources("asb_sched")
     sys.path.insert(0, str(Path(__file__).resolve().parent))
     build_dir = asb_paths.build_dir("sched") / f"ch{num_ch}"
     runner = get_runner("verilator")
