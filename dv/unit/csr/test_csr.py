@@ -780,6 +780,7 @@ def test_csr(name):
 
     sources = [asb_paths.rtl_dir() / f for f in ("asb_pkg.sv", "lib/asb_sync.sv", "asb_csr_apb.sv",
                                                  "asb_csr_cnt.sv", "asb_csr_hist.sv", "asb_csr.sv")]
+    sources += asb_paths.bind_sources("asb_csr")
     sys.path.insert(0, str(Path(__file__).resolve().parent))
     params, pclk = BUILDS[name]
     build_dir = asb_paths.build_dir("csr") / name
