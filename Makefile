@@ -18,8 +18,32 @@ export PIP_CACHE_DIR := $(CURDIR)/$(BUILD_DIR)/pip-cache
 
 .PHONY: ci lint test elab coverage formal mutants synth pnr test-long venv clean
 
-# per-landing checks
-ci: lint test elab mutants formal coverage
+# -----------------------------------------------------------------------------
+# Per-landing checks
+# -----------------------------------------------------------------------------
+# The steps share no build folder, so they run as parallel jobs, at most
+# CI_LANES at a time, each with JOBS workers of its own. A step's output goes
+# to build/ci/STEP.log and is shown when the step ends.
+CI_STEPS := test coverage lint mutants formal elab
+CI_LANES ?= $(words $(CI_STEPS))
+CI_RUNS  := $(addprefix ci-,$(CI_STEPS))
+
+.PHONY: $(CI_RUNS)
+
+ci: venv
+	@mkdir -p $(BUILD_DIR)/ci
+	@start=$$(date +%s); \
+	 $(MAKE) --no-print-directory --output-sync=target -k -j $(CI_LANES) $(CI_RUNS); rc=$$?; \
+	 echo "ci: $$(( $$(date +%s) - start )) s with JOBS=$(JOBS), CI_LANES=$(CI_LANES)"; \
+	 exit $$rc
+
+# Each step gets a make of its own, without the jobserver of this one.
+$(CI_RUNS): ci-%:
+	@start=$$(date +%s); \
+	 MAKEFLAGS= $(MAKE) --no-print-directory JOBS=$(JOBS) $* > $(BUILD_DIR)/ci/$*.log 2>&1; rc=$$?; \
+	 cat $(BUILD_DIR)/ci/$*.log; \
+	 echo "ci $*: exit $$rc after $$(( $$(date +%s) - start )) s"; \
+	 exit $$rc
 
 venv: $(VENV)/.stamp
 
