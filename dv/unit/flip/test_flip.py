@@ -851,7 +851,7 @@ def run_groups(select):
         rtl / "asb_flip_tog_bank.sv",
         rtl / "asb_flip_merge.sv",
         rtl / "asb_flip.sv",
-    ]
+    ] + asb_paths.bind_sources("asb_flip")
     cover = ["--coverage-line", "--coverage-user"] if os.environ.get("ASB_COVERAGE") == "1" else []
     sys.path.insert(0, str(Path(__file__).resolve().parent))
     failures = []

@@ -1,0 +1,267 @@
+// =============================================================================
+// asb_flip_sva.sv : flip path busy count and bank queue checks
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Busy count of the issue rule
+// -----------------------------------------------------------------------------
+module asb_flip_sva
+  import asb_pkg::*;
+  import asb_flip_pkg::*;
+#(
+  parameter int NUM_CH = MAX_CH,
+  parameter int CHX_W  = 1,
+  parameter int FLIGHT = 32                              // issues in the pool, at most
+) (
+  input  logic                                         i_clk,
+  input  logic                                         i_rst_n,
+  input  epoch_t [NUM_CH-1:0]                          i_epoch,
+  input  logic                                         i_iss_valid,
+  input  iss_t                                         i_iss,
+  input  logic                                         i_res_valid,
+  input  iss_t                                         i_res_iss,
+  input  logic                                         cnt_valid_r,
+  input  logic [CHX_W-1:0]                             cnt_ch_r,
+  input  logic [SLOT_W-1:0]                            cnt_slot_r,
+  input  epoch_t                                       cnt_epoch_r,
+  input  logic [NUM_CH-1:0][WIN_SLOTS-1:0][BUSY_W-1:0] busy_r,
+  input  epoch_t [NUM_CH-1:0]                          epoch_r
+);
+
+  localparam int FL_W = $clog2(FLIGHT + 1);
+
+  // issues in the pool, in issue order; the pool has a fixed latency
+  iss_t [FLIGHT-1:0] pool_r;
+  logic [FL_W-1:0]   pool_cnt_r;
+  epoch_t [NUM_CH-1:0] seen_epoch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pool_cnt_r   <= '0;
+      seen_epoch_r <= '0;
+    end else begin
+      iss_t [FLIGHT-1:0] q;
+      logic [FL_W-1:0]   n;
+      q = pool_r;
+      n = pool_cnt_r;
+      if (i_res_valid && (n != '0)) begin
+        for (int i = 0; i < FLIGHT - 1; i++) q[i] = q[i+1];
+        n = n - 1'b1;
+      end
+      if (i_iss_valid && (n != FL_W'(FLIGHT))) begin
+        q[n] = i_iss;
+        n    = n + 1'b1;
+      end
+      pool_r       <= q;
+      pool_cnt_r   <= n;
+      seen_epoch_r <= i_epoch;
+    end
+  end
+
+  // The count restarts one cycle after an epoch step, so it is held against
+  // the registered epoch, not the one at the input.
+  logic [NUM_CH-1:0][WIN_SLOTS-1:0] busy_ok;
+  logic [NUM_CH-1:0][WIN_SLOTS-1:0] busy_exact;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int s = 0; s < WIN_SLOTS; s++) begin
+        logic [BUSY_W-1:0] flight;
+        flight = BUSY_W'(cnt_valid_r && (int'(cnt_ch_r) == c) && (cnt_slot_r == SLOT_W'(s))
+                         && (cnt_epoch_r == seen_epoch_r[c]));
+        for (int k = 0; k < FLIGHT; k++) begin
+          flight += BUSY_W'((FL_W'(k) < pool_cnt_r) && (int'(pool_r[k].ch) == c)
+                            && (pool_r[k].slot == SLOT_W'(s)) && (pool_r[k].epoch == seen_epoch_r[c]));
+        end
+        busy_ok[c][s]    = (busy_r[c][s] <= BUSY_W'(FLIGHT + 1));
+        busy_exact[c][s] = (busy_r[c][s] == flight);
+      end
+    end
+  end
+
+  // pool environment: results in issue order, never more in flight than the checker holds
+  a_pool_room  : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_iss_valid |-> (pool_cnt_r != FL_W'(FLIGHT)) || i_res_valid);
+  a_pool_order : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_res_valid |-> (pool_cnt_r != '0) && (pool_r[0] == i_res_iss));
+
+  a_busy       : assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_ok == '1);
+  a_busy_exact : assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_exact == '1);
+  a_epoch_seen : assert property (@(posedge i_clk) disable iff (!i_rst_n) epoch_r == seen_epoch_r);
+
+endmodule
+
+// -----------------------------------------------------------------------------
+// Bank queue: token balance, share bounds, room and live output
+// -----------------------------------------------------------------------------
+module asb_flip_bank_sva
+  import asb_pkg::*;
+  import asb_flip_pkg::*;
+#(
+  parameter int NUM_CH = MAX_CH,
+  parameter int DEPTH  = SQ_DEPTH
+) (
+  input  logic                               i_clk,
+  input  logic                               i_rst_n,
+  input  map_e                               i_map,
+  input  epoch_t [NUM_CH-1:0]                i_epoch,
+  input  logic [NUM_CH-1:0][1:0]             i_sf_cnt,
+  input  logic [NUM_CH-1:0][SLOT_W-1:0]      i_arr_blk,
+  input  ch_t                                i_rsv_ch,
+  input  logic [1:0]                         i_rsv,
+  input  logic [NUM_CH-1:0][1:0]             o_room,
+  input  ch_t                                i_wr_ch,
+  input  logic [WR_PORTS-1:0]                i_wr,
+  input  logic                               take,
+  input  logic                               out_valid,
+  input  ch_t                                out_ch,
+  input  logic [SLOT_W-1:0]                  out_slot,
+  input  logic                               held_r,
+  input  stamp_t                             held_stamp_r,
+  input  logic [NUM_CH-1:0][1:0]             o_stale,
+  input  logic [NUM_CH-1:0][QCNT_W-1:0]      cnt_r,
+  input  logic [NUM_CH-1:0][QCNT_W-1:0]      used_r
+);
+
+  localparam int TOK_W = 8;
+
+  function automatic int chi(ch_t ch);
+    return (NUM_CH == 1) ? 0 : int'(ch);
+  endfunction
+
+  // merge stage: reserves within the room shown, writes the reservation a cycle later
+  logic [1:0] rsv_r;
+  ch_t        rsv_ch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rsv_r <= '0;
+    else          rsv_r <= i_rsv;
+    rsv_ch_r <= i_rsv_ch;
+  end
+
+  a_rsv_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_rsv <= 2'd2) && ((i_rsv == 2'd0) || (o_room[chi(i_rsv_ch)][i_rsv - 2'd1] && (chi(i_rsv_ch) < NUM_CH))));
+  a_wr_rsv   : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_wr == ((rsv_r == 2'd0) ? 2'b00 : ((rsv_r == 2'd1) ? 2'b01 : 2'b11)))
+    && ((rsv_r == 2'd0) || (i_wr_ch == rsv_ch_r)));
+
+  // tokens per channel: entries written, taken or reported stale, reserved
+  logic [NUM_CH-1:0][TOK_W-1:0] in_r;
+  logic [NUM_CH-1:0][TOK_W-1:0] out_r;
+  logic [NUM_CH-1:0][TOK_W-1:0] rsvd_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_r   <= '0;
+      out_r  <= '0;
+      rsvd_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        in_r[c]   <= in_r[c] + ((chi(i_wr_ch) == c) ? TOK_W'(i_wr[0]) + TOK_W'(i_wr[1]) : '0);
+        out_r[c]  <= out_r[c] + TOK_W'(take && (chi(out_ch) == c)) + TOK_W'(o_stale[c]);
+        rsvd_r[c] <= rsvd_r[c] + ((chi(i_rsv_ch) == c) ? TOK_W'(i_rsv) : '0);
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_ch
+    logic [TOK_W-1:0]  held;
+    logic [QCNT_W-1:0] size;
+    logic              idle;
+    logic              balance;
+    logic              fits;
+    logic              own_room;
+
+    assign size     = QCNT_W'(part_size(i_map, c, NUM_CH, DEPTH));
+    assign held     = TOK_W'(cnt_r[c]) + TOK_W'(held_r && (chi(out_ch) == c)) + TOK_W'(o_stale[c]);
+    assign balance  = (in_r[c] == out_r[c] + held);
+    assign fits     = (cnt_r[c] <= size) && (used_r[c] <= size);
+    assign idle     = (rsvd_r[c] == out_r[c] + held) && (held == '0);
+    assign own_room = !idle || (o_room[c] == {size >= QCNT_W'(2), size >= QCNT_W'(1)});
+
+    a_tokens : assert property (@(posedge i_clk) disable iff (!i_rst_n) balance);
+    a_fits   : assert property (@(posedge i_clk) disable iff (!i_rst_n) fits);
+    a_room   : assert property (@(posedge i_clk) disable iff (!i_rst_n) own_room);
+  end
+
+  // an entry leaves with a stamp of the current epoch and an unrecycled slot
+  logic live;
+
+  assign live = (held_stamp_r.epoch == i_epoch[chi(out_ch)])
+                && !gen_stale(held_stamp_r.sf_cnt, held_stamp_r.arr_blk, out_slot,
+                              i_sf_cnt[chi(out_ch)], i_arr_blk[chi(out_ch)]);
+
+  a_live : assert property (@(posedge i_clk) disable iff (!i_rst_n) out_valid |-> live);
+
+endmodule
+
+bind asb_flip asb_flip_sva #(
+  .NUM_CH (NUM_CH),
+  .CHX_W  (CHX_W)
+) u_sva (
+  .i_clk       (i_clk),
+  .i_rst_n     (i_rst_n),
+  .i_epoch     (i_epoch),
+  .i_iss_valid (i_iss_valid),
+  .i_iss       (i_iss),
+  .i_res_valid (i_res_valid),
+  .i_res_iss   (i_res_iss),
+  .cnt_valid_r (cnt_valid_r),
+  .cnt_ch_r    (cnt_ch_r),
+  .cnt_slot_r  (cnt_slot_r),
+  .cnt_epoch_r (cnt_epoch_r),
+  .busy_r      (busy_r),
+  .epoch_r     (epoch_r)
+);
+
+bind asb_flip_syn_bank asb_flip_bank_sva #(
+  .NUM_CH (NUM_CH),
+  .DEPTH  (SQ_DEPTH)
+) u_sva (
+  .i_clk        (i_clk),
+  .i_rst_n      (i_rst_n),
+  .i_map        (i_map),
+  .i_epoch      (i_epoch),
+  .i_sf_cnt     (i_sf_cnt),
+  .i_arr_blk    (i_arr_blk),
+  .i_rsv_ch     (i_rsv_ch),
+  .i_rsv        (i_rsv),
+  .o_room       (o_room),
+  .i_wr_ch      (i_wr_ch),
+  .i_wr         (i_wr),
+  .take         (o_upd_valid),
+  .out_valid    (o_upd_valid),
+  .out_ch       (o_upd_ch),
+  .out_slot     (o_upd_slot),
+  .held_r       (upd_r),
+  .held_stamp_r (upd_stamp_r),
+  .o_stale      (o_stale),
+  .cnt_r        (cnt_r),
+  .used_r       (used_r)
+);
+
+bind asb_flip_tog_bank asb_flip_bank_sva #(
+  .NUM_CH (NUM_CH),
+  .DEPTH  (TQ_DEPTH)
+) u_sva (
+  .i_clk        (i_clk),
+  .i_rst_n      (i_rst_n),
+  .i_map        (i_map),
+  .i_epoch      (i_epoch),
+  .i_sf_cnt     (i_sf_cnt),
+  .i_arr_blk    (i_arr_blk),
+  .i_rsv_ch     (i_rsv_ch),
+  .i_rsv        (i_rsv),
+  .o_room       (o_room),
+  .i_wr_ch      (i_wr_ch),
+  .i_wr         (i_wr),
+  .take         (o_tog_valid && i_tog_ready),
+  .out_valid    (o_tog_valid),
+  .out_ch       (o_tog_ch),
+  .out_slot     (o_tog_slot),
+  .held_r       (req_r),
+  .held_stamp_r (req_stamp_r),
+  .o_stale      (o_stale),
+  .cnt_r        (cnt_r),
+  .used_r       (used_r)
+);
