@@ -6,7 +6,7 @@ BUILD_DIR      ?= build
 FORMAL_DIR     := formal
 FORMAL_OUT     := $(BUILD_DIR)/formal
 FORMAL_TIMEOUT ?= 600
-FORMAL_JOBS    ?= 2
+FORMAL_JOBS    ?= $(or $(JOBS),2)
 
 # every task of every proof file, as FILE:TASK or FILE:-
 FORMAL_SBY   := $(sort $(wildcard $(FORMAL_DIR)/*.sby))
