@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# report.py : merge unit coverage and check line and branch figures
+# report.py : merge coverage, check lines, branches and cover points
 # =============================================================================
 
 import argparse
@@ -223,6 +223,32 @@ def read_exclusions(path):
 
 
 # -----------------------------------------------------------------------------
+# Cover points of the test plan
+# -----------------------------------------------------------------------------
+def testplan_points(path):
+    """Names in the first column of the cover point table of section 5."""
+    lines = path.read_text().splitlines()
+    start = next((i for i, t in enumerate(lines) if re.fullmatch(r"5\s+Cover points", t.strip())), None)
+    if start is None:
+        raise CoverageError(f"{path.name}: no section '5 Cover points'")
+    rules = [i for i in range(start, len(lines)) if re.fullmatch(r"\s*=+(\s+=+)+\s*", lines[i])][:3]
+    if len(rules) < 3:
+        raise CoverageError(f"{path.name}: no cover point table in section 5")
+    rule = lines[rules[0]]
+    first, width = rule.index("="), len(rule.split()[0])
+    names = [t[first:first + width].strip().strip("`") for t in lines[rules[1] + 1:rules[2]]]
+    names = [n for n in names if n]
+    if not names:
+        raise CoverageError(f"{path.name}: the cover point table of section 5 is empty")
+    return names
+
+
+def cover_label(name):
+    """Label of the cover property that counts a test plan point."""
+    return "c_" + re.sub(r"\W+", "_", name).strip("_").lower()
+
+
+# -----------------------------------------------------------------------------
 # Figures per file
 # -----------------------------------------------------------------------------
 class FileCoverage:
@@ -360,8 +386,11 @@ def report(opts):
     # points per file
     files = {}
     counted = {name: [0, 0] for name in SUMMARY_KINDS}
+    labels = defaultdict(int)
     for keys, count in parse_dat(merged):
         what = kind(keys)
+        if what == "user":
+            labels[keys["o"]] += count
         tool_kind = "line" if keys["t"] == "line" else keys["t"]
         counted[tool_kind][0] += bool(count)
         counted[tool_kind][1] += 1
@@ -445,15 +474,32 @@ def report(opts):
             out.append("  lines  " + ", ".join(f"{a}" if a == b else f"{a}-{b}" for a, b in ranges))
         if arms:
             out.append("  arms   " + ", ".join(f"{line} {comment}" for line, comment in arms))
+    # test plan cover points, counted in cycles by their cover properties
+    head = len(order) + 6
+    points = []
+    if opts.testplan:
+        for name in testplan_points(opts.testplan):
+            label = cover_label(name)
+            if label not in labels:
+                raise CoverageError(f"cover point {name}: no cover property {label} in the data")
+            points.append((name, label, labels[label]))
+        table = ["", "Cover points of the test plan (cycles in which each was hit)",
+                 f"{'cover point':<22} {'property':<22} {'count':>10}", "-" * 56]
+        table += [f"{name:<22} {label:<22} {count:>10}" for name, label, count in points]
+        out[head:head] = table
+        head += len(table)
     text = "\n".join(out) + "\n"
     (build / "summary.txt").write_text(text)
-    print("\n".join(out[:len(order) + 6]))
+    print("\n".join(out[:head]))
     print(f"details in {build / 'summary.txt'}, annotated sources in {annotated}")
 
-    failed = [what for what in ("line", "branch")
-              if percent(*total[what]) < opts.min or not total[what][1]]
+    failed = [f"{unit} {what}" for unit in order + ["total"] for what in ("line", "branch")
+              if (total if unit == "total" else rows[unit])[what][1]
+              and percent(*(total if unit == "total" else rows[unit])[what]) < opts.min]
+    failed += [f"total {what} (no points)" for what in ("line", "branch") if not total[what][1]]
+    failed += [f"cover point {name} (never hit)" for name, _, count in points if not count]
     if failed:
-        raise CoverageError(f"total {' and '.join(failed)} coverage below {opts.min:g}%")
+        raise CoverageError(f"below the target of {opts.min:g}%: {', '.join(failed)}")
 
 
 def main():
@@ -461,6 +507,7 @@ def main():
     parser.add_argument("--units", required=True, help="units that must have coverage data")
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--build", type=Path, default=asb_paths.ROOT / "build" / "coverage")
+    parser.add_argument("--testplan", type=Path, help="test plan whose section 5 lists the cover points")
     parser.add_argument("--exclusions", type=Path, default=Path(__file__).with_name("exclusions.txt"))
     opts = parser.parse_args()
     try:

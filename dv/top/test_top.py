@@ -21,6 +21,8 @@ import asb_paths  # noqa: E402
 import filelist  # noqa: E402
 
 BUILD = asb_paths.build_dir("top")
+COVER_SCOPE = ROOT / "dv" / "linecov" / "top_scope.vlt"
+COVER_POINTS = ROOT / "dv" / "linecov" / "asb_top_cover.sv"
 SEED = int(os.environ.get("ASB_SEED", "1"))
 # initial register state: 2 random (the default), 0 zeros, 1 ones
 RAND_RESET = os.environ.get("ASB_RAND_RESET", "2")
@@ -116,20 +118,32 @@ def top_build(build):
         pytest.fail(f"RTL sources missing: {missing}")
     # ASB_ASSERT=0 builds without assertions, only to look past a failing one
     asserts = os.environ.get("ASB_ASSERT", "1") != "0"
-    # one build per worker, so that no build is rewritten under a running test
-    worker = os.environ.get("PYTEST_XDIST_WORKER", "main")
-    build_dir = BUILD / (build if asserts else build + "_noassert") / worker
+    cover = asb_paths.coverage_args()
+    if cover:
+        # The instrumented build is long, so every test of the variant shares
+        # it. The build is taken under its lock and left alone afterwards.
+        build_dir = BUILD / build / "shared"
+        cover = cover + [str(COVER_SCOPE), "-CFLAGS", "-O1"]
+    else:
+        # one build per worker, so that no build is rewritten under a running test
+        worker = os.environ.get("PYTEST_XDIST_WORKER", "main")
+        build_dir = BUILD / (build if asserts else build + "_noassert") / worker
     runner = fast_runner()
     args = ["--assert" if asserts else "--no-assert",
             "--x-assign", "unique", "--x-initial", "unique", "-O2",
             "-Wno-fatal", "-Wno-lint", "-Wno-style", "--threads", "1",
-            "-j", str(os.cpu_count() or 2)]
+            "-j", str(min(4, os.cpu_count() or 2))] + cover
     waivers = filelist.RTL / "lint" / "waivers.vlt"
     if waivers.exists():
         args.insert(0, str(waivers))
+    # ASB_BINDS=0 leaves out the checkers of dv/sva, for runs that must show
+    # another checker catching a planted fault
+    binds = asb_paths.bind_sources() if asserts and os.environ.get("ASB_BINDS", "1") != "0" else []
+    if cover:
+        binds.append(COVER_POINTS)
     with asb_paths.build_lock(build_dir):
         runner.build(
-            sources=[str(s) for s in srcs],
+            sources=[str(s) for s in srcs + binds],
             hdl_toplevel="asb_top",
             parameters=params,
             build_args=args,
@@ -179,7 +193,8 @@ def test_top(build, name):
             test_module=module,
             hdl_toplevel="asb_top",
             test_filter=rf"^{module}\.{re.escape(test)}$",
-            plusargs=[f"+verilator+rand+reset+{RAND_RESET}", f"+verilator+seed+{SEED}"],
+            plusargs=[f"+verilator+rand+reset+{RAND_RESET}", f"+verilator+seed+{SEED}",
+                      f"+verilator+coverage+file+{test_dir / 'coverage_top.dat'}"],
             extra_env=env,
             build_dir=str(build_dir),
             test_dir=str(test_dir),

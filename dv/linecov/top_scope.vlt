@@ -1,0 +1,23 @@
+`verilator_config
+// =============================================================================
+// top_scope.vlt : files left out of the instrumented top-level build
+// =============================================================================
+
+// Macro models are not counted anywhere.
+coverage_off -file "*/sim/fakeram7_64x256.sv"
+coverage_off -file "*/sim/fakeram7_256x256.sv"
+coverage_off -file "*/sim/fakeregfile_64x64.sv"
+
+// Leaves instantiated per lane, bank or channel. Verilator counts every
+// instance apart, which made the instrumented top too long to build, so
+// these files are measured by their own unit testbenches only. Leaving a
+// file out can only lower its figure, never raise it.
+coverage_off -file "*/asb_bch_lane.sv"
+coverage_off -file "*/asb_chase_lane.sv"
+coverage_off -file "*/asb_frm_rx_cmp.sv"
+coverage_off -file "*/asb_syn_bank.sv"
+coverage_off -file "*/asb_blk_mem_tog.sv"
+coverage_off -file "*/asb_flip_form.sv"
+coverage_off -file "*/asb_flip_syn_bank.sv"
+coverage_off -file "*/asb_flip_tog_bank.sv"
+coverage_off -file "*/asb_tx_rem.sv"
