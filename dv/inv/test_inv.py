@@ -140,6 +140,8 @@ def built(monkeypatch, fault=None, variant="default"):
         assert text.count(old) == 1, f"fault {fault}: the original line is not found once in {name}"
         (rtl / name).write_text(text.replace(old, new))
         monkeypatch.setenv("ASB_RTL_DIR", str(rtl))
+        # the bound checkers catch some of these faults first
+        monkeypatch.setenv("ASB_BINDS", "0")
         monkeypatch.setenv("ASB_FILELIST", str(rtl / f"asb_{variant}.f"))
     monkeypatch.setattr(test_top, "BUILD", BUILD / (f"fault/{fault}" if fault else "clean"))
     monkeypatch.setattr(test_top, "_BUILT", {})
