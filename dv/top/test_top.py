@@ -140,7 +140,9 @@ def top_build(build):
     # another checker catching a planted fault
     binds = asb_paths.bind_sources() if asserts and os.environ.get("ASB_BINDS", "1") != "0" else []
     if cover:
-        binds.append(COVER_POINTS)
+        # make test runs the bound checkers, so the instrumented build takes
+        # only the cover points and stays smaller
+        binds = [COVER_POINTS]
     with asb_paths.build_lock(build_dir):
         runner.build(
             sources=[str(s) for s in srcs + binds],
