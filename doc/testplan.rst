@@ -336,8 +336,9 @@ form fails before the first clock edge.
 
 Only the per-bank form has been simulated. In that build the landing rule
 is counted and not enforced, because nothing in it guarantees the rule,
-unless ``ASB_INV_LANDING=1`` is set, as ``test_clean_awgn_1x400g`` does.
-A build with ``o_late_reject`` enforces it.
+unless ``ASB_INV_LANDING=1`` is set, as ``test_clean_awgn_1x400g`` and the
+``window_edges_inv`` run of ``test_more_scenarios`` do. A build with
+``o_late_reject`` enforces it.
 
 8.4 Tests
 ---------
@@ -394,13 +395,17 @@ connection of ``asb_top`` through an expression or a delay line of its own.
    ``tog_twice``             the toggle memory applies some masks twice            ``awgn_1x400g_inv``       toggle memory
    ``upd_channel_swapped``   the channel field of the updates inverted at the      ``awgn_4x100g_inv``       exactly once (other
                              store                                                                           channel's port)
-   ``upd_late``              every update reaches the store 240 cycles late,       ``awgn_1x400g_inv``       landing rule
-                             more than a block time
+   ``upd_late``              every update reaches the store 240 cycles late, so a  ``awgn_1x400g_inv``       syndromes
+                             decode can read a syndrome that misses one
+   ``upd_land_late``         the same, with the pending flags of the scheduler     ``window_edges_inv``      landing rule
+                             held 250 cycles, so no decode reads a stale syndrome
+                             and only the landing time is wrong
    ``nz_codeword0_masked``   the scheduler never sees codeword 0 of any group      ``awgn_1x400g_inv``       decode program
                              as nonzero
    ``flip_epoch_late``       the flip path sees each epoch change 40 cycles late   ``rx_reset_busy_inv``     epoch change
    ========================  ====================================================  ========================  ======================
 
-``upd_channel_swapped`` and the delay of ``upd_late`` are written for the
-per-bank port form, and a copy in which the connection is not found once
-fails the run before it builds.
+``upd_channel_swapped``, ``upd_late`` and ``upd_land_late`` are written for
+the per-bank port form, and a copy in which a connection is not found once
+fails the run before it builds. ``upd_land_late`` runs with the landing rule
+enforced, as ``test_more_scenarios`` does on the clean ``window_edges_inv``.

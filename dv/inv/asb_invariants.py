@@ -459,6 +459,8 @@ class Invariants:
         for c, st in enumerate(self.chs):
             epoch = field(epochs, 4 * c, 4)
             if (wipe >> c) & 1:
+                if st.chain:
+                    self.stats["operations discarded at an epoch change"] += st.discard()
                 # the epoch output follows the restart tick by one cycle
                 st.restart(field(val(syn.sy_tick), SYN_TICK_EPOCH, 4), self.cycle)
                 self.snap_due.pop(c, None)

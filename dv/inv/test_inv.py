@@ -73,25 +73,32 @@ FAULTS = {
     ),
 }
 
-# instance, port, faulty expression of the net ({net}) or a delay in cycles
+# Each port fault is a list of (instance, ports, change). A change is an
+# expression of the net ("expr", text with {net}), a delay line ("delay", D)
+# or a flag held for D cycles after it falls ("hold", D).
+UPD_PORTS = ["i_upd_valid", "i_upd_ch", "i_upd_slot", "i_upd_hi", "i_upd_val"]
 PORT_FAULTS = {
-    "upd_channel_swapped": ("asb_syn", ["i_upd_ch"], "~({net})"),
-    "upd_late":            ("asb_syn", ["i_upd_valid", "i_upd_ch", "i_upd_slot", "i_upd_hi",
-                                        "i_upd_val"], 240),
-    "nz_codeword0_masked": ("asb_sched", ["i_nz"],
-                            "({net}) & ~{{($bits({net}) / 510){{{{509{{1'b0}}}}, 1'b1}}}}"),
-    "flip_epoch_late":     ("asb_flip", ["i_epoch"], 40),
+    "upd_channel_swapped": [("asb_syn", ["i_upd_ch"], ("expr", "~({net})"))],
+    "upd_late":            [("asb_syn", UPD_PORTS, ("delay", 240))],
+    "upd_land_late":       [("asb_syn", UPD_PORTS, ("delay", 240)),
+                            ("asb_sched", ["i_pend"], ("hold", 250))],
+    "nz_codeword0_masked": [("asb_sched", ["i_nz"],
+                             ("expr", "({net}) & ~{{($bits({net}) / 510){{{{509{{1'b0}}}}, 1'b1}}}}"))],
+    "flip_epoch_late":     [("asb_flip", ["i_epoch"], ("delay", 40))],
 }
 
 # scenario that each fault runs, where it is not the 1x400G AWGN run
 FAULT_SCENARIO = {
     "upd_channel_swapped": "awgn_4x100g_inv",
+    "upd_land_late": "window_edges_inv",
     "flip_epoch_late": "rx_reset_busy_inv",
 }
-# faults found by a check that a build without the admission check only counts
-FAULT_LANDING = {"upd_late"}
+# faults found by a check that a build without the admission check only counts,
+# and the clean scenarios that enforce it too
+FAULT_LANDING = {"upd_land_late"}
+LANDING_SCENARIOS = {"window_edges_inv"}
 
-DELAY_MODULE = """
+FAULT_MODULES = """
 module asb_fault_delay #(
   parameter int W = 1,
   parameter int D = 1
@@ -108,33 +115,54 @@ module asb_fault_delay #(
   end
   assign o_q = line_r[D-1];
 endmodule
+
+module asb_fault_hold #(
+  parameter int W = 1,
+  parameter int D = 1
+) (
+  input  logic         i_clk,
+  input  logic         i_rst_n,
+  input  logic [W-1:0] i_d,
+  output logic [W-1:0] o_q
+);
+  logic [W-1:0][$clog2(D+1)-1:0] left_r;
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < W; k++) begin
+      if (!i_rst_n)    left_r[k] <= '0;
+      else if (i_d[k]) left_r[k] <= D;
+      else if (left_r[k] != 0) left_r[k] <= left_r[k] - 1;
+    end
+  end
+  always_comb begin
+    for (int k = 0; k < W; k++) o_q[k] = i_d[k] || (left_r[k] != 0);
+  end
+endmodule
 """
 
 
 def plant_port_fault(text, fault):
-    """asb_top text with one or more connections of an instance rerouted."""
-    unit, ports, change = PORT_FAULTS[fault]
-    head = re.search(rf"\b{unit}\b[^;]*?\(", text)
-    assert head, f"fault {fault}: no instance of {unit} in asb_top"
-    body_end = text.index(");", head.end())
-    body = text[head.end():body_end]
+    """asb_top text with connections of its instances rerouted."""
     added = []
-    for port in ports:
-        found = list(re.finditer(rf"\.{port}\s*\(\s*([^()]*?)\s*\)", body))
-        assert len(found) == 1, f"fault {fault}: port {port} of {unit} not connected once"
-        net = found[0].group(1)
-        if isinstance(change, int):
-            wire = f"fault_{port}"
-            added.append(f"  logic [$bits({net})-1:0] {wire};\n"
-                         f"  asb_fault_delay #(.W($bits({net})), .D({change})) u_{wire} "
-                         f"(.i_clk(i_clk), .i_rst_n(i_rst_n), .i_d({net}), .o_q({wire}));\n")
-            expr = wire
-        else:
-            expr = change.format(net=net)
-        body = body[:found[0].start(1)] + expr + body[found[0].end(1):]
-    text = text[:head.end()] + body + text[body_end:]
+    for unit, ports, (kind, arg) in PORT_FAULTS[fault]:
+        head = re.search(rf"\b{unit}\b[^;]*?\(", text)
+        assert head, f"fault {fault}: no instance of {unit} in asb_top"
+        body_end = text.index(");", head.end())
+        body = text[head.end():body_end]
+        for port in ports:
+            found = list(re.finditer(rf"\.{port}\s*\(\s*([^()]*?)\s*\)", body))
+            assert len(found) == 1, f"fault {fault}: port {port} of {unit} not connected once"
+            net = found[0].group(1)
+            if kind == "expr":
+                expr = arg.format(net=net)
+            else:
+                expr = f"fault_{unit}_{port}"
+                added.append(f"  logic [$bits({net})-1:0] {expr};\n"
+                             f"  asb_fault_{kind} #(.W($bits({net})), .D({arg})) u_{expr} "
+                             f"(.i_clk(i_clk), .i_rst_n(i_rst_n), .i_d({net}), .o_q({expr}));\n")
+            body = body[:found[0].start(1)] + expr + body[found[0].end(1):]
+        text = text[:head.end()] + body + text[body_end:]
     end = text.rindex("endmodule")
-    return text[:end] + "".join(added) + text[end:] + DELAY_MODULE
+    return text[:end] + "".join(added) + text[end:] + FAULT_MODULES
 
 
 # -----------------------------------------------------------------------------
@@ -406,7 +434,8 @@ def test_slowdown_12_blocks(monkeypatch):
 def test_more_scenarios(scenario, monkeypatch):
     """Other maps, idle cycles, resets, loss of frame and bursts under the invariants."""
     with built(monkeypatch) as (runner, build_dir):
-        passed, failed, wall, log = run(runner, build_dir, scenario, scenario=scenario)
+        passed, failed, wall, log = run(runner, build_dir, scenario, scenario=scenario,
+                                        landing="1" if scenario in LANDING_SCENARIOS else None)
     caught = [line.strip() for line in log.splitlines() if "invariant" in line]
     print(f"{scenario}: {passed} passed, {failed} failed, {wall:.1f} s")
     print("\n".join(caught[:3]))
