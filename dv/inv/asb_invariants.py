@@ -1105,11 +1105,18 @@ class Invariants:
         key = (b, c)
         if key not in self.tog_halves:
             mem = self.ports.mem
-            try:
-                halves = mem.g_tbank[b].u_tog.g_ch[c].g_half
-                halves = [halves[h].u_ram for h in range(2)]
-            except AttributeError:
-                halves = [find_below(mem, "u_ram", [f"[{b}]", f"g_ch[{c}]", f"g_half[{h}]"], 6)
+            halves = None
+            # arrays per bank and channel, or per channel and bank
+            for path in (lambda: mem.g_tbank[b].u_tog.g_ch[c].g_half,
+                         lambda: mem.g_tch[c].g_tbank[b].u_tog.g_half):
+                try:
+                    found = path()
+                    halves = [found[h].u_ram for h in range(2)]
+                    break
+                except (AttributeError, IndexError):
+                    continue
+            if halves is None:
+                halves = [find_below(mem, "u_ram", [f"[{b}]", f"[{c}]", f"g_half[{h}]"], 6)
                           for h in range(2)]
             if any(h is None for h in halves):
                 raise InvariantError(f"toggle arrays of bank {b} channel {c} not found below "
