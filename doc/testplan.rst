@@ -334,7 +334,12 @@ form fails before the first clock edge.
    tail skip of ``asb_sched``             ``o_tail_skip`` excuses a G1 visit        absent
    =====================================  ========================================  =====================================
 
-Only the per-bank form has been simulated. In that build the landing rule
+The per-bank form has been run in every test of section 8.4. The per-channel
+form, with ``o_late_reject`` and ``o_idle``, has been run in
+``test_clean_awgn_1x400g``, ``test_inflight_at_event`` and
+``test_epoch_change_busy`` and in the deliberate test bugs of the port
+faults, on a build that joined the per-channel flip path and memories before
+they reached the main line. In the per-bank build the landing rule
 is counted and not enforced, because nothing in it guarantees the rule,
 unless ``ASB_INV_LANDING=1`` is set, as ``test_clean_awgn_1x400g`` and the
 ``window_edges_inv`` run of ``test_more_scenarios`` do. A build with
@@ -395,6 +400,8 @@ connection of ``asb_top`` through an expression or a delay line of its own.
    ``tog_twice``             the toggle memory applies some masks twice            ``awgn_1x400g_inv``       toggle memory
    ``upd_channel_swapped``   the channel field of the updates inverted at the      ``awgn_4x100g_inv``       exactly once (other
                              store                                                                           channel's port)
+   ``upd_ports_swapped``     the update ports of channels 0 and 1 exchanged at     ``awgn_4x100g_inv``       exactly once (other
+                             the store                                                                       channel's port)
    ``upd_late``              every update reaches the store 240 cycles late, so a  ``awgn_1x400g_inv``       syndromes
                              decode can read a syndrome that misses one
    ``upd_land_late``         the same, with the pending flags of the scheduler     ``window_edges_inv``      landing rule
@@ -405,7 +412,8 @@ connection of ``asb_top`` through an expression or a delay line of its own.
    ``flip_epoch_late``       the flip path sees each epoch change 40 cycles late   ``rx_reset_busy_inv``     epoch change
    ========================  ====================================================  ========================  ======================
 
-``upd_channel_swapped``, ``upd_late`` and ``upd_land_late`` are written for
-the per-bank port form, and a copy in which a connection is not found once
-fails the run before it builds. ``upd_land_late`` runs with the landing rule
+``upd_channel_swapped`` applies to the per-bank port form and
+``upd_ports_swapped`` to the per-channel form, and ``test_fault_caught`` takes
+the one that matches the connections of ``asb_top``. A copy in which a
+connection is not found once fails the run before it builds. ``upd_land_late`` runs with the landing rule
 enforced, as ``test_more_scenarios`` does on the clean ``window_edges_inv``.

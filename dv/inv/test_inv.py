@@ -76,9 +76,13 @@ FAULTS = {
 # Each port fault is a list of (instance, ports, change). A change is an
 # expression of the net ("expr", text with {net}), a delay line ("delay", D)
 # or a flag held for D cycles after it falls ("hold", D).
-UPD_PORTS = ["i_upd_valid", "i_upd_ch", "i_upd_slot", "i_upd_hi", "i_upd_val"]
+# A port marked with "?" is rerouted only where it is connected.
+UPD_PORTS = ["i_upd_valid", "i_upd_ch?", "i_upd_slot", "i_upd_hi", "i_upd_val"]
+SWAP_01 = ("expr", "{{{net}[3], {net}[2], {net}[0], {net}[1]}}")
 PORT_FAULTS = {
     "upd_channel_swapped": [("asb_syn", ["i_upd_ch"], ("expr", "~({net})"))],
+    "upd_ports_swapped":   [("asb_syn", ["i_upd_valid", "i_upd_slot", "i_upd_hi", "i_upd_val"],
+                             SWAP_01)],
     "upd_late":            [("asb_syn", UPD_PORTS, ("delay", 240))],
     "upd_land_late":       [("asb_syn", UPD_PORTS, ("delay", 240)),
                             ("asb_sched", ["i_pend"], ("hold", 250))],
@@ -90,9 +94,13 @@ PORT_FAULTS = {
 # scenario that each fault runs, where it is not the 1x400G AWGN run
 FAULT_SCENARIO = {
     "upd_channel_swapped": "awgn_4x100g_inv",
+    "upd_ports_swapped": "awgn_4x100g_inv",
     "upd_land_late": "window_edges_inv",
     "flip_epoch_late": "rx_reset_busy_inv",
 }
+# faults written for one form of the update ports, one port per bank with a
+# channel field or one port per channel and bank
+FAULT_FORM = {"upd_channel_swapped": "bank", "upd_ports_swapped": "channel"}
 # faults found by a check that a build without the admission check only counts,
 # and the clean scenarios that enforce it too
 FAULT_LANDING = {"upd_land_late"}
@@ -149,7 +157,11 @@ def plant_port_fault(text, fault):
         body_end = text.index(");", head.end())
         body = text[head.end():body_end]
         for port in ports:
+            optional = port.endswith("?")
+            port = port.rstrip("?")
             found = list(re.finditer(rf"\.{port}\s*\(\s*([^()]*?)\s*\)", body))
+            if optional and not found:
+                continue
             assert len(found) == 1, f"fault {fault}: port {port} of {unit} not connected once"
             net = found[0].group(1)
             if kind == "expr":
@@ -465,8 +477,17 @@ def test_epoch_change_busy(monkeypatch):
     run_scenario(monkeypatch, "rx_reset_busy_inv")
 
 
-@pytest.mark.parametrize("fault", sorted(FAULTS) + sorted(PORT_FAULTS) if LONG
-                         else ["tog_port_twice", "upd_dropped"])
+def port_form():
+    """Form of the update ports that asb_top connects in the RTL under test."""
+    text = (asb_paths.rtl_dir() / "asb_top.sv").read_text()
+    return "bank" if re.search(r"\.i_upd_ch\s*\(", text) else "channel"
+
+
+LONG_FAULTS = sorted(FAULTS) + sorted(f for f in PORT_FAULTS
+                                      if FAULT_FORM.get(f, port_form()) == port_form())
+
+
+@pytest.mark.parametrize("fault", LONG_FAULTS if LONG else ["tog_port_twice", "upd_dropped"])
 def test_fault_caught(fault, monkeypatch):
     """A planted fault fails its scenario through an invariant."""
     scenario = FAULT_SCENARIO.get(fault, SCENARIO)
