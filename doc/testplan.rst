@@ -282,15 +282,15 @@ the arriving block after the event.
    toggle memory       every toggle row not written in the last 6 cycles equals the     same
                        XOR of the masks taken since its arrival clear
    exactly once        each clear, update and toggle mask matches one outstanding       every cycle
-                       operation of an accepted decode of its channel; one that
-                       belongs to another channel fails as such; a row read out
-                       carries exactly the toggles taken and none is outstanding
+                       operation of an accepted decode of its channel, and one that
+                       belongs to another channel fails as such. A row read out
+                       carries exactly the toggles taken, with none outstanding
    landing rule        no toggle into the exiting block and no update into the          each block event
                        FROZEN or G1 group outstanding, and no such update applied
                        less than 7 cycles before ``o_evt``
    decode program      a group decode issues exactly the codewords flagged at its       every issue cycle at the
-                       start, the lowest remaining one of each lane per issue cycle;    pool input
-                       a visit passed over finds its group clean or not decodable
+                       start, the lowest remaining one of each lane per issue cycle,    pool input
+                       and a visit passed over finds its group clean or not decodable
    program finished    the program has issued all its visits, or ABANDON counts one     four cycles after each
                                                                                         block event
    block spacing       218 or 219 ticks of the channel between block events             each block event
@@ -368,9 +368,10 @@ cocotb tests of ``dv/inv/inv_tests.py`` under the checkers.
                                leaves toggles and updates queued at the next event, groups
                                are checked with them included, and B(3) is read out with
                                every toggle
-   ``test_epoch_change_busy``  2x200G with channel 1 at twice the full-budget BER, receive     test
-                               soft reset of channel 1 while its operations are outstanding,
-                               checked through the restart and three more block events
+   ``test_epoch_change_busy``  the same burst on channel 1 of a noiseless 2x200G line, receive  test
+                               soft reset of channel 1 while more than 20 of its toggle rows
+                               are queued, checked through the restart and three more block
+                               events
    ``test_slowdown_12_blocks``  12-block 1x400G target run at most 3 times slower with the      long
                                checkers
    ``test_more_scenarios``     other maps, idle cycles, resets, loss of frame and bursts       long

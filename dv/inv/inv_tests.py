@@ -86,9 +86,9 @@ INFLIGHT_BANK = 5
 INFLIGHT_EVENTS = 11
 
 
-def bank_burst_line(seed, superframes=2):
-    tx = transmit.LineTx(0)
-    chan = tx.channels[0]
+def bank_burst_line(seed, superframes=2, chmap=0, ch=0):
+    tx = transmit.LineTx(chmap)
+    chan = tx.channels[ch]
     build = chan.build_superframe
 
     def build_with_errors(underrun=None):
@@ -105,9 +105,9 @@ def bank_burst_line(seed, superframes=2):
 
     chan.build_superframe = build_with_errors
     transmit.feed_random(tx, np.random.default_rng(seed), superframes + 1)
-    bits, meta = tx.cycles(stim.cycles_for(0, superframes) + 2)
+    bits, meta = tx.cycles(stim.cycles_for(chmap, superframes) + 2)
     samples = line.map_bits(bits)
-    return stim.offset(stim.LineStimulus(0, samples, samples, meta, tx), 0, 0, seed)
+    return stim.offset(stim.LineStimulus(chmap, samples, samples, meta, tx), 0, 0, seed)
 
 
 @cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
@@ -124,32 +124,24 @@ async def inflight_at_event_inv(dut):
         "no group was checked with an operation in flight"
 
 
-async def noisy_line(dut, chmap, sigmas, seed, superframes):
-    env = await top_tests.bring_up(dut, chmap)
-    s = stim.build_line(chmap, superframes, seed, sigma_per_channel=sigmas, clean_markers=True)
-    env.rx.load(s.packed)
-    return env, s
-
-
-# -----------------------------------------------------------------------------
-# Epoch change with operations outstanding
-# -----------------------------------------------------------------------------
 @cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def rx_reset_busy_inv(dut):
-    """Receive soft reset of a channel whose programs run to the block events,
-    released after 300 cycles; checked until the channel has restarted and
-    decoded again."""
+    """Receive soft reset of channel 1 of 2x200G while the toggles of its bank
+    burst are queued, released after 300 cycles; checked until the channel has
+    restarted and decoded again."""
     chmap, target = 1, 1
-    env, s = await noisy_line(dut, chmap, {0: stim.SIGMA_MODERATE, 1: stim.SIGMA_TWICE_THRESHOLD},
-                              SEED + 1300, 4)
+    env = await top_tests.bring_up(dut, chmap)
+    s = bank_burst_line(SEED + 1300, superframes=4, chmap=chmap, ch=target)
+    env.rx.load(s.packed)
     inv = env.invariants
-    await env.run_until(lambda: inv.chs[target].arr >= 7 and inv.chs[target].outstanding(),
+    st = inv.chs[target]
+    await env.run_until(lambda: st.arr >= INFLIGHT_BLOCK + 2 and len(st.exp_tog) > 20,
                         len(s.packed), what="before reset", poll=1)
     events = inv.stats["events"]
     await env.regs.write("RX_RST", 1 << target)
     await ClockCycles(dut.i_clk, 300)
     await env.regs.write("RX_RST", 0)
-    await env.run_until(lambda: inv.stats["restarts"] >= 3 and inv.chs[target].arr >= 3,
+    await env.run_until(lambda: inv.stats["restarts"] >= 3 and st.arr >= 3,
                         len(s.packed), what="after reset", poll=50)
     inv.finish()
     record_result("rx_reset_busy_inv", inv.summary())
