@@ -416,5 +416,8 @@ connection of ``asb_top`` through an expression or a delay line of its own.
 ``upd_channel_swapped`` applies to the per-bank port form and
 ``upd_ports_swapped`` to the per-channel form, and ``test_fault_caught`` takes
 the one that matches the connections of ``asb_top``. A copy in which a
-connection is not found once fails the run before it builds. ``upd_land_late`` runs with the landing rule
+connection is not found once fails the run before it builds. On the
+per-channel build ``upd_late`` and ``upd_land_late`` are caught first by the
+flip path idle check, because their delayed updates are still outstanding
+while ``o_idle`` is high. ``upd_land_late`` runs with the landing rule
 enforced, as ``test_more_scenarios`` does on the clean ``window_edges_inv``.
