@@ -369,7 +369,7 @@ cocotb tests of ``dv/inv/inv_tests.py`` under the checkers.
                                are checked with them included, and B(3) is read out with
                                every toggle
    ``test_epoch_change_busy``  the same burst on channel 1 of a noiseless 2x200G line, receive  test
-                               soft reset of channel 1 while more than 20 of its toggle rows
+                               soft reset of channel 1 while more than 20 of its toggle writes
                                are queued, checked through the restart and three more block
                                events
    ``test_slowdown_12_blocks``  12-block 1x400G target run at most 3 times slower with the      long

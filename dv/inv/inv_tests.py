@@ -135,7 +135,8 @@ async def rx_reset_busy_inv(dut):
     env.rx.load(s.packed)
     inv = env.invariants
     st = inv.chs[target]
-    await env.run_until(lambda: st.arr >= INFLIGHT_BLOCK + 2 and len(st.exp_tog) > 20,
+    await env.run_until(lambda: st.arr >= INFLIGHT_BLOCK + 2
+                        and sum(len(m) for m in st.exp_tog.values()) > 20,
                         len(s.packed), what="before reset", poll=1)
     events = inv.stats["events"]
     await env.regs.write("RX_RST", 1 << target)
