@@ -282,15 +282,15 @@ the arriving block after the event.
    toggle memory       every toggle row not written in the last 6 cycles equals the     same
                        XOR of the masks taken since its arrival clear
    exactly once        each clear, update and toggle mask matches one outstanding       every cycle
-                       operation of an accepted decode of its channel; one that
-                       belongs to another channel fails as such; a row read out
-                       carries exactly the toggles taken and none is outstanding
+                       operation of an accepted decode of its channel, and one that
+                       belongs to another channel fails as such. A row read out
+                       carries exactly the toggles taken, with none outstanding
    landing rule        no toggle into the exiting block and no update into the          each block event
                        FROZEN or G1 group outstanding, and no such update applied
                        less than 7 cycles before ``o_evt``
    decode program      a group decode issues exactly the codewords flagged at its       every issue cycle at the
-                       start, the lowest remaining one of each lane per issue cycle;    pool input
-                       a visit passed over finds its group clean or not decodable
+                       start, the lowest remaining one of each lane per issue cycle,    pool input
+                       and a visit passed over finds its group clean or not decodable
    program finished    the program has issued all its visits, or ABANDON counts one     four cycles after each
                                                                                         block event
    block spacing       218 or 219 ticks of the channel between block events             each block event
@@ -334,10 +334,16 @@ form fails before the first clock edge.
    tail skip of ``asb_sched``             ``o_tail_skip`` excuses a G1 visit        absent
    =====================================  ========================================  =====================================
 
-Only the per-bank form has been simulated. In that build the landing rule
+The per-bank form has been run in every test of section 8.4. The per-channel
+form, with ``o_late_reject`` and ``o_idle``, has been run in
+``test_clean_awgn_1x400g``, ``test_inflight_at_event`` and
+``test_epoch_change_busy`` and in the deliberate test bugs of the port
+faults, on a build that joined the per-channel flip path and memories before
+they reached the main line. In the per-bank build the landing rule
 is counted and not enforced, because nothing in it guarantees the rule,
-unless ``ASB_INV_LANDING=1`` is set, as ``test_clean_awgn_1x400g`` does.
-A build with ``o_late_reject`` enforces it.
+unless ``ASB_INV_LANDING=1`` is set, as ``test_clean_awgn_1x400g`` and the
+``window_edges_inv`` run of ``test_more_scenarios`` do. A build with
+``o_late_reject`` enforces it.
 
 8.4 Tests
 ---------
@@ -362,9 +368,10 @@ cocotb tests of ``dv/inv/inv_tests.py`` under the checkers.
                                leaves toggles and updates queued at the next event, groups
                                are checked with them included, and B(3) is read out with
                                every toggle
-   ``test_epoch_change_busy``  2x200G with channel 1 at twice the full-budget BER, receive     test
-                               soft reset of channel 1 while its operations are outstanding,
-                               checked through the restart and three more block events
+   ``test_epoch_change_busy``  the same burst on channel 1 of a noiseless 2x200G line, receive  test
+                               soft reset of channel 1 while more than 20 of its toggle writes
+                               are queued, checked through the restart and three more block
+                               events
    ``test_slowdown_12_blocks``  12-block 1x400G target run at most 3 times slower with the      long
                                checkers
    ``test_more_scenarios``     other maps, idle cycles, resets, loss of frame and bursts       long
@@ -394,16 +401,26 @@ connection of ``asb_top`` through an expression or a delay line of its own.
    ``tog_twice``             the toggle memory applies some masks twice            ``awgn_1x400g_inv``       toggle memory
    ``upd_channel_swapped``   the channel field of the updates inverted at the      ``awgn_4x100g_inv``       exactly once (other
                              store                                                                           channel's port)
-   ``upd_late``              every update reaches the store 240 cycles late,       ``awgn_1x400g_inv``       landing rule
-                             more than a block time
+   ``upd_ports_swapped``     the update ports of channels 0 and 1 exchanged at     ``awgn_4x100g_inv``       exactly once (other
+                             the store                                                                       channel's port)
+   ``upd_late``              every update reaches the store 240 cycles late, so a  ``awgn_1x400g_inv``       syndromes
+                             decode can read a syndrome that misses one
+   ``upd_land_late``         the same, with the pending flags of the scheduler     ``window_edges_inv``      landing rule
+                             held 250 cycles, so no decode reads a stale syndrome
+                             and only the landing time is wrong
    ``nz_codeword0_masked``   the scheduler never sees codeword 0 of any group      ``awgn_1x400g_inv``       decode program
                              as nonzero
    ``flip_epoch_late``       the flip path sees each epoch change 40 cycles late   ``rx_reset_busy_inv``     epoch change
    ========================  ====================================================  ========================  ======================
 
-``upd_channel_swapped`` and the delay of ``upd_late`` are written for the
-per-bank port form, and a copy in which the connection is not found once
-fails the run before it builds.
+``upd_channel_swapped`` applies to the per-bank port form and
+``upd_ports_swapped`` to the per-channel form, and ``test_fault_caught`` takes
+the one that matches the connections of ``asb_top``. A copy in which a
+connection is not found once fails the run before it builds. On the
+per-channel build ``upd_late`` and ``upd_land_late`` are caught first by the
+flip path idle check, because their delayed updates are still outstanding
+while ``o_idle`` is high. ``upd_land_late`` runs with the landing rule
+enforced, as ``test_more_scenarios`` does on the clean ``window_edges_inv``.
 
 9 Build, latency, counter and reset tests
 =========================================
