@@ -1,29 +1,45 @@
 # =============================================================================
-# asb_top.sdc : timing constraints of the full block, ASAP7 units (ps)
+# asb_top.sdc : timing constraints of the full block (ps)
 # =============================================================================
 
 set core_period 2500
 set apb_period  10000
+set port_share  0.30
+set port_min    50
 
+# -----------------------------------------------------------------------------
+# Clocks
+# -----------------------------------------------------------------------------
 create_clock -name core_clk -period $core_period [get_ports i_clk]
 create_clock -name apb_clk  -period $apb_period  [get_ports i_pclk]
 
-# the two domains meet only through the synchronizer wrappers
+# The two domains meet only through the synchronizer wrappers.
 set_clock_groups -asynchronous -group {core_clk} -group {apb_clk}
 
-# port budgets
-set core_in  [get_ports {i_rst_n i_rx_* i_tx_*}]
-set core_out [get_ports {o_rx_* o_tx_* o_irq}]
-set apb_in   [get_ports {i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot* i_presetn}]
-set apb_out  [get_ports {o_prdata* o_pready o_pslverr}]
+# -----------------------------------------------------------------------------
+# Port delays
+# -----------------------------------------------------------------------------
+# The flops that drive the block's inputs and take its outputs hang on the same
+# clock tree as its own flops, so every port delay counts from the clock at
+# one of its own registers (-reference_pin), which carries the insertion
+# delay of the tree at each corner once the tree is built. Measured from the
+# ideal clock instead, every input path shows a hold violation of the whole
+# tree delay and draws hold buffers.
+proc port_delays {clock period inputs outputs} {
+  global port_share port_min
+  set reference [lindex [all_registers -clock $clock -clock_pins] 0]
+  set options [list -clock $clock -reference_pin $reference]
+  set_input_delay  {*}$options -max [expr {$port_share * $period}] $inputs
+  set_input_delay  {*}$options -min $port_min                       $inputs
+  set_output_delay {*}$options -max [expr {$port_share * $period}] $outputs
+  set_output_delay {*}$options -min $port_min                       $outputs
+}
 
-set_input_delay  -clock core_clk -max [expr {0.30 * $core_period}] $core_in
-set_input_delay  -clock core_clk -min [expr {0.02 * $core_period}] $core_in
-set_output_delay -clock core_clk -max [expr {0.30 * $core_period}] $core_out
-set_output_delay -clock core_clk -min [expr {0.02 * $core_period}] $core_out
-set_input_delay  -clock apb_clk  -max [expr {0.30 * $apb_period}]  $apb_in
-set_input_delay  -clock apb_clk  -min [expr {0.02 * $apb_period}]  $apb_in
-set_output_delay -clock apb_clk  -max [expr {0.30 * $apb_period}]  $apb_out
-set_output_delay -clock apb_clk  -min [expr {0.02 * $apb_period}]  $apb_out
+port_delays core_clk $core_period \
+  [get_ports {i_rst_n i_rx_* i_tx_*}] \
+  [get_ports {o_rx_* o_tx_* o_irq}]
+port_delays apb_clk $apb_period \
+  [get_ports {i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot* i_presetn}] \
+  [get_ports {o_prdata* o_pready o_pslverr}]
 
 set_load 2.0 [all_outputs]

@@ -1,6 +1,8 @@
 // =============================================================================
-// asb_chase.f : sources of asb_chase for layout
+// asb_chase.f : sources of asb_chase for layout, two lanes
 // =============================================================================
+
+-GLANES=2
 
 rtl/asb_pkg.sv
 rtl/asb_chase_pkg.sv

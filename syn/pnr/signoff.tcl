@@ -66,20 +66,41 @@ puts "router violations: $drc"
 if {$drc ne "0"} { incr failures }
 
 # -----------------------------------------------------------------------------
-# Cells, physical-only cells excluded
+# Cells and area, physical-only cells apart
 # -----------------------------------------------------------------------------
+# Hold repair names its buffers hold<n>, which is how they are counted here.
 set cells 0
 set physical 0
+set macros 0
+set hold_buffers 0
+set cell_area 0.0
+set macro_area 0.0
+set dbu [$block getDbUnitsPerMicron]
 foreach inst [$block getInsts] {
-  set type [[$inst getMaster] getType]
+  set master [$inst getMaster]
+  set type [$master getType]
+  set area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
   if {$type in {CORE_SPACER CORE_WELLTAP CORE_ANTENNACELL} || [string match ENDCAP* $type]
-      || [[$inst getMaster] isFiller]} {
+      || [$master isFiller]} {
     incr physical
+  } elseif {[string match BLOCK* $type]} {
+    incr macros
+    set macro_area [expr {$macro_area + $area}]
   } else {
     incr cells
+    set cell_area [expr {$cell_area + $area}]
+    if {[regexp {^hold[0-9]+$} [$inst getName]]} { incr hold_buffers }
   }
 }
 puts "cells: $cells (physical-only: $physical)"
+puts [format "cell area: %.1f um2" $cell_area]
+puts [format "macros: %d (%.1f um2)" $macros $macro_area]
+puts "hold buffers: $hold_buffers"
+
+# -----------------------------------------------------------------------------
+# Clock insertion delay, to check the tree delay of the port constraints
+# -----------------------------------------------------------------------------
+report_clock_latency -digits 1
 
 if {$failures != 0} {
   puts "signoff: FAILED ($failures checks)"
