@@ -43,14 +43,15 @@ elab: tools-check
 # -----------------------------------------------------------------------------
 # Full-size synthesis at the slow corner
 # -----------------------------------------------------------------------------
-SYNTH_DIR  = $(BUILD_DIR)/synth
-SYNTH_LIBS = $(wildcard $(ASAP7_WC)) $(ASAP7_MACRO)
+SYNTH_DIR   = $(BUILD_DIR)/synth
+SYNTH_LIBS  = $(wildcard $(ASAP7_WC)) $(ASAP7_MACRO)
+SYNTH_FLAGS ?=
 
 synth: tools-check
 	@mkdir -p $(SYNTH_DIR); start=$$(date +%s); \
 	$(GATESYN) --top $(TOP) $(foreach l,$(ASAP7_WC) $(ASAP7_MACRO),--lib $(l)) \
 	  --threads $(THREADS) $(foreach d,$(DONT_USE),--dont-use '$(d)') --same-polarity \
-	  --sdc syn/asb_top.sdc --stat $(SYNTH_DIR)/$(TOP).stat -o $(SYNTH_DIR)/$(TOP).v -F rtl/asb_default.f \
+	  --sdc syn/asb_top.sdc $(SYNTH_FLAGS) --stat $(SYNTH_DIR)/$(TOP).stat -o $(SYNTH_DIR)/$(TOP).v -F rtl/asb_default.f \
 	  > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 40 $(SYNTH_DIR)/synth.log; exit 1; }; \
 	echo "synthesis: $$(( $$(date +%s) - start )) s on $(THREADS) threads"; \
 	grep -h 'FLOW-04[0-6]' $(SYNTH_DIR)/synth.log; \
