@@ -25,26 +25,46 @@ foreach corner $::env(CORNERS) {
 # -----------------------------------------------------------------------------
 # Ports without a minimum and a maximum delay
 # -----------------------------------------------------------------------------
-set clock_ports [get_ports [get_property [all_clocks] sources]]
+# A port that no cell reads, or that only a tie cell drives, has no path to
+# constrain. Such ports are counted apart.
+set block [ord::get_db_block]
+set clock_names {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] { lappend clock_names [get_full_name $source] }
+}
+
+proc port_is_idle {block name} {
+  set bterm [$block findBTerm $name]
+  if {$bterm eq "NULL" || [$bterm getNet] eq "NULL"} { return 1 }
+  foreach iterm [[$bterm getNet] getITerms] {
+    if {![string match TIE* [[$iterm getMaster] getName]]} { return 0 }
+  }
+  return 1
+}
+
 set bare 0
+set idle 0
 foreach port [concat [all_inputs] [all_outputs]] {
-  if {[lsearch -exact $clock_ports $port] >= 0} { continue }
   set name [get_full_name $port]
+  if {[lsearch -exact $clock_names $name] >= 0} { continue }
   foreach side {min max} {
     set paths [find_timing_paths -path_delay $side -through $port -group_path_count 1]
-    if {[llength $paths] == 0} {
+    if {[llength $paths] != 0} { continue }
+    if {[port_is_idle $block $name]} {
+      incr idle
+    } else {
       puts "port without a $side delay path: $name"
       incr bare
     }
   }
 }
 puts "ports without a constrained path: $bare"
+puts "unread or constant port sides: $idle"
 if {$bare != 0} { incr failures }
 
 # -----------------------------------------------------------------------------
 # Routing: nets with two or more pins and no wire, router violations
 # -----------------------------------------------------------------------------
-set block [ord::get_db_block]
 set open_nets 0
 foreach net [$block getNets] {
   if {[$net getSigType] in {POWER GROUND}} { continue }
