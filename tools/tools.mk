@@ -15,7 +15,7 @@ ASAP7_MACRO = $(wildcard $(ASAP7_DIR)/lib/NLDM/fakeram7_64x256.lib $(ASAP7_DIR)/
                          $(ASAP7_DIR)/lib/NLDM/fakeregfile_64x64.lib)
 DONT_USE    = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-.PHONY: elab synth synth-report synth-units pnr equiv tools-check layout-check
+.PHONY: elab synth synth-report synth-units synth-units-report pnr equiv tools-check layout-check
 
 tools-check:
 	@for t in $(GATESYN) verilator slang; do \
@@ -79,11 +79,19 @@ synth-units: tools-check
 	  echo "synthesis $$u: exit $$rc after $$(( $$(date +%s) - start )) s"; \
 	  grep -h 'FLOW-04[0-6]' $$d/synth.log || tail -n 5 $$d/synth.log; \
 	done
+	@$(MAKE) --no-print-directory synth-units-report
+
+synth-units-report:
+	@for u in $(SYNTH_UNITS); do d=$(SYNTH_DIR)/$$u; \
+	  test -f $$d/$$u.v || { echo "synthesis $$u: no netlist"; continue; }; \
+	  $(MAKE) --no-print-directory synth-report SYNTH_TOP=$$u SYNTH_NETLIST=$$d/$$u.v \
+	    SYNTH_SDC=syn/asb_unit.sdc SYNTH_REPORT=$$d/$$u.timing || true; \
+	done
 
 # -----------------------------------------------------------------------------
 # Layout, unit by unit, at reduced sizes
 # -----------------------------------------------------------------------------
-PNR_UNITS ?= asb_frm_rx asb_chase asb_egress asb_tx asb_csr asb_demap asb_bch_pool \
+PNR_UNITS ?= asb_frm_rx asb_chase asb_egress asb_tx_rem asb_csr asb_demap asb_bch_pool \
              asb_flip asb_sched asb_syn asb_blk_mem
 PNR_BASE   = results/asap7/$(UNIT)/base
 PNR_DIR    = $(BUILD_DIR)/pnr/$(UNIT)
@@ -117,12 +125,17 @@ pnr-%: layout-check
 	grep -h 'FLOW-04[02]' $(PNR_DIR)/synth.log || true; \
 	echo "pnr $(UNIT): layout"; \
 	$(PNR_FLOW) > $(PNR_DIR)/flow.log 2>&1 || { tail -n 40 $(PNR_DIR)/flow.log; exit 1; }; \
-	rc=0; $(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/pnr/signoff.tcl RUN_LOG_NAME_STEM=signoff run \
+	$(MAKE) --no-print-directory signoff-$(UNIT); rc=$$?; \
+	echo "pnr $(UNIT): $$(( $$(date +%s) - start )) s on $(THREADS) threads" | tee -a $(PNR_DIR)/signoff.txt; \
+	exit $$rc
+
+# sign-off of a routed unit alone
+signoff-%: UNIT = $*
+signoff-%: layout-check
+	@rc=0; $(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/pnr/signoff.tcl RUN_LOG_NAME_STEM=signoff run \
 	  > $(PNR_DIR)/signoff.log 2>&1 || rc=$$?; \
 	sed -n '/^corner /,$$p' $(PNR_DIR)/signoff.log | grep -v '^\[WARNING' > $(PNR_DIR)/signoff.txt; \
 	cat $(PNR_DIR)/signoff.txt; \
-	echo "time: $$(( $$(date +%s) - start )) s on $(THREADS) threads" >> $(PNR_DIR)/signoff.txt; \
-	echo "pnr $(UNIT): $$(( $$(date +%s) - start )) s on $(THREADS) threads"; \
 	[ $$rc = 0 ] || { tail -n 20 $(PNR_DIR)/signoff.log; exit 1; }
 
 # -----------------------------------------------------------------------------
