@@ -143,7 +143,8 @@ signoff-%: layout-check
 # -----------------------------------------------------------------------------
 # The checker refuses inputs in its working folder, so they go one folder
 # below it. Synthesis merges constant and duplicate registers, so registers
-# are compared free, in mode replace, not paired one to one.
+# are compared free, in mode replace, not paired one to one. Where the RTL
+# holds an x, the reference leaves it open and the job takes it as don't care.
 EQ_BUDGET ?= 3600
 EQ_LIBS    = $(wildcard $(ASAP7_WC)) $(ASAP7_MACRO)
 EQ_DIR     = $(PNR_DIR)/eqcheck
@@ -165,10 +166,14 @@ equiv-%: layout-check
 	$(GATESYN) ref --top $(UNIT) $(foreach l,$(EQ_LIBS),--lib $(l)) -o $(EQ_DIR)/in/ref.v \
 	  --findings $(EQ_DIR)/in/findings.txt -f syn/pnr/$(UNIT).f > $(EQ_DIR)/ref.log 2>&1 \
 	  || { tail -n 20 $(EQ_DIR)/ref.log; echo "not run (reference failed)" > $(PNR_DIR)/equiv.txt; exit 1; }; \
-	if grep -qvE '^(wire|memory|module|file|box) ' $(EQ_DIR)/in/findings.txt; then \
+	if grep -qvE '^(wire|memory|module|file|box|x) ' $(EQ_DIR)/in/findings.txt; then \
 	  echo "eqcheck $(UNIT): the reference has findings that the job does not allow for:"; \
-	  grep -vE '^(wire|memory|module|file|box) ' $(EQ_DIR)/in/findings.txt | head -n 20; \
+	  grep -vE '^(wire|memory|module|file|box|x) ' $(EQ_DIR)/in/findings.txt | head -n 20; \
 	  echo "not run (reference findings)" > $(PNR_DIR)/equiv.txt; exit 1; fi; \
+	golden_x=free; verdict=equivalent; \
+	if grep -q '^x ' $(EQ_DIR)/in/findings.txt; then golden_x=dont_care; \
+	  verdict="equivalent, x of the RTL as don't care"; \
+	  echo "eqcheck $(UNIT): an x of the RTL may take any value:"; grep '^x ' $(EQ_DIR)/in/findings.txt; fi; \
 	cp $$net $(EQ_DIR)/in/net.v; \
 	cp -r $(PNR_DIR)/stages $(EQ_DIR)/in/stages; \
 	clocks="'i_clk'"; grep -q 'input i_pclk' $(EQ_DIR)/in/net.v && clocks="'i_clk', 'i_pclk'"; \
@@ -179,7 +184,7 @@ equiv-%: layout-check
 	  echo "verilog_design2_top: '$(UNIT)'"; \
 	  echo "liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach l,$(EQ_LIBS),'$(l)'))]"; \
 	  echo "mode: replace"; \
-	  echo "golden_x: free"; \
+	  echo "golden_x: $$golden_x"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: [$$clocks]"; \
 	  case "$$clocks" in *pclk*) echo "control_rule: off";; esac; \
@@ -189,7 +194,7 @@ equiv-%: layout-check
 	  echo "report_json: 'report.json'"; } > $(EQ_DIR)/job.yaml; \
 	rc=0; ( cd $$(realpath $(EQ_DIR)) && $(EQCHECK) --config job.yaml ) > $(EQ_DIR)/eqcheck.log 2>&1 || rc=$$?; \
 	grep -h 'Verdict' $(EQ_DIR)/eqcheck.log || echo "eqcheck $(UNIT): no verdict in $(EQ_DIR)/eqcheck.log"; \
-	if [ $$rc = 0 ]; then echo "equivalent" > $(PNR_DIR)/equiv.txt; \
+	if [ $$rc = 0 ]; then echo "$$verdict" > $(PNR_DIR)/equiv.txt; \
 	else echo "not proven (exit $$rc)" > $(PNR_DIR)/equiv.txt; fi; \
 	echo "eqcheck $(UNIT): exit $$rc after $$(( $$(date +%s) - start )) s"; \
 	[ $$rc = 0 ]
