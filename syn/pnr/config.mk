@@ -26,6 +26,13 @@ export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
 
 export CORE_UTILIZATION ?= 40
+
+# The scheduler has 16,790 pins, which need a perimeter of 806 um, so its
+# core is drawn at a lower utilization than the cells alone would need.
+ifeq ($(DESIGN_NAME),asb_sched)
+export CORE_UTILIZATION  = 18
+endif
+
 # Wide units have more ports than every second edge track holds, so pins
 # may take every track.
 export PLACE_PINS_ARGS  ?= -min_distance 1 -min_distance_in_tracks
