@@ -37,7 +37,7 @@ proc port_is_idle {block name} {
   set bterm [$block findBTerm $name]
   if {$bterm eq "NULL" || [$bterm getNet] eq "NULL"} { return 1 }
   foreach iterm [[$bterm getNet] getITerms] {
-    if {![string match TIE* [[$iterm getMaster] getName]]} { return 0 }
+    if {![string match TIE* [[[$iterm getInst] getMaster] getName]]} { return 0 }
   }
   return 1
 }
