@@ -103,7 +103,8 @@ PNR_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 .PHONY: pnr-table
 
 # Pattern rules are not searched for phony targets, so pnr-% is not listed
-# there. Every unit is laid out even when an earlier one fails, and the table shows all.
+# there. Every unit is laid out even when an earlier one fails, and the
+# table shows all.
 pnr: layout-check
 	@failed=; for u in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-$$u || failed="$$failed $$u"; done; \
@@ -124,7 +125,8 @@ pnr-%: layout-check
 	  > $(PNR_DIR)/synth.log 2>&1 || { tail -n 40 $(PNR_DIR)/synth.log; exit 1; }; \
 	grep -h 'FLOW-04[02]' $(PNR_DIR)/synth.log || true; \
 	echo "pnr $(UNIT): layout"; \
-	$(PNR_FLOW) > $(PNR_DIR)/flow.log 2>&1 || { tail -n 40 $(PNR_DIR)/flow.log; exit 1; }; \
+	$(PNR_FLOW) > $(PNR_DIR)/flow.log 2>&1 || { tail -n 40 $(PNR_DIR)/flow.log; \
+	  echo "signoff: FAILED (layout stopped, see flow.log)" > $(PNR_DIR)/signoff.txt; exit 1; }; \
 	$(MAKE) --no-print-directory signoff-$(UNIT); rc=$$?; \
 	echo "pnr $(UNIT): $$(( $$(date +%s) - start )) s on $(THREADS) threads" | tee -a $(PNR_DIR)/signoff.txt; \
 	exit $$rc
