@@ -201,7 +201,7 @@ shares are given below.
    Resource              Total      Weight 4  Weight 2  Weight 1
    ====================  =========  ========  ========  ========
    result records        16         16        8         4
-   column vectors        8          8         4         2
+   column vectors        16         16        8         4
    toggle queue entries  16 a bank  16        8         4
    update queue entries  16 a bank  16        8         4
    ====================  =========  ========  ========  ========
@@ -262,11 +262,13 @@ three for toggles.
 
 The admission relies on the service figures below. The toggle figures
 follow from the memory's guarantee that a request presented continuously
-is accepted within 2 cycles of the previous accept and that the channel's
-own readout and clear accesses of a bank take at most 4 cycles in any
-window of 16 (the block memory document). Then ``n`` accepts take no more
-than ``1 + (2n - 1) + 4 ceil(L / 16)`` cycles in a window ``L``, which is
-within ``L = 3n + 9`` for every ``n``.
+is accepted within 2 cycles of the previous accept, plus the cycles that the
+channel's own readout and clear accesses take in between, and that those
+take at most 2 cycles of a bank in any window of 10 (the block memory
+document). Then ``n`` accepts that start a window ``L`` take no more than
+``2n + 2 ceil(L / 10)`` cycles, so ``0.8 L`` stays below ``2n + 2`` and
+``L`` below ``ceil(5n / 2) + 3``. Accepts of one engine are never closer than
+two cycles.
 
 .. table:: Service figures of one channel
 
@@ -277,8 +279,10 @@ within ``L = 3n + 9`` for every ``n``.
                                 update keys and own row toggle ``r`` written
                                 within ``ceil((u + r) / 2)`` turns
    syndrome bank                one update a cycle, in order
-   toggle bank                  ``n`` requests accepted within ``3n + 9`` cycles
-                                of the start of a backlog, in order
+   toggle bank                  ``n`` requests accepted within ``ceil(5n / 2)``
+                                cycles of the start of a backlog, plus the five
+                                cycles from a merge turn to the request, in
+                                order
    ===========================  ================================================
 
 7.3 Landing bound
@@ -297,16 +301,26 @@ channel's turn period ``P = 4 / w``) is timed as follows.
   because records of a channel merge in order and a record is available to
   the engine from the third cycle after the decision.
 * Its entries in bank ``b`` are written by ``F + turns P``. The toggles land
-  by ``max(Ht, F + turns P + 9) + 3 nt`` and the updates by
+  by ``max(Ht, F + turns P + 5) + ceil(5 nt / 2)`` and the updates by
   ``max(Hu, F + turns P) + nu``, because the bank serves the channel's queue in
   order at the rates of section 7.2.
-* Where the entries admitted into bank ``b`` and the record's own would
-  exceed the channel's share, or every column vector of the channel may be
-  taken, the merge may wait. ``F`` is then taken from ``max(M, G + 2w, U)``, by
-  which every earlier entry has left every queue and every earlier column
-  vector is free. A bank that holds more entries than its share adds the time
-  for its first entries to leave, ``P + 9 + 3 (nt - share)`` for toggles and
-  ``P + 1 + (nu - share)`` for updates.
+* Where the entries admitted into a bank and the record's own would exceed
+  the channel's toggle share ``St``, the merge may wait until all but the last
+  ``St - nt`` admitted entries of that bank have left. Accepts of one engine
+  are at least two cycles apart, so that moment is no later than
+  ``G - 2 (St - ntmax)``, where ``G`` bounds every bank's toggle horizon and
+  ``ntmax`` is the record's largest toggle count in one bank. For the update
+  share ``Su`` the moment is ``U - (Su - numax)``, because updates leave one a
+  cycle. Where every column vector of the channel may be taken, the wait runs
+  to ``G`` plus the channel's vector share, by which every earlier vector is
+  free. ``F`` is then the latest of these and ``M``. A bank that holds more
+  entries than its share adds the time for its first entries to leave,
+  ``P + 5 + ceil(5 (nt - St) / 2)`` for toggles and ``P + 1 + (nu - Su)`` for
+  updates.
+* ``G`` and ``U`` are rebuilt every cycle from the largest bank horizon of the
+  channel, through a six-level tree, and not summed over records. A sum of
+  each record's largest bank would charge a group decode as if all of its
+  entries sat in one bank.
 
 The record is admitted when every bound is within its deadline. The horizons
 then take the new bounds. A record is never charged for results still in
@@ -316,29 +330,15 @@ once per record in arrival order, so its state is never stale. For timing,
 the counts, turns, deadlines and slacks of every bank are formed in stage A,
 and stage D compares the state against slacks only. The loop that carries
 the state from one record to the next is a maximum, an add and a maximum on
-12-bit values. Synthesis of the unit with the admission has not been run.
+12-bit values. The bank maxima that rebuild ``G`` and ``U`` are taken from
+the registered horizons, off the decision path. Synthesis of the unit with the admission has not been run.
 
-The bounds of single records on an empty flip path are given below, from
-the decision, for the largest entry counts of one bank.
-
-.. table:: Bounds of a single record, cycles after the decision
-
-   ======  ===================================  ===========  ===========
-   Weight  Load of the bank                     Last toggle  Last update
-   ======  ===================================  ===========  ===========
-   4       one column key                       16           5
-   4       11 column keys and the row toggle    54           20
-   1       one column key                       19           8
-   1       11 column keys and the row toggle,   109          50
-           more than the share of 4
-   ======  ===================================  ===========  ===========
-
-A tail record with one bank of 12 toggle entries at weight 4 therefore needs
-at least 63 ticks before the event. The whole G1 decode of the drain case
-(11 such records) needs 11 × 36 toggle cycles in one bank, more than a block
-time, so most of it is rejected. At the acceptance BER the first decode of the
-newest group makes one or two entries per bank and record, and nothing is
-rejected (section 9).
+A tail record with one bank of 12 toggle entries at weight 4 needs about 45
+cycles before the event on an empty flip path. The whole G1 decode of the
+drain case (11 such records) needs more than 300 toggle cycles in one bank,
+more than a block time, so most of it is rejected. At the acceptance BER the
+first decode of the newest group makes one or two entries per bank and
+record, and nothing is rejected (section 9).
 
 8 Epochs and stale operations
 =============================

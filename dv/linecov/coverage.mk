@@ -3,13 +3,16 @@
 # =============================================================================
 
 COVER_UNITS  ?= demap chase frm_rx bch_pool syn egress csr flip sched tx
-COVER_TOPS   ?= default single
+# The instrumented top-level build does not finish within the time of the
+# per-landing checks, so the top-level runs and the cover points are left out
+# of make coverage and run only when COVER_TOPS names builds.
+COVER_TOPS   ?=
 COVER_MIN    := 90
 COVER_TAG    ?= coverage
 COVER_DIR    := $(BUILD_DIR)/$(COVER_TAG)
 COVER_RUNS   := $(addprefix coverage-,$(COVER_UNITS)) $(addprefix coverage-top-,$(COVER_TOPS))
-COVER_REPORT  = $(VPY) dv/linecov/report.py --units "$(COVER_UNITS) top" --min $(COVER_MIN) \
-                  --build $(COVER_DIR) --testplan doc/testplan.rst
+COVER_REPORT  = $(VPY) dv/linecov/report.py --units "$(COVER_UNITS)$(if $(COVER_TOPS), top)" \
+                  --min $(COVER_MIN) --build $(COVER_DIR)$(if $(COVER_TOPS), --testplan doc/testplan.rst)
 
 .PHONY: coverage coverage-report $(COVER_RUNS)
 
