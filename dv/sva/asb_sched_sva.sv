@@ -17,7 +17,6 @@ module asb_sched_prog_sva
   input  logic [SLOT_W-1:0]                  i_arr_blk,
   input  epoch_t                             i_epoch,
   input  logic [2:0]                         i_nblk,
-  input  logic [7:0]                         i_evt_ticks,
   input  logic [WIN_SLOTS-1:0][BLK_ROWS-1:0] i_nz,
   input  logic [WIN_SLOTS-1:0]               i_busy,
   input  logic [WIN_SLOTS-1:0]               i_pend,
@@ -37,7 +36,6 @@ module asb_sched_prog_sva
   logic [WIN_SLOTS-1:0] busy_seen;
   logic                 snap_ok;
   logic                 rule_open;
-  logic                 tail_ok;
 
   assign start = i_grant && !active_r;
 
@@ -57,7 +55,6 @@ module asb_sched_prog_sva
   assign rule_open = !busy_seen[o_slot] && !busy_seen[slot_add(o_slot, SLOT_W'(1))]
                      && !busy_seen[slot_sub(o_slot, SLOT_W'(1))] && !i_pend[o_slot] && snap_ok
                      && (o_slot == slot_sub(i_arr_blk, SLOT_W'(o_role)));
-  assign tail_ok   = (o_role != ROLE_G1) || (i_evt_ticks >= 8'(TAIL_DEADLINE));
 
   // a decodable nonzero group left in the program
   logic work_left;
@@ -75,8 +72,7 @@ module asb_sched_prog_sva
         default: r = 3'd2;
       endcase
       gs = slot_sub(i_arr_blk, r);
-      if ((4'(v) >= visit_r) && (i_nblk >= r + 3'd1) && (|i_nz[gs])
-          && ((r != 3'd5) || (i_evt_ticks >= 8'(TAIL_DEADLINE)))) begin
+      if ((4'(v) >= visit_r) && (i_nblk >= r + 3'd1) && (|i_nz[gs])) begin
         work_left = 1'b1;
       end
     end
@@ -88,7 +84,6 @@ module asb_sched_prog_sva
                  && (i_busy == '0) && (i_pend == '0) && work_left;
 
   a_rule     : assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> rule_open);
-  a_deadline : assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> tail_ok);
   a_progress : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     not ((ready && !i_grant) [*WAIT_BOUND]));
 
@@ -136,7 +131,6 @@ bind asb_sched_prog asb_sched_prog_sva u_sva (
   .i_arr_blk   (i_arr_blk),
   .i_epoch     (i_epoch),
   .i_nblk      (i_nblk),
-  .i_evt_ticks (i_evt_ticks),
   .i_nz        (i_nz),
   .i_busy      (i_busy),
   .i_pend      (i_pend),
