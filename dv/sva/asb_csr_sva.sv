@@ -1,10 +1,11 @@
 // =============================================================================
-// asb_csr_sva.sv : register crossing once-only and bound checks
+// asb_csr_sva.sv : register crossing once-only, bound and reset checks
 // =============================================================================
 
 module asb_csr_sva #(
-  parameter int DONE_BOUND = 48,                         // APB cycles from access to PREADY
-  parameter int HUNG_BOUND = 48                          // core cycles with the core not ready
+  parameter int DONE_BOUND  = 48,                        // APB cycles from access to PREADY
+  parameter int HUNG_BOUND  = 48,                        // APB cycles with the link not open
+  parameter int RESET_BOUND = 34                         // APB cycles of an access in core reset
 ) (
   input  logic       i_clk,
   input  logic       i_rst_n,
@@ -13,16 +14,17 @@ module asb_csr_sva #(
   input  logic       i_psel,
   input  logic       i_penable,
   input  logic       o_pready,
+  input  logic       o_pslverr,
   input  logic       apb_start,
-  input  logic [2:0] apb_state,
-  input  logic       exec,
-  input  logic       core_rdy_r
+  input  logic [1:0] apb_state,
+  input  logic       apb_ready,
+  input  logic       exec
 );
 
-  localparam logic [2:0] ST_DONE = 3'd4;
+  localparam logic [1:0] ST_DONE = 2'd2;
 
   // ---------------------------------------------------------------------------
-  // Requests taken on the APB side against accesses applied in the core
+  // Requests taken against accesses applied
   // ---------------------------------------------------------------------------
   // Neither reset clears these counts, because a request may be applied
   // after the APB side was reset and must still be counted once.
@@ -42,10 +44,9 @@ module asb_csr_sva #(
   assign since    = applied_r - base_r;
   assign ack_done = o_pready && (apb_state == ST_DONE);
 
-  // An access that meets a core reset ends with no effect, so the count of
-  // one is checked only for accesses that no core reset cycle overlapped.
-  logic [7:0] resets_r    = '0;
-  logic [7:0] rst_base_r  = '0;
+  // core reset cycles since the request was taken
+  logic [7:0] resets_r   = '0;
+  logic [7:0] rst_base_r = '0;
   logic       clean;
 
   always_ff @(posedge i_clk) begin
@@ -59,14 +60,37 @@ module asb_csr_sva #(
   assign clean = (resets_r == rst_base_r) && i_rst_n;
 
   // ---------------------------------------------------------------------------
+  // Accesses made in core reset
+  // ---------------------------------------------------------------------------
+  // The flag holds while the core reset has been seen low at every APB edge
+  // of the access, and is kept through the PREADY cycle where it is read.
+  logic       held_r      = 1'b0;
+  logic [5:0] held_wait_r = '0;
+
+  always_ff @(posedge i_pclk) begin
+    if (!i_presetn || !(i_psel && i_penable)) begin
+      held_r      <= 1'b1;
+      held_wait_r <= '0;
+    end else if (!o_pready) begin
+      if (i_rst_n) held_r <= 1'b0;
+      if (held_r && !i_rst_n && (held_wait_r != '1)) held_wait_r <= held_wait_r + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
-  a_complete : assert property (@(posedge i_pclk) disable iff (!i_rst_n || !i_presetn)
+  a_complete   : assert property (@(posedge i_pclk) disable iff (!i_rst_n || !i_presetn)
     i_psel && i_penable |-> ##[0:DONE_BOUND] o_pready);
-  a_not_hung : assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_presetn)
-    !core_rdy_r |-> ##[0:HUNG_BOUND] core_rdy_r);
-  a_at_most  : assert property (@(posedge i_clk) since <= 4'd1);
-  a_exactly  : assert property (@(posedge i_pclk) ack_done && clean |-> (since == 4'd1));
+  a_not_hung   : assert property (@(posedge i_pclk) disable iff (!i_rst_n || !i_presetn)
+    !apb_ready |-> ##[0:HUNG_BOUND] apb_ready);
+  a_at_most    : assert property (@(posedge i_clk) since <= 4'd1);
+  a_exactly    : assert property (@(posedge i_pclk) disable iff (!i_presetn)
+    ack_done && (clean || !o_pslverr) |-> (since == 4'd1));
+  a_reset_wait : assert property (@(posedge i_pclk) disable iff (!i_presetn)
+    held_wait_r < 6'(RESET_BOUND));
+  a_reset_err  : assert property (@(posedge i_pclk) disable iff (!i_presetn)
+    i_psel && i_penable && o_pready && held_r |-> o_pslverr);
 
 endmodule
 
@@ -78,8 +102,9 @@ bind asb_csr asb_csr_sva u_sva (
   .i_psel     (i_psel),
   .i_penable  (i_penable),
   .o_pready   (o_pready),
+  .o_pslverr  (o_pslverr),
   .apb_start  (u_apb.start),
   .apb_state  (u_apb.state_r),
-  .exec       (exec),
-  .core_rdy_r (core_rdy_r)
+  .apb_ready  (u_apb.ready),
+  .exec       (exec)
 );
