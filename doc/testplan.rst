@@ -611,3 +611,117 @@ The model maps, demaps and adds noise to long lines in slices of 4,096
 cycles. A 300-block run of four channels then peaks at about 3.6 GB in the
 simulator process (``target_zero_drops`` in 4x100G), and ``make test-long``
 runs ``LONG_JOBS`` workers (4 by default) for that reason.
+
+11 Bound assertion checkers
+===========================
+
+11.1 Design
+-----------
+
+The checkers of ``dv/sva`` restate the formal properties of the units as
+concurrent assertions and are bound into the RTL modules. Every unit test of
+the egress FIFO, flip path, scheduler and register crossing runs them, and so
+does every top-level test of ``make test`` unless ``ASB_BINDS=0`` is set. A
+failed assertion stops the simulation and fails the test. Each property
+follows the proof harness of its unit. Where the simulation allows a case
+that the harness excludes, the property is restated to cover that case
+(section 11.3), and where the harness assumes a behaviour of a neighbouring
+unit, that assumption is asserted as well.
+
+11.2 Properties
+---------------
+
+The properties of the flip path, scheduler and register crossing are listed
+below with the proof property that each one restates.
+
+.. table:: Bound properties
+
+   ==================================  ======================  ================  ========================================
+   Property                            Checker                 Proof property    Check
+   ==================================  ======================  ================  ========================================
+   ``a_busy``                          ``asb_flip_sva``        ``f_busy``        busy count of every slot at most the
+                                                                                 issues in flight plus three admission
+                                                                                 stages
+   ``a_busy_exact``                    ``asb_flip_sva``        ``f_busy_exact``  busy count equal to the issues of the
+                                                                                 current epoch in the pool, in stages A
+                                                                                 and D and in the count stage
+   ``a_epoch_seen``                    ``asb_flip_sva``        ``f_epoch_seen``  registered epoch one cycle behind the
+                                                                                 input
+   ``a_pool_room``, ``a_pool_order``   ``asb_flip_sva``        pool model        results in issue order, at most 32 in
+                                                                                 flight
+   ``a_tokens``                        ``asb_flip_bank_sva``   ``f_tokens_*``    entries written equal entries taken or
+                                                                                 reported stale plus entries held, per
+                                                                                 channel, in both bank types
+   ``a_fits``                          ``asb_flip_bank_sva``   ``f_fits_*``      count and use within the channel's share
+   ``a_room``                          ``asb_flip_bank_sva``   ``f_room_*``      an idle channel shows the room of its
+                                                                                 whole share
+   ``a_live``                          ``asb_flip_bank_sva``   ``f_live``        an update or toggle request leaves with
+                                                                                 a current epoch and an unrecycled slot
+   ``a_rsv_room``, ``a_wr_rsv``        ``asb_flip_bank_sva``   merge model       reservations within the room shown,
+                                                                                 writes exactly as reserved one cycle
+                                                                                 later
+   ``a_own``                           ``asb_flip_syn_sva``    ``f_own``         every update is the next entry written
+                                                                                 for its own channel, with the same slot,
+                                                                                 row index and value
+   ``a_own_live``                      ``asb_flip_syn_sva``    ``f_live``        the stamp of that entry as written is
+                                                                                 live
+   ``a_rule``                          ``asb_sched_prog_sva``  ``f_rule_*``      a group start meets the issue rule, with
+                                                                                 the own issue on the bus counted as busy
+   ``a_progress``                      ``asb_sched_prog_sva``  ``f_progress_*``  a channel that is ready with work left
+                                                                                 is granted within 6 cycles
+   ``a_owner``                         ``asb_sched_sva``       ``f_owner_*``     the calendar owner is granted whenever
+                                                                                 it can issue
+   ``a_complete``                      ``asb_csr_sva``         ``f_complete``    PREADY within 48 APB cycles of an access
+   ``a_not_hung``                      ``asb_csr_sva``         ``f_not_hung``    the link opens within 48 APB cycles of
+                                                                                 both resets ending
+   ``a_at_most``                       ``asb_csr_sva``         ``f_at_most``     a request is applied at most once
+   ``a_exactly``                       ``asb_csr_sva``         ``f_exactly``,    an acknowledged request is applied
+                                                               ``f_exactly_ok``  exactly once, unless it ended with
+                                                                                 PSLVERR after a core reset overlapped it
+   ``a_reset_wait``                    ``asb_csr_sva``         ``f_reset_wait``  an access held in core reset ends within
+                                                                                 34 APB cycles
+   ``a_reset_err``                     ``asb_csr_sva``         ``f_reset_err``   such an access ends with PSLVERR
+   ==================================  ======================  ================  ========================================
+
+The scheduler's tail deadline property was removed with the deadline itself,
+because the scheduler no longer applies one.
+
+11.3 Differences from the proofs
+--------------------------------
+
+The flip proof drives the pool as a pipeline of six cycles, while the checker
+keeps its own in-order model of up to 32 issues, so the busy bound is 35. The
+bank proofs hold the flush input low. In simulation an epoch change flushes
+the channel's share, so the token counts of the channel restart with the
+flush, and a reservation whose channel is flushed in the write cycle is
+expected to write nothing. The proofs count the register crossing bounds in
+cycles of a base clock at clock ratios between 1:2 and 2:1. The checker counts
+APB cycles, because the testbenches run the APB clock at 7.3 ns (1.9 ns in the
+single-channel build) against a core clock of 2.5 ns.
+
+11.4 Deliberate test bugs
+-------------------------
+
+The faults below are deliberate test bugs. Each was applied to a copy of the
+RTL, never to the product, and run with the unit test of its module.
+
+.. table:: Deliberate test bugs for the bound checkers
+
+   ====  ========================================  ==============================  ==========
+   ID    Fault                                     Caught by                       Unit test
+   ====  ========================================  ==============================  ==========
+   S1    syndrome bank update value inverted in    ``a_own``                       fails
+         bit 0 for row index 3
+   S2    syndrome bank flush leaves the use count  unit test (channel not idle)    fails
+   S3    core reset in the request state answers   ``a_exactly``                   fails
+         as a served access
+   S4    an access ended by the grace time or a    ``a_reset_err``                 fails
+         core reset answers without PSLVERR
+   S5    own issue on the bus not counted as busy  not caught                      passes
+         by the issue rule
+   ====  ========================================  ==============================  ==========
+
+The room property compares only the two room bits, so a use count that leaks
+one entry at a flush is seen only once the share is nearly full (S2). S5
+needs a start adjacent to the group issued in the previous cycle, which
+the scheduler unit test does not reach.
