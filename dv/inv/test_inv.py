@@ -62,14 +62,14 @@ FAULTS = {
     ),
     "tog_port_twice": (
         "asb_flip_tog_bank.sv",
-        "    load      = !o_tog_valid || i_tog_ready;",
-        "    load      = !o_tog_valid || (i_tog_ready && !o_tog_mask[0]);",
+        "      load[c]      = !o_tog_valid[c] || i_tog_ready[c];",
+        "      load[c]      = !o_tog_valid[c] || (i_tog_ready[c] && !o_tog_mask[c][0]);",
     ),
     "tog_twice": (
         "asb_blk_mem_tog.sv",
-        "assign rmw_data  = held_r ? wdata_r : (ram_rdata[ch_index(pend_ch_r)][pend_loc_r.half] ^ mask_r);",
-        "assign rmw_data  = held_r ? wdata_r : (ram_rdata[ch_index(pend_ch_r)][pend_loc_r.half] "
-        "^ mask_r ^ (pend_loc_r.addr[0] ? mask_r : '0));",
+        "assign rmw_data  = held_r ? row_r : (ram_rdata[pend_loc.half] ^ row_r);",
+        "assign rmw_data  = held_r ? row_r : (ram_rdata[pend_loc.half] ^ row_r "
+        "^ (pend_loc.addr[0] ? row_r : '0));",
     ),
 }
 
