@@ -25,9 +25,10 @@ export PIP_CACHE_DIR := $(CURDIR)/$(BUILD_DIR)/pip-cache
 # -----------------------------------------------------------------------------
 # The steps share no build folder, so they run as parallel jobs, at most
 # CI_LANES at a time, each with JOBS workers of its own. A step's output goes
-# to build/ci/STEP.log and is shown when the step ends.
+# to build/ci/STEP.log and is shown when the step ends. Two lanes keep the
+# test and coverage builds within the memory of a 24 GB machine.
 CI_STEPS := test coverage lint mutants formal elab
-CI_LANES ?= $(words $(CI_STEPS))
+CI_LANES ?= 2
 CI_RUNS  := $(addprefix ci-,$(CI_STEPS))
 
 .PHONY: $(CI_RUNS)

@@ -12,34 +12,19 @@ Known Issues
 Every open problem of the block is listed here with its reason: a failing
 test, a missed target, a check not run, and a weakness found by reasoning or
 by a probe. A release has all its features and no known data corruption or
-hang. Items K01 and K02 can corrupt delivered data without TUSER and must be
-closed before a release.
+hang. A test that is expected to fail is marked so in its test list and
+named here.
 
 2 Decoder
 =========
 
-The open items of the receive path are listed below.
+The open items of the receive and transmit paths are listed below.
 
 .. table:: Decoder issues
 
    ====  ==========================================================  ============================================================
    ID    Issue                                                       Reason
    ====  ==========================================================  ============================================================
-   K01   The tail deadline of 40 ticks does not bound the flip-path  Records merge in order behind a full toggle share, and a
-         drain. ``test_drain_bound`` (flip unit test, expected to    toggle read-modify-write takes two bank cycles. A toggle or
-         fail) lands a tail toggle 53 cycles after its issue.        FROZEN update that lands after its row has been read out
-                                                                     is lost from the delivered data without TUSER.
-   K02   A whole G1 decode can need about 290 ticks to drain, more   One issue cycle can put 12 read-modify-writes into one
-         than a block time, at every weight. ``test_drain_worst``    toggle bank (flip unit document, section Drain bound), so no
-         (flip unit test, expected to fail) lands the last toggle    start deadline, admission rule or share size covers it. The
-         273 cycles after the first issue.                           fix needs a deadline checked on every G1 issue cycle with
-                                                                     the flip-path backlog visible to the scheduler, or separate
-                                                                     service for exiting-block operations, and a review.
-   K03   A neighbour's full flip-path share raises a channel's       Merge-engine slots lent by the full channel are lost. Found
-         share stalls (27 to 31 cycles in a probe of the flip unit   by a probe; the isolation target test did not show a
-         test load).                                                 difference in output or latency.
-   K04   A map write while old-epoch flip entries are still queued   Found by reasoning, no test.
-         re-bases the flip-path partitions under them.
    K05   After a restart the first delivered blocks are flagged      ``G(0)`` is never decoded, so ``B(0)`` is covered by one
          with TUSER at the full-budget noise level (model: 58 to     component code only. The data is flagged, never silently
          939 bits in ``B(2)`` to ``B(7)`` at sigma 14.32; through    wrong. Withholding more blocks does not remove the cause.
@@ -51,22 +36,37 @@ The open items of the receive path are listed below.
          Chase) is met only with the scale set from the noise.       0x20 the quantized Chase output BER is 17.6%, 33.7% and
                                                                      48.0% above the reference at the three points.
    K08   With the unlimited-iteration decoder beside the fixed       The unlimited decoder stops when the end state of a pass
-         program, two top-level runs at sigma 14.2 left 3 and 4 bit  repeats, and can settle in a miscorrected state that the
+         program, top-level runs at sigma 14.2 left 3 and 4 bit      repeats, and can settle in a miscorrected state that the
          errors in the unlimited decoder where the fixed program     fixed program avoids. The requirement that it be error-free
-         left none (4x100G channel 0, 2x200G channel 1, seed 1).     wherever the fixed program is, is missed there.
-   K09   At sigma 14.2 the fixed program left residual errors in 3   The whole-chain full-budget point is at the edge of the
-         of 9 top-level channel runs (4, 13 and 2 bits).             budget for some seeds. The zero-drop target (no lost block)
-                                                                     is still met.
+         left none (4x100G channel 0, 2x200G channel 1, seed 1),     wherever the fixed program is, is missed there.
+         and 3 bits in a 300-block 4x100G run (channel 0) measured
+         before the landing guarantee was built.
+   K09   At sigma 14.2 the fixed program leaves residual errors in   The whole-chain full-budget point is at the edge of the
+         some top-level channel runs (4 bits in ``window_edges``,    budget for some seeds. The zero-drop target (no lost block)
+         where the unlimited decoder leaves none).                   is still met.
    K10   A false marker match while all channels search holds the    The rotation is held from PRESYNC on. The odds are about
          rotation for one superframe of that channel and delays the  1e-3 per cycle at ``SYNC.THR`` 15 and negligible at 4.
          acquisition of the other channels.
-   K11   When the lowest marker candidate of a cycle names a         The aligner takes only the lowest candidate per cycle.
-         channel in receive soft reset, a valid higher candidate in
-         the same cycle is ignored.
-   K12   After a reset a transmit channel sends unscrambled          The scrambler covers the rows of a superframe, and the
-         constant symbols until its first superframe starts (42,240  cycles before the first superframe carry no row. The
-         symbols with an idle client in 1x400G, measured by the tx   Specification, section Scrambler, does not cover them.
-         unit test ``idle_client_line``).
+   K13   ``build_tests:core_reset`` fails on every build (expected   The cause has not been found. The other checks of the test
+         to fail): a register access of the test ends with PSLVERR   (transfers in the first cycle after the reset, outputs held
+         where the Specification, section Resets, says that it       in reset) did not run past that access.
+         completes.
+   K14   ``CORR`` leaves out the toggle rows of ``B(0)`` and         The Interface document counts every toggle row read out,
+         ``B(1)`` after a restart (``build_tests:corr_counter``,     and the Specification reads those two blocks out without
+         expected to fail: 2,117 against the model's 2,374 in       delivering them. Either the documents or the counter must
+         1x400G).                                                    change.
+   K15   The flip-path admission is conservative. At the             Its bounds charge every toggle at the memory's guaranteed
+         full-budget noise it rejects nothing in the runs of         rate of 5 cycles per 2 entries, and a record held by a full
+         ``make test``, but it was tuned on those runs: with eight   share or by the column vectors is timed from the release of
+         column vectors a channel, 40 codewords of a 12-block        the whole share. A rejected record is flagged with TUSER,
+         1x400G run were rejected.                                   never silently wrong.
+   K16   The admission stage of the flip path has not been           Synthesis of asb_flip did not finish in the time available.
+         synthesized. Its decision loop (maximum, add and maximum    The estimate of the loop is 2.0 to 2.4 ns.
+         on 12-bit values, then a 96-bank AND) is not timed.
+   K17   An epoch flush of the flip path is not counted in           Only old results that still arrive from the pool are
+         ``o_stale``.                                                counted.
+   K18   A burst of 1,530 errors into the 11 rows of one toggle      The flips of the burst need more than a block time of one
+         bank abandons one program (``test_inflight_at_event``).     bank. Found by the invariant checkers' directed run.
    ====  ==========================================================  ============================================================
 
 3 Verification
@@ -79,34 +79,54 @@ The open items of the testbenches and checks are listed below.
    ====  ==========================================================  ============================================================
    ID    Issue                                                       Reason
    ====  ==========================================================  ============================================================
-   K20   The isolation and fairness targets are measured at 12       ``make test-long`` has been run only for the zero-drop test
-         blocks per channel, and the zero-drop target at 300 blocks  in 1x400G and 2x200G (300 blocks per channel, none dropped).
-         in 1x400G and 2x200G only.                                  The 300-block runs of 1x200G+2x100G and 4x100G take about
-                                                                     45 minutes each and were stopped; one attempt of the
-                                                                     1x200G+2x100G run ended early without a message, and a
-                                                                     second attempt was stopped while passing block 30.
-   K22   The invariant checkers never met a group with an operation  No run had an operation in flight at a block event, so that
-         in flight at a block event.                                 exclusion is tested in Python only.
-   K23   The program-finished invariant reads the scheduler's own    A scheduler that marks itself finished early is not caught.
-         state, and the tail-deadline invariant infers decode
-         starts from gaps between issues.
-   K24   The invariant checkers pause for a channel from an epoch    Checking restarts at the next restart of the chain.
-         change until its next restart.
-   K25   The ``CORR`` counter is printed but not compared with the   The model's toggle count per delivered block and the
-         model at the top level.                                     counter's readout count were not reconciled.
-   K26   The end-to-end latency of the Specification, section        The figures were measured by a probe that is not part of
-         Latency, is checked by no committed test, and the builds    the suite.
-         without Chase and without the scheduler were not measured.
+   K20   ``make test-long`` has not been run with the landing        Not run in the time available. Before that change the
+         guarantee in place. The isolation, fairness and landing     300-block zero-drop runs passed in 1x400G, 2x200G and
+         targets are measured at 12 blocks per channel              4x100G (1x200G+2x100G not run). An earlier 300-block run
+         (``make test``).                                            that ended without a message most likely ran out of
+                                                                     memory. The model now peaks at 3.6 GB for four channels,
+                                                                     and a simulator killed by a signal fails its test.
+   K21   The 1x400G sizing program with admission has been           Not run in the time available.
+         measured at 12 blocks only (worst program 140 cycles to
+         its last issue, no late rejection, no abandoned program),
+         not at 300.
+   K23   The landing rule of the invariant checkers is enforced on   A program whose remaining groups are clean while operations
+         every run of this design, but a program that ends with      are pending at the event is accepted as finished or
+         operations still pending is accepted as finished.           abandoned.
+   K25   PREFEC, UNCORR, DEC_FAIL, TAIL_REJECT and SLOT_USED are     CORR is compared by ``corr_counter``, which fails (K14).
+         compared with the model by ``build_tests:counters``
+         (1x400G in ``make test``, the other maps in
+         ``make test-long``).
+   K26   ``build_tests:latency`` checks the first beat of every      The Specification gives no last-beat figure.
+         block against the Specification in every map of the
+         default build and in 1x400G of the reduced builds. The
+         last beat is checked for constancy only, and the
+         multi-channel maps of the reduced builds run only in
+         ``make test-long``.
    K27   The transmit underrun path is reached only in the tx unit   The top-level transmit tests keep the client ahead of the
          test.                                                       line.
-   K28   The service order of the syndrome banks is not checked by   A syndrome bank has no ready input, so the backlog that
-         a unit test (the toggle banks' order is).                   makes the expected order certain cannot be set up.
-   K29   Coverage is measured on the unit testbenches only, the      The real Verilator's build of the whole block takes over 30
-         decoder pool reaches 71.1% of its lines (its lanes are      minutes. A hierarchical block is instrumented only in part.
-         hierarchical blocks), and the coverage report does not      The cover points are asserted by the top-level tests that
-         count the test plan's cover points.                         aim at them, not counted by ``make coverage``.
+   K29   Line and branch coverage is measured on the unit            The instrumented top-level build did not finish compiling
+         testbenches only, and the test plan's cover points are      within the time of the per-landing checks, so
+         not counted.                                                ``make coverage`` leaves the top-level runs out
+                                                                     (``COVER_TOPS`` runs them). Two cover points of
+                                                                     ``asb_top_cover.sv`` are narrower than the test plan.
    K30   Two faults of the fault-injection table are waived as       M09 was shown equivalent by trace comparison only, without
          equivalent (M09, M31).                                      an eqy proof. M31 was proved by eqy on the changed partition.
+   K31   No top-level test has made the flip path reject a record    No stimulus is known that forces a late rejection at the
+         at the landing deadline, so the rule "bit-exact or          top level of this design. The flip unit tests reject
+         flagged" has not been exercised on a rejected record.       records and check that nothing lands late.
+   K32   The program length of ``sizing_1x400g`` ends at the last    The figure comes from hierarchy signals.
+         issue, not when the last operation lands.
+   K33   The fairness windows are eight block times of the slowest   The stricter reading was not measured.
+         channel of the map, not eight 400G block times.
+   K34   The flip bank proofs hold the flush input low, so the       The bound checkers restart their token counts at a flush.
+         flush at an epoch change is checked only in simulation.
+   K35   The own-room property of the flip banks compares only the   Found by a deliberate test bug that only the flip unit
+         two room bits, so a reservation count that leaks at a      test's idle check caught.
+         flush shows only when the share is nearly full.
+   K36   The issue rule's term for an own issue still on the bus     A deliberate test bug that removed it passed the scheduler
+         is not exercised by the scheduler unit test.                test and its checker.
+   K37   The register-crossing bounds are proved at clock ratios     The testbench clocks are 7.3 and 2.5 ns. The core-reset
+         from 1:2 to 2:1 but simulated at about 3:1.                 proof exempts every PSLVERR answer.
    ====  ==========================================================  ============================================================
 
 4 Implementation
@@ -119,31 +139,27 @@ The open items of synthesis, layout and the formal proofs are listed below.
    ====  ==========================================================  ============================================================
    ID    Issue                                                       Reason
    ====  ==========================================================  ============================================================
-   K40   ``make pnr`` lays out the demapper and the decoder pool at  The other units were not taken through layout in the time
-         4 lanes only.                                               available. Their timing figures are synthesis estimates of
-                                                                     unit runs outside the make targets (asb_flip +4 ps, asb_sched
-                                                                     +20 to +40 ps, asb_frm_rx +202 ps at the slow corner).
-   K41   ``make synth`` of the full-size design has not been run.    Not run in the time available.
-   K42   The synthesized netlist has not passed a top-level test,    Gate-level simulation was not run.
-         and leaving reset from X has not been checked on it.
-   K43   The demapper layout adds 80,247 hold-repair buffers (7,351  The minimum input and output delays are measured from the
-         of 26,757 um2 of cell area).                                ideal clock, which gives 5,152 hold violations at clock
-                                                                     tree synthesis (worst -259.7 ps) before repair.
+   K40   asb_tx as a whole, asb_flip, asb_syn and asb_blk_mem are    asb_tx has no layout-size parameter (1,108,588 cells at full
+         not laid out. Only one transmit remainder slice is laid     size). The other three were not reached in the time
+         out, and the sign-off of asb_sched did not finish.          available.
+   K41   The full design ran out of memory at 14.4 GB after 18       Units are synthesized at full size with
+         minutes of synthesis (``make synth``).                      ``make synth-units``. asb_flip was stopped after 40
+                                                                     minutes, and asb_blk_mem and asb_syn were not run.
+   K42   The top netlist was not built (K41), so the top-level       The demapper's netlist passes its unit test from X
+         test and the reset from X have not run on it.               (``make gls-unit``).
    K44   Hold through the A input of XOR2 and XNOR2 (x1, x2) is      The fast-corner library has no A to Y arc for these cells
-         not checked at the fast corner (5,098 demapper and 580      (STA-1122).
-         pool cells).
+         not checked at the fast corner.                             (STA-1122).
    K45   The equivalence check compares registers free, in mode      Synthesis merges constant and duplicate registers, and a
-         ``replace``, with no clock-crossing sign-off.               one-to-one pairing ends undecided.
-   K46   The ``flip_syn`` proof is bounded at depth 16.              Depth 20 did not finish in 600 s with any engine tried.
-   K47   The access completion bound of the register crossing is     It fails unbounded, and the specification gives no bound.
-         proved only to depth 128 (csr ``steady``).
-   K48   The formal properties are not also run as concurrent SVA    Not done in the time available.
-         in the simulator.
-   K49   The APB request toggle of the register crossing has no      Neither reset can set it safely while the other domain
-         reset, so a four-state or gate-level simulation stalls the  runs. Silicon and two-state simulation are not affected.
-         crossing at X.
-   K50   An APB access waits with PREADY low while an earlier        If the core clock is stopped it never completes.
-         request is unanswered.
-   K51   The single-channel build of asb_flip meets 2.5 ns with +6   Synthesis estimate of the unit before the queue banks' index
-         ps, down from +17 ps.                                       mapping; the four-channel build is unchanged at +4 ps.
+         ``replace``, with no clock-crossing sign-off. The           one-to-one pairing ends undecided. asb_csr has two clocks,
+         references of asb_csr and asb_egress contain an x, taken    so its job turns the control rule off.
+         as don't care.
+   K46   The ``flip_syn`` proof is bounded at depth 16 and the       Deeper runs did not finish in 600 s. The ``flip_tog`` proof
+         ``flip_tog`` proof at depth 32.                             takes about 270 s alone.
+   K47   The register crossing's ``steady``, ``apb_reset_order``     They fail or do not finish unbounded with the two-round-trip
+         and ``core_reset`` proofs are bounded at depth 128, and     link. The wait of the APB side grew from 16 to 32 cycles
+         the link-opening bound of the harness is 96 base cycles.    for the same reason.
+   K50   An APB access cannot complete while the core clock is       It waits with PREADY low until the clock runs or the APB
+         stopped.                                                    reset is asserted (Specification, section Resets).
+   K51   asb_sched meets 2.5 ns after layout with 7.7 ps of setup    Paths from the arriving block index into each program's
+         slack at the slow corner.                                   state.
    ====  ==========================================================  ============================================================
