@@ -127,6 +127,8 @@ The open items of the testbenches and checks are listed below.
          is not exercised by the scheduler unit test.                test and its checker.
    K37   The register-crossing bounds are proved at clock ratios     The testbench clocks are 7.3 and 2.5 ns. The core-reset
          from 1:2 to 2:1 but simulated at about 3:1.                 proof exempts every PSLVERR answer.
+   K38   ``.ci/run`` takes 38 minutes on 8 cores, against the aim    The test step is the longest lane (2,268 s). Its last
+         of half an hour.                                            top-level tests ran one after another on one worker.
    ====  ==========================================================  ============================================================
 
 4 Implementation

@@ -765,5 +765,7 @@ The window accounts for most of the figure. A block leaves at the event of
 the block six places later, so about seven block times (1,530, 3,060 and
 6,120 cycles at 400G, 200G and 100G) pass between its first row group and
 its first beat, and the stages and the row phase add 36 to 57 cycles.
-Without Chase only the inner decoder changes, so the figures are expected to
-be seven cycles shorter. The reduced builds were not measured.
+Without Chase only the inner decoder changes, and every figure is seven
+cycles shorter. The builds without histograms and with one channel have the
+figures of the default build. The reduced builds were measured in 1x400G,
+and the build without Chase also in 2x200G and 4x100G.
