@@ -81,9 +81,10 @@ their versions and the steps each runs are given in `tools/README.rst`.
 | `equiv`       | equivalence of each routed netlist of `pnr` with its RTL              |
 | `gls-unit`    | the demapper's synthesized netlist in its unit test, from X           |
 
-`.ci/run` took 38 minutes (2,268 s) on a clean clone on 8 cores, with the
-test step the longest lane and the other five steps done within 20 minutes
-beside it.
+`.ci/run` took 38 minutes (2,268 s) on a clean clone on 8 cores. The test
+step took all of it, and the other five steps ran one after another beside
+it in 27 minutes (coverage 1,057 s, lint 185 s, mutants 161 s, formal 195 s,
+elab 24 s).
 
 ## Documents
 
