@@ -167,10 +167,6 @@ package asb_pkg;
     gf_mul = prod[GF_M-1:0];
   endfunction
 
-  function automatic gf_t gf_sqr(gf_t a);
-    gf_sqr = gf_mul(a, a);
-  endfunction
-
   function automatic gf_t gf_alpha_pow(int e);
     gf_t r;
     int  k;
@@ -179,13 +175,6 @@ package asb_pkg;
     r = gf_t'(1);
     for (int i = 0; i < k; i++) r = gf_mul(r, gf_t'(2));
     gf_alpha_pow = r;
-  endfunction
-
-  // syndrome {S5, S3, S1} of a single one at codeword bit index i (exponent 1019 - i)
-  function automatic logic [SYN_W-1:0] pos_syndrome(int i);
-    gf_t x;
-    x = gf_alpha_pow(BCH_N - 1 - i);
-    pos_syndrome = {gf_mul(gf_mul(x, x), gf_mul(gf_mul(x, x), x)), gf_mul(gf_mul(x, x), x), x};
   endfunction
 
   // ---------------------------------------------------------------------------
