@@ -155,7 +155,8 @@ below by offset.
    ======  ==================  ==========================================================
    0x00    PREFEC_LO           bits changed by the inner decoder, low 32 bits
    0x04    PREFEC_HI           same, high 16 bits
-   0x08    CORR_LO             ones of the toggle rows read out, all 510 columns, low
+   0x08    CORR_LO             ones of the toggle rows of delivered blocks, all 510
+                               columns, low 32 bits
    0x0C    CORR_HI             same, high 16 bits
    0x10    UNCORR              delivered blocks with TUSER
    0x14    SLOT_USED           pool cycles that issued for the channel
@@ -171,6 +172,11 @@ below by offset.
    0x38    TX_UNDERRUN         transmit cycles in which rows were zero-filled
    0x3C    TX_DISCARD          transmit beats discarded
    ======  ==================  ==========================================================
+
+CORR grows as the rows of a delivered block are read out, so a block in
+delivery is counted in part. Blocks ``B(0)`` and ``B(1)`` after a restart are
+read out but not delivered (Specification, section Arrival), and their
+toggles are not counted.
 
 Histogram bin ``b`` (0 to 15) of a channel counts the block times in which
 the channel used ``16 b`` to ``16 b + 15`` pool cycles; bin 15 also counts

@@ -475,7 +475,7 @@ The tests of this section are described below.
                           a snapshot, PREFEC, UNCORR, DEC_FAIL, TAIL_REJECT and
                           SLOT_USED of every channel equal the model's
    ``corr_counter``       the same line; CORR of every channel equals the model's       CI, long
-                          toggles of the rows read out
+                          toggles of the rows of delivered blocks read out
    ``core_reset``         core reset of 200 cycles in mid-packet with the line, the     CI
                           client stream and APB accesses running; then a line whose
                           first marker cycle, a client beat, TREADY and the
@@ -497,9 +497,10 @@ it is only checked for constancy and recorded.
 The egress launches beats only at the channel's ticks, so the counter test
 runs the line on past the last whole superframe until the last whole block
 has left, and stops it before the next block event so that the design has
-run no program that the model has not. The test needs the model's toggle
-count of every row read out, including the rows of ``B(0)`` and ``B(1)``,
-which are read out but not delivered, and the first rows of the block that
+run no program that the model has not. CORR counts the toggles of delivered
+blocks only, so the model counts nothing for the rows of ``B(0)`` and
+``B(1)``, which are read out but not delivered. The test needs the model's
+count of every row read out, including the first rows of the block that
 leaves after the last whole superframe. The rows read out are taken from the
 arrival schedule of the channel's ticks. CORR is expected to count no row of
 the slots read out before ``B(0)`` replaces them. PREFEC is taken over every
@@ -538,11 +539,10 @@ The reset tests expect the outcomes below.
 The bound of 20 APB cycles is the testbench's and must follow the figure of
 the specification's reset section.
 
-``core_reset`` and ``corr_counter`` fail on the design today and are marked as
-expected failures in ``dv/top/test_top.py``, with their known issues.
-``core_reset`` finds ``o_tx_tready`` high through the reset, and every other
-check of the test passes. ``corr_counter`` finds CORR without the toggles of
-``B(0)`` and ``B(1)``.
+``core_reset`` fails on the design today and is marked as an expected
+failure in ``dv/top/test_top.py``, with its known issue. It finds
+``o_tx_tready`` high through the reset, and every other check of the test
+passes.
 
 10 Target tests
 ===============

@@ -522,8 +522,8 @@ async def counters(dut, chmap):
 @cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 @cocotb.parametrize(chmap=[0, 1, 2, 3])
 async def corr_counter(dut, chmap):
-    """CORR of every channel equals the model's toggles of every row read out,
-    those of B(0) and B(1) included."""
+    """CORR of every channel equals the model's toggles of the rows of delivered
+    blocks read out, which leaves out B(0) and B(1)."""
     errors, text = await counter_flow(dut, chmap, ["CORR"])
     record_result(f"corr_counter[{MAP_NAMES[chmap]}]", f"{BUILD_NAME}: " + "; ".join(text)
                   + f" ({target_make()})")

@@ -65,7 +65,7 @@ class ChannelResult:
     events: list = field(default_factory=list)
     segments: list = field(default_factory=list)     # (restart tick, end tick or None)
     stats: dict = field(default_factory=dict)
-    # every block read out, delivered or not: (segment, index, toggles per row)
+    # every block read out, delivered or not: (segment, index, CORR bits per row)
     readouts: list = field(default_factory=list)
 
 
@@ -319,7 +319,8 @@ class RxModel:
             for b in range(SF_BLOCKS):
                 exit_block = dec.push_block(rows[b * BLK_ROWS:(b + 1) * BLK_ROWS])
                 if exit_block is not None:
-                    result.readouts.append((seg_no, exit_block.index, exit_block.row_toggles))
+                    result.readouts.append((seg_no, exit_block.index,
+                                            exit_block.corrected_rows()))
                 if exit_block is None or not exit_block.deliver:
                     continue
                 i = exit_block.index

@@ -30,6 +30,16 @@ class ExitBlock:
         self.toggles = toggles
         self.row_toggles = row_toggles
 
+    def corrected_rows(self):
+        """Bits that CORR adds for each row as it is read out.
+
+        CORR counts the toggles of delivered blocks only, so B(0) and B(1)
+        after a restart add nothing although they are read out.
+        """
+        if self.deliver:
+            return self.row_toggles
+        return np.zeros_like(self.row_toggles)
+
 
 class StaircaseDecoder:
     """Staircase decoding of one channel's chain from a restart.

@@ -154,6 +154,9 @@ def test_restart_rule():
     assert [e.deliver for e in exits] == [False, False, True]
     # G(1) corrected the bit of B(0) before it left
     assert not exits[0].bits.any() and exits[0].toggles == 1
+    # CORR leaves out the blocks that are read out but not delivered
+    assert exits[0].corrected_rows().sum() == 0
+    assert np.array_equal(exits[2].corrected_rows(), exits[2].row_toggles)
 
 
 def test_stall_pattern_flags_blocks():
