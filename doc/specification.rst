@@ -740,16 +740,16 @@ queue is seen later by its time in the queue.
 --------------
 
 The end-to-end latency of a block runs from the first input cycle of the
-row group that holds row 0 of the block to the cycle in which the first
-beat of its packet is transferred. Rows and beats do not align, so the
-figure depends on the block index in the superframe. It repeats in every
+row group that holds row 0 of the block to the cycle in which the first or
+the last beat of its packet is transferred. Rows and beats do not align, so
+the figure depends on the block index in the superframe. It repeats in every
 superframe and is the same for every channel of one rate, whatever the map.
-The table below gives the figures measured at the top level for the four
-maps on a noiseless line, where ``Bk`` is the block of index ``k`` in the
-superframe. The last column is the block event to first beat figure of
-section 9.1 for the exiting block.
+The table below gives the first-beat figures measured at the top level for
+the four maps on a noiseless line, where ``Bk`` is the block of index ``k``
+in the superframe. The last column is the block event to first beat figure
+of section 9.1 for the exiting block.
 
-.. table:: End-to-end latency by channel rate
+.. table:: End-to-end latency by channel rate, first beat
 
    ======  ======================================  =====  =====  =====  =====  =====  =====  =====  ==============
    Rate    Channels                                B0     B1     B2     B3     B4     B5     B6     Event to beat
@@ -765,7 +765,32 @@ The window accounts for most of the figure. A block leaves at the event of
 the block six places later, so about seven block times (1,530, 3,060 and
 6,120 cycles at 400G, 200G and 100G) pass between its first row group and
 its first beat, and the stages and the row phase add 36 to 57 cycles.
-Without Chase only the inner decoder changes, and every figure is seven
-cycles shorter. The builds without histograms and with one channel have the
-figures of the default build. The reduced builds were measured in 1x400G,
-and the build without Chase also in 2x200G and 4x100G.
+
+The last beat follows from the row schedule and the launch rule, so its
+figure is derived rather than measured. A block is read out while the block
+seven places later arrives, at the ticks that emit the same rows (section
+5.2). A beat is launched at the first own tick at which the rows that fill
+it have been read out, or row 509 for the last beat, at most one beat per
+tick and in packet order (section 5.9). Every beat then reaches the output
+33 cycles after the input cycle of its launching tick. This offset is not a
+stage figure of section 9.1, but it is the one value with which these rules
+give every first-beat figure of the table above. The same rules give the
+last-beat figures below, and the reference model computes both tables from
+them.
+
+.. table:: End-to-end latency by channel rate, last beat
+
+   ======  =====  =====  =====  =====  =====  =====  =====
+   Rate    B0     B1     B2     B3     B4     B5     B6
+   ======  =====  =====  =====  =====  =====  =====  =====
+   400G    1,784  1,786  1,786  1,785  1,785  1,785  1,784
+   200G    3,535  3,539  3,539  3,537  3,537  3,537  3,535
+   100G    7,037  7,045  7,045  7,041  7,041  7,041  7,037
+   ======  =====  =====  =====  =====  =====  =====  =====
+
+Readout paces the packet, so the last beat leaves 217 or 218 ticks after
+the first. Without Chase only the inner decoder changes, and every figure of
+both tables is seven cycles shorter. The builds without histograms and with
+one channel have the figures of the default build. The first-beat figures of
+the reduced builds were measured in 1x400G, and those of the build without
+Chase also in 2x200G and 4x100G.

@@ -468,8 +468,8 @@ The tests of this section are described below.
    ``latency``            16 blocks per channel at moderate noise with clean markers;   CI, long
                           the cycles from the first input cycle of a block's first
                           row group to the first and the last beat of its packet
-                          are the same for every block of one index, and the first
-                          equals the figure of its rate (table below)
+                          are the same for every block of one index and equal the
+                          figures of its rate
    ``counters``           a line of three superframes of the slowest channel and 100    CI, long
                           ticks more, which stops before the next block event; after
                           a snapshot, PREFEC, UNCORR, DEC_FAIL, TAIL_REJECT and
@@ -487,12 +487,14 @@ The tests of this section are described below.
                           after the reset
    =====================  ============================================================  ==========
 
-The expected end-to-end latency of the first beat is the specification's
-table for the default build. The build without Chase expects seven cycles
-less, the difference of the two inner decoders in the stage table, and the
-other builds expect the figures of the default build, because the latency of
-a channel depends only on its rate. No figure is given for the last beat, so
-it is only checked for constancy and recorded.
+The expected end-to-end latency of the first and the last beat is the
+specification's pair of tables for the default build. The build without
+Chase expects seven cycles less, the difference of the two inner decoders in
+the stage table, and the other builds expect the figures of the default
+build, because the latency of a channel depends only on its rate. The
+last-beat figures are derived from the specification's row schedule and
+launch rule by the model (``packet_latency``), and a model test checks that
+the same rules give the first-beat table.
 
 The egress launches beats only at the channel's ticks, so the counter test
 runs the line on past the last whole superframe until the last whole block

@@ -32,6 +32,11 @@ LATENCY_FIRST = {
     2: (3099, 3105, 3103, 3103, 3101, 3101, 3101),
     1: (6165, 6177, 6173, 6173, 6169, 6169, 6169),
 }
+LATENCY_LAST = {
+    4: (1784, 1786, 1786, 1785, 1785, 1785, 1784),
+    2: (3535, 3539, 3539, 3537, 3537, 3537, 3535),
+    1: (7037, 7045, 7045, 7041, 7041, 7041, 7037),
+}
 # The hard-decision decoder takes 2 cycles where Chase takes 9.
 HARD_DECODER_SAVING = 7
 LATENCY_BLOCKS      = 16
@@ -337,10 +342,9 @@ async def awgn_hard_1x400g(dut):
 # 3 End-to-end latency
 # ---------------------------------------------------------------------------
 def expected_latency(env, chmap, ch):
-    figures = LATENCY_FIRST[weight(chmap, ch)]
-    if not env.build["chase"]:
-        figures = tuple(f - HARD_DECODER_SAVING for f in figures)
-    return figures
+    saving = 0 if env.build["chase"] else HARD_DECODER_SAVING
+    return [(first - saving, last - saving) for first, last in
+            zip(LATENCY_FIRST[weight(chmap, ch)], LATENCY_LAST[weight(chmap, ch)])]
 
 
 def block_start_cycles(meta, ch):
@@ -396,9 +400,13 @@ async def latency(dut, chmap):
             if len(set(figures)) > 1:
                 errors.append(f"channel {ch} B{blk}: latency varies, {sorted(set(figures))}")
             first = {f for f, _ in figures}
-            if first != {want[blk]}:
+            if first != {want[blk][0]}:
                 errors.append(f"channel {ch} B{blk}: first beat after {sorted(first)} cycles, "
-                              f"expected {want[blk]}")
+                              f"expected {want[blk][0]}")
+            last = {x for _, x in figures}
+            if last != {want[blk][1]}:
+                errors.append(f"channel {ch} B{blk}: last beat after {sorted(last)} cycles, "
+                              f"expected {want[blk][1]}")
         text.append(f"ch{ch} first " + "/".join(
             ",".join(str(f) for f in sorted({f for f, _ in seen.get(b, ())}))
             for b in range(SF_BLOCKS)) + " last " + "/".join(

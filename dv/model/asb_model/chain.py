@@ -7,10 +7,10 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import framing, line, receive
-from .params import (BLK_ROWS, CALENDAR, GRP_ROWS, GRP_TICKS, HAM_K, HAM_WORDS,
-                     LINE_BITS, PASSES, ROW_BITS, SCALE_RESET, SF_BLOCKS, SF_TICKS,
-                     SLOTS, SYMS, SYNC_LOCK_RESET, SYNC_THR_RESET, SYNC_UNLOCK_RESET,
-                     first_slot)
+from .params import (BEAT_BYTES, BLK_ROWS, CALENDAR, GRP_ROWS, GRP_TICKS, HAM_K,
+                     HAM_WORDS, LINE_BITS, OH_BITS, OH_ROWS, PACKET_BITS, PASSES, ROW_BITS,
+                     ROW_INFO, SCALE_RESET, SF_BLOCKS, SF_TICKS, SLOTS, SYMS, SYNC_LOCK_RESET,
+                     SYNC_THR_RESET, SYNC_UNLOCK_RESET, first_slot)
 from .staircase import StaircaseDecoder
 
 _POPCOUNT = np.array([bin(v).count("1") for v in range(256)], dtype=np.int64)
@@ -105,6 +105,72 @@ def block_event_ticks():
             if r % BLK_ROWS == BLK_ROWS - 1:
                 ticks[r // BLK_ROWS] = tick
     return [ticks[b] for b in range(SF_BLOCKS)]
+
+
+# Beat launch timing
+# The offset runs from the input cycle of a beat's launching tick to the beat
+# at the output. It is not a stage figure of the specification but the one
+# value that reproduces its first-beat figures for every block index and rate.
+BEAT_OFFSET_CYCLES = 33
+BEAT_BITS          = 8 * BEAT_BYTES
+PACKET_BEATS       = -(-PACKET_BITS // BEAT_BITS)
+
+
+def beat_launch_ticks(superframes=5):
+    """Launching tick of every beat of a steady chain, in ticks from the start
+    of superframe 0: {(block number from 0, beat): tick}.
+
+    A block is read out while the block seven places later arrives, at the
+    ticks that emit the same rows. A beat is launched at the first tick at
+    which its rows are read out, at most one per tick and in packet order.
+    """
+    sched = emission_schedule()
+    written = {}
+    queue = []
+    launches = {}
+    for tick in range(2 * SF_TICKS, superframes * SF_TICKS):
+        pos = tick % SF_TICKS
+        sf = tick // SF_TICKS
+        rows = sched[pos] if pos >= 2 else sched[SF_TICKS + pos]
+        if pos < 2:
+            sf -= 1
+
+        # readout of the exiting block
+        for r in rows:
+            blk, row = divmod(r, BLK_ROWS)
+            k = SF_BLOCKS * (sf - 1) + blk
+            overhead = OH_BITS // OH_ROWS * min(row + 1, OH_ROWS) if blk == 0 else 0
+            written[k] = (ROW_INFO * (row + 1) - overhead, row)
+            if row == 0:
+                queue.append([k, 0])
+
+        # launch of the head beat
+        if not queue:
+            continue
+        k, beat = queue[0]
+        bits, row = written[k]
+        complete = PACKET_BEATS if row == BLK_ROWS - 1 else bits // BEAT_BITS
+        if beat < complete:
+            launches[(k, beat)] = tick
+            queue[0][1] += 1
+            if queue[0][1] == PACKET_BEATS:
+                queue.pop(0)
+    return launches
+
+
+def packet_latency(weight):
+    """First-beat and last-beat latency in cycles by block index, for a
+    channel of the given weight on a line with no idle cycle."""
+    launches = beat_launch_ticks()
+    per = SLOTS // weight
+    first = []
+    last = []
+    for blk in range(SF_BLOCKS):
+        k = 2 * SF_BLOCKS + blk
+        start = SF_TICKS * 2 + GRP_TICKS * ((BLK_ROWS * blk) // GRP_ROWS)
+        first.append(per * (launches[(k, 0)] - start) + BEAT_OFFSET_CYCLES)
+        last.append(per * (launches[(k, PACKET_BEATS - 1)] - start) + BEAT_OFFSET_CYCLES)
+    return tuple(first), tuple(last)
 
 
 # ---------------------------------------------------------------------------

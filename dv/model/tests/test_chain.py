@@ -303,3 +303,15 @@ def test_packet_beats():
         bits = framing.bytes_to_bits(b"".join(d for d, _, _ in beats))
         clear = block[:, :480] ^ scrambler.table()[blk * 510:(blk + 1) * 510]
         assert np.array_equal(bits, clear[framing.CLIENT_MASK[blk]])
+
+
+def test_packet_latency_matches_specification():
+    # first and last beat of the specification's end-to-end latency table
+    first = {4: (1566, 1569, 1568, 1568, 1567, 1567, 1567),
+             2: (3099, 3105, 3103, 3103, 3101, 3101, 3101),
+             1: (6165, 6177, 6173, 6173, 6169, 6169, 6169)}
+    last = {4: (1784, 1786, 1786, 1785, 1785, 1785, 1784),
+            2: (3535, 3539, 3539, 3537, 3537, 3537, 3535),
+            1: (7037, 7045, 7045, 7041, 7041, 7041, 7037)}
+    for weight in first:
+        assert chain.packet_latency(weight) == (first[weight], last[weight])
