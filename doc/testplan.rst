@@ -137,10 +137,10 @@ channel. The internal invariant checkers run in every test.
    ``target_zero_drops``         every map at the full-budget BER, every block       CI (1x400G),
                                  delivered and bit-exact, no abandoned program, no   long
                                  skipped tail decode, no egress cut
-   ``target_isolation``          neighbour clean, in loss of frame, and at twice     CI (2x200G),
-                                 the full-budget line BER; the other channels'       long (4x100G)
+   ``target_isolation``          neighbour clean, in loss of frame, and at twice     long
+                                 the full-budget line BER; the other channels'
                                  beats are identical in data and cycle
-   ``target_fairness``           every channel of 1x200G+2x100G far beyond           CI
+   ``target_fairness``           every channel of 1x200G+2x100G far beyond           long
                                  threshold; SLOT_USED shares over eight block times
                                  within 3% of the weights
    ============================  ==================================================  ======
