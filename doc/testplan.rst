@@ -173,7 +173,8 @@ them assert that they occurred.
    soft reset            receive soft reset while locked, relock             ``rx_reset_one_channel``
    rotation              symbol offset other than 0                          ``awgn_*``, ``every_map``
    idle cycles           ``i_rx_valid`` low between valid cycles             ``every_map``
-   underrun              zero-filled transmit row                            ``tx_line``
+   underrun              zero-filled transmit row                            ``tx_line``,
+                                                                             ``tx_underrun``
    ====================  ==================================================  ==========================
 
 6 Readings of the specification
@@ -744,3 +745,67 @@ The room property compares only the two room bits, so a use count that leaks
 one entry at a flush is seen only once the share is nearly full (S2). S5
 needs a start adjacent to the group issued in the previous cycle, which
 the scheduler unit test does not reach.
+
+12 Underrun and late rejection
+==============================
+
+The tests of this section stand in ``dv/top/fault_tests.py`` and are named
+``fault_tests:<test>`` in the test lists. They need a map of two channels,
+so the single-channel build leaves them out. Each took about 26 minutes of
+simulation on a shared machine, so both run in ``make test-long`` only.
+
+.. table:: Underrun and late-rejection tests
+
+   ===================  ==========================================================  ======
+   Test                 Stimulus and check                                          List
+   ===================  ==========================================================  ======
+   ``tx_underrun``      2x200G, both clients on ``i_tx_*`` with channel 0 first     long
+                        whenever ``o_tx_space`` shows room, and the transmit line
+                        looped back to the receive input at sigma 13; one run in
+                        which both clients keep up and one in which the client of
+                        channel 1 stops for 800 cycles; every whole superframe of
+                        each channel on ``o_tx_sym`` equals the model's line with
+                        the rows that carry no client byte zero-filled; with the
+                        lag, channel 1 has zero-filled rows, TX_UNDERRUN grows
+                        and its event and ``o_irq`` are raised, while channel 0
+                        keeps its counter, its event and, cycle for cycle from
+                        its first marker, the line of the other run; the
+                        loopback delivers every block of both channels
+                        bit-exact with the model of the received line, TUSER
+                        included, and flags the same blocks in both runs
+   ``late_reject``      2x200G, channel 0 at sigma 14.2 and channel 1 clean, then   long
+                        carrying the drain chain, then at sigma 14.2 with a
+                        saturated row group in every block; every delivered
+                        block of channel 1 is bit-exact with the model or
+                        flagged, channel 0 is bit-exact and identical in data,
+                        TLAST, TUSER and cycle to the clean run, no stale
+                        operation, LATE_REJECT of channel 1 is above zero in a
+                        loaded run and agrees with its event and ``o_irq``, and
+                        channel 0 has no late rejection or abandoned program
+   ===================  ==========================================================  ======
+
+Both runs of ``tx_underrun`` start from a core reset. Zero-filled rows are
+counted only after 1.3 superframes of the line, once the clients are ahead,
+so the rows filled before the first client beat do not count. The
+specification counts an underrun for every zero-filled row, and the
+Interface document counts the transmit cycles in which rows were
+zero-filled, so the test expects TX_UNDERRUN to grow by at least one and by
+no more than the number of zero-filled rows.
+
+The drain chain reproduces the drain case of the flip unit through the line.
+The errors are added to the staircase rows of channel 1 after encoding, so
+they sit in valid Hamming words and reach the outer decoder unchanged. In
+superframe 1, block 1 holds three errors in each of 486 columns, all in the
+11 rows of toggle bank 0, and block 2 holds one error in the row of each of
+those columns, so each of the 486 codewords of the group of blocks 1 and 2
+starts with four errors. Blocks 3 to 5 each hold one error in a codeword of
+the next group for every three blocked codewords of the group before, and
+six codewords of the group of blocks 5 and 6 decode with three errors. The
+program that follows the event of block 6 then unblocks two groups in each
+of its first two passes, and the group of blocks 1 and 2, now the tail
+group, decodes in the third pass with about eleven toggle rows per issue
+cycle into bank 0 of the block that leaves at the next event. About one
+blocked codeword in six is miscorrected instead of failing, which the model
+follows. The drain chain forces late rejections on seed 1. The saturated row
+groups fill the flip-path share of channel 1 but have forced none, so the
+test requires a late rejection from either stimulus and not from each.

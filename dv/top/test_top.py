@@ -66,6 +66,8 @@ LONG_TESTS = [
     "target_tests:fairness/chmap=1",
     "target_tests:fairness/chmap=3",
     "target_tests:landing/chmap=3",
+    "fault_tests:tx_underrun",
+    "fault_tests:late_reject",
 ]
 SINGLE_CI_TESTS = ["smoke_1x400g"]
 
@@ -108,7 +110,8 @@ KNOWN_FAILURES = {
 
 # tests that need a map other than 1x400G, left out of the single-channel build
 MULTI_CHANNEL = ("awgn_4x100g", "chmap=1", "chmap=2", "chmap=3", "saturated_burst",
-                 "rx_reset_one_channel", "target_isolation", "target_fairness")
+                 "rx_reset_one_channel", "target_isolation", "target_fairness",
+                 "tx_underrun", "late_reject")
 
 
 def selected_tests(build):
