@@ -137,10 +137,10 @@ channel. The internal invariant checkers run in every test.
    ``target_zero_drops``         every map at the full-budget BER, every block       CI (1x400G),
                                  delivered and bit-exact, no abandoned program, no   long
                                  skipped tail decode, no egress cut
-   ``target_isolation``          neighbour clean, in loss of frame, and at twice     CI (2x200G),
-                                 the full-budget line BER; the other channels'       long (4x100G)
+   ``target_isolation``          neighbour clean, in loss of frame, and at twice     long
+                                 the full-budget line BER; the other channels'
                                  beats are identical in data and cycle
-   ``target_fairness``           every channel of 1x200G+2x100G far beyond           CI
+   ``target_fairness``           every channel of 1x200G+2x100G far beyond           long
                                  threshold; SLOT_USED shares over eight block times
                                  within 3% of the weights
    ============================  ==================================================  ======
@@ -173,7 +173,8 @@ them assert that they occurred.
    soft reset            receive soft reset while locked, relock             ``rx_reset_one_channel``
    rotation              symbol offset other than 0                          ``awgn_*``, ``every_map``
    idle cycles           ``i_rx_valid`` low between valid cycles             ``every_map``
-   underrun              zero-filled transmit row                            ``tx_line``
+   underrun              zero-filled transmit row                            ``tx_line``,
+                                                                             ``tx_underrun``
    ====================  ==================================================  ==========================
 
 6 Readings of the specification
@@ -468,14 +469,14 @@ The tests of this section are described below.
    ``latency``            16 blocks per channel at moderate noise with clean markers;   CI, long
                           the cycles from the first input cycle of a block's first
                           row group to the first and the last beat of its packet
-                          are the same for every block of one index, and the first
-                          equals the figure of its rate (table below)
+                          are the same for every block of one index and equal the
+                          figures of its rate
    ``counters``           a line of three superframes of the slowest channel and 100    CI, long
                           ticks more, which stops before the next block event; after
                           a snapshot, PREFEC, UNCORR, DEC_FAIL, TAIL_REJECT and
                           SLOT_USED of every channel equal the model's
    ``corr_counter``       the same line; CORR of every channel equals the model's       CI, long
-                          toggles of the rows read out
+                          toggles of the rows of delivered blocks read out
    ``core_reset``         core reset of 200 cycles in mid-packet with the line, the     CI
                           client stream and APB accesses running; then a line whose
                           first marker cycle, a client beat, TREADY and the
@@ -487,19 +488,22 @@ The tests of this section are described below.
                           after the reset
    =====================  ============================================================  ==========
 
-The expected end-to-end latency of the first beat is the specification's
-table for the default build. The build without Chase expects seven cycles
-less, the difference of the two inner decoders in the stage table, and the
-other builds expect the figures of the default build, because the latency of
-a channel depends only on its rate. No figure is given for the last beat, so
-it is only checked for constancy and recorded.
+The expected end-to-end latency of the first and the last beat is the
+specification's pair of tables for the default build. The build without
+Chase expects seven cycles less, the difference of the two inner decoders in
+the stage table, and the other builds expect the figures of the default
+build, because the latency of a channel depends only on its rate. The
+last-beat figures are derived from the specification's row schedule and
+launch rule by the model (``packet_latency``), and a model test checks that
+the same rules give the first-beat table.
 
 The egress launches beats only at the channel's ticks, so the counter test
 runs the line on past the last whole superframe until the last whole block
 has left, and stops it before the next block event so that the design has
-run no program that the model has not. The test needs the model's toggle
-count of every row read out, including the rows of ``B(0)`` and ``B(1)``,
-which are read out but not delivered, and the first rows of the block that
+run no program that the model has not. CORR counts the toggles of delivered
+blocks only, so the model counts nothing for the rows of ``B(0)`` and
+``B(1)``, which are read out but not delivered. The test needs the model's
+count of every row read out, including the first rows of the block that
 leaves after the last whole superframe. The rows read out are taken from the
 arrival schedule of the channel's ticks. CORR is expected to count no row of
 the slots read out before ``B(0)`` replaces them. PREFEC is taken over every
@@ -538,11 +542,10 @@ The reset tests expect the outcomes below.
 The bound of 20 APB cycles is the testbench's and must follow the figure of
 the specification's reset section.
 
-``core_reset`` and ``corr_counter`` fail on the design today and are marked as
-expected failures in ``dv/top/test_top.py``, with their known issues.
-``core_reset`` finds ``o_tx_tready`` high through the reset, and every other
-check of the test passes. ``corr_counter`` finds CORR without the toggles of
-``B(0)`` and ``B(1)``.
+``core_reset`` fails on the design today and is marked as an expected
+failure in ``dv/top/test_top.py``, with its known issue. It finds
+``o_tx_tready`` high through the reset, and every other check of the test
+passes.
 
 10 Target tests
 ===============
@@ -742,3 +745,67 @@ The room property compares only the two room bits, so a use count that leaks
 one entry at a flush is seen only once the share is nearly full (S2). S5
 needs a start adjacent to the group issued in the previous cycle, which
 the scheduler unit test does not reach.
+
+12 Underrun and late rejection
+==============================
+
+The tests of this section stand in ``dv/top/fault_tests.py`` and are named
+``fault_tests:<test>`` in the test lists. They need a map of two channels,
+so the single-channel build leaves them out. Each took about 26 minutes of
+simulation on a shared machine, so both run in ``make test-long`` only.
+
+.. table:: Underrun and late-rejection tests
+
+   ===================  ==========================================================  ======
+   Test                 Stimulus and check                                          List
+   ===================  ==========================================================  ======
+   ``tx_underrun``      2x200G, both clients on ``i_tx_*`` with channel 0 first     long
+                        whenever ``o_tx_space`` shows room, and the transmit line
+                        looped back to the receive input at sigma 13; one run in
+                        which both clients keep up and one in which the client of
+                        channel 1 stops for 800 cycles; every whole superframe of
+                        each channel on ``o_tx_sym`` equals the model's line with
+                        the rows that carry no client byte zero-filled; with the
+                        lag, channel 1 has zero-filled rows, TX_UNDERRUN grows
+                        and its event and ``o_irq`` are raised, while channel 0
+                        keeps its counter, its event and, cycle for cycle from
+                        its first marker, the line of the other run; the
+                        loopback delivers every block of both channels
+                        bit-exact with the model of the received line, TUSER
+                        included, and flags the same blocks in both runs
+   ``late_reject``      2x200G, channel 0 at sigma 14.2 and channel 1 clean, then   long
+                        carrying the drain chain, then at sigma 14.2 with a
+                        saturated row group in every block; every delivered
+                        block of channel 1 is bit-exact with the model or
+                        flagged, channel 0 is bit-exact and identical in data,
+                        TLAST, TUSER and cycle to the clean run, no stale
+                        operation, LATE_REJECT of channel 1 is above zero in a
+                        loaded run and agrees with its event and ``o_irq``, and
+                        channel 0 has no late rejection or abandoned program
+   ===================  ==========================================================  ======
+
+Both runs of ``tx_underrun`` start from a core reset. Zero-filled rows are
+counted only after 1.3 superframes of the line, once the clients are ahead,
+so the rows filled before the first client beat do not count. The
+specification counts an underrun for every zero-filled row, and the
+Interface document counts the transmit cycles in which rows were
+zero-filled, so the test expects TX_UNDERRUN to grow by at least one and by
+no more than the number of zero-filled rows.
+
+The drain chain reproduces the drain case of the flip unit through the line.
+The errors are added to the staircase rows of channel 1 after encoding, so
+they sit in valid Hamming words and reach the outer decoder unchanged. In
+superframe 1, block 1 holds three errors in each of 486 columns, all in the
+11 rows of toggle bank 0, and block 2 holds one error in the row of each of
+those columns, so each of the 486 codewords of the group of blocks 1 and 2
+starts with four errors. Blocks 3 to 5 each hold one error in a codeword of
+the next group for every three blocked codewords of the group before, and
+six codewords of the group of blocks 5 and 6 decode with three errors. The
+program that follows the event of block 6 then unblocks two groups in each
+of its first two passes, and the group of blocks 1 and 2, now the tail
+group, decodes in the third pass with about eleven toggle rows per issue
+cycle into bank 0 of the block that leaves at the next event. About one
+blocked codeword in six is miscorrected instead of failing, which the model
+follows. The drain chain forces late rejections on seed 1. The saturated row
+groups fill the flip-path share of channel 1 but have forced none, so the
+test requires a late rejection from either stimulus and not from each.

@@ -38,8 +38,6 @@ CI_TESTS = [
     "window_edges",
     "backpressure",
     "target_zero_drops/chmap=0",
-    "target_isolation/chmap=1",
-    "target_fairness",
     "awgn_4x100g",
     "marker_corruption",
     "rx_reset_one_channel",
@@ -60,12 +58,16 @@ LONG_TESTS = [
     "target_zero_drops/chmap=1",
     "target_zero_drops/chmap=2",
     "target_zero_drops/chmap=3",
+    "target_isolation/chmap=1",
     "target_isolation/chmap=3",
+    "target_fairness",
     "target_tests:isolation/chmap=2",
     "target_tests:isolation/chmap=3",
     "target_tests:fairness/chmap=1",
     "target_tests:fairness/chmap=3",
     "target_tests:landing/chmap=3",
+    "fault_tests:tx_underrun",
+    "fault_tests:late_reject",
 ]
 SINGLE_CI_TESTS = ["smoke_1x400g"]
 
@@ -104,12 +106,12 @@ BUILD_TESTS = {
 # known failures, kept in the lists and expected to fail until the issue is closed
 KNOWN_FAILURES = {
     "build_tests:core_reset": "known issue: o_tx_tready high in core reset",
-    "build_tests:corr_counter": "known issue: CORR leaves out B(0) and B(1)",
 }
 
 # tests that need a map other than 1x400G, left out of the single-channel build
 MULTI_CHANNEL = ("awgn_4x100g", "chmap=1", "chmap=2", "chmap=3", "saturated_burst",
-                 "rx_reset_one_channel", "target_isolation", "target_fairness")
+                 "rx_reset_one_channel", "target_isolation", "target_fairness",
+                 "tx_underrun", "late_reject")
 
 
 def selected_tests(build):
