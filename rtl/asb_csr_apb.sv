@@ -103,13 +103,15 @@ module asb_csr_apb #(
   state_e             state_nxt;
   logic [GRACE_W-1:0] grace_r;
   logic               step_r;
+  logic               sent_r;
   logic               access;
   logic               in_step;
   logic               start;
   logic               done_ok;
   logic               done_err;
+  logic               pready_r;
 
-  assign access  = i_psel && i_penable && !o_pready;
+  assign access  = i_psel && i_penable && !pready_r;
   assign in_step = (ack_s == o_req);
 
   always_comb begin
@@ -133,8 +135,13 @@ module asb_csr_apb #(
         // A core reset ends the access at once. The answer is taken only when
         // the toggles have agreed for two cycles, so an acknowledge cleared by
         // a core reset one cycle ahead of its reset indication is not taken.
+        //
+        // A reset indication seen in the first cycle after the request was
+        // sent belongs to a reset that began before it, possibly one so short
+        // that it has already ended. The core answers such a request unapplied,
+        // so the access goes back to wait for the link and is sent again.
         if (core_rst_s) begin
-          done_err  = 1'b1;
+          done_err  = !sent_r;
           state_nxt = ST_IDLE;
         end else if (in_step && step_r) begin
           done_ok   = 1'b1;
@@ -155,22 +162,28 @@ module asb_csr_apb #(
       state_r   <= ST_IDLE;
       grace_r   <= '0;
       step_r    <= 1'b0;
-      o_pready  <= 1'b0;
+      sent_r    <= 1'b0;
+      pready_r  <= 1'b0;
       o_pslverr <= 1'b0;
       o_prdata  <= '0;
     end else begin
       state_r   <= state_nxt;
       step_r    <= in_step && !start;
-      o_pready  <= done_ok || done_err;
+      sent_r    <= start;
+      pready_r  <= done_ok || done_err;
       o_pslverr <= done_err || (done_ok && i_err);
       if (done_ok) o_prdata <= i_rdata;
       else if (done_err) o_prdata <= '0;
 
-      // wait a few cycles for a core that is leaving reset
-      if (access && !ready && (grace_r != GRACE_W'(GRACE))) grace_r <= grace_r + GRACE_W'(1);
-      else if (!access || ready || done_err) grace_r <= '0;
+      // the wait for a closed link counts from the first access cycle
+      if (!access) grace_r <= '0;
+      else if (grace_r != GRACE_W'(GRACE)) grace_r <= grace_r + GRACE_W'(1);
     end
   end
+
+  // PREADY is gated by the reset input itself, so that no access completes
+  // at an edge that resets the slave, the first one included.
+  assign o_pready = i_presetn && pready_r;
 
   // ---------------------------------------------------------------------------
   // Request toggle and payload
@@ -233,6 +246,11 @@ module asb_csr_apb #(
     @(posedge i_pclk) disable iff (!i_presetn) $rose(link_up_r) |-> $past(!link_rst_r);
   endproperty
   a_link_order: assert property (p_link_order);
+
+  property p_no_ready_in_reset;
+    @(posedge i_pclk) !i_presetn |-> !o_pready;
+  endproperty
+  a_no_ready_in_reset: assert property (p_no_ready_in_reset);
 `endif
 
 endmodule

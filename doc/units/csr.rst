@@ -128,12 +128,28 @@ request with an error when it arrives. If ``ack`` was one and its request
 pending at the reset, clearing ``ack`` answers that request, so the core
 loads an error into the response in the same cycle and the access ends with
 PSLVERR either way. The next access waits until the toggles agree. An access that begins while the core indication is seen waits up to
-32 APB cycles and then ends with PSLVERR, so its access phase lasts at
-most 34 APB cycles, the PREADY cycle included. An access that begins in the first
-APB cycle after the core reset ends waits for the link and completes
-normally.
+32 APB cycles, counted from its first access cycle, and then ends with
+PSLVERR, so its access phase lasts at most 34 APB cycles, the PREADY cycle
+included. An access that begins in the first APB cycle after the core reset
+ends waits for the link and completes normally.
 
-An APB reset clears the APB side only. A request already seen by the core
+The core indication reaches the APB side two APB edges after the reset
+starts. A request can therefore be sent after a core reset has begun, or
+even after a reset of one or two core cycles has already ended, before the
+APB side has seen it. The core answers such a request unapplied, because
+its link is not open. When the indication is seen in the first REQ cycle,
+the reset began before the request was sent, so the access is not ended.
+It goes back to IDLE, waits for the link within the same 32-cycle budget,
+and is sent again. An indication seen later belongs to a reset that began
+while the request was in flight, and that access ends with PSLVERR as
+before. The split is exact with the ideal synchronizers of simulation and
+of the proofs. With a real synchronizer that resolves one cycle late, an
+access in the first APB cycle after a very short core reset can end with
+PSLVERR.
+
+An APB reset clears the APB side only. PREADY is the registered completion
+gated by ``i_presetn``, so no access completes at an edge that resets the
+APB side, the first one included. A request already seen by the core
 before the APB indication is applied once, whole, because the payload is
 held. The core then sees the indication, clears ``ack`` and waits for the
 link to reopen, and nothing is applied until the APB side sends a new
@@ -221,12 +237,28 @@ cycle for cycle. ``o_irq`` is registered from ``|(INT_STATUS & INT_ENABLE)``.
 ==============
 
 ``dv/unit/csr/test_csr.py`` runs under cocotb in a Verilator-compatible
-build, with an ``ApbMaster`` of cocotbext-apb, for three builds: the full
-build (four channels, APB clock 7.3 ns against a 2.5 ns core clock), the
-four-channel build without histograms (same clocks), and a single-channel
-build without scheduler, Chase or histograms (APB clock 1.9 ns). Accesses
-whose outcome depends on a reset use a direct bus driver in the same file.
-The tests are listed below.
+build, with an ``ApbMaster`` of cocotbext-apb. The core clock is 2.5 ns in
+every run, and the runs are listed below. The APB periods are not multiples
+of the core period, so the phase of the two clocks drifts through each run.
+Accesses whose outcome depends on a reset use a direct bus driver in the
+same file.
+
+.. table:: Unit test runs
+
+   =============  ======================================  ==========  ===============
+   Run            Build                                   APB clock   Core to APB
+   =============  ======================================  ==========  ===============
+   ``full``       four channels, Chase, scheduler,        7.3 ns      about 3:1
+                  histograms
+   ``full_2to1``  same                                    4.9 ns      about 2:1
+   ``full_1to1``  same                                    2.7 ns      about 1:1
+   ``full_1to2``  same                                    1.3 ns      about 1:2
+   ``no_hist``    four channels without histograms        7.3 ns      about 3:1
+   ``single``     one channel without scheduler, Chase    1.9 ns      about 1:1.3
+                  or histograms
+   =============  ======================================  ==========  ===============
+
+Every run executes every test below.
 
 .. table:: Unit tests
 
@@ -251,6 +283,10 @@ The tests are listed below.
                                reset with PSLVERR at most 35 APB cycles after their setup
                                phase, one set up as the reset starts, an access in the
                                first APB cycle after the reset
+   ``test_short_core_reset``   core resets of one to four core cycles alone at six phases,
+                               each followed by a SNAPSHOT write set up in the first APB
+                               cycle after it, which completes without PSLVERR and is
+                               applied once
    ``test_apb_reset``          APB reset at each point of an access, the abandoned access
                                whole or absent, counters running on, an access set up in
                                the first APB cycle after the reset
@@ -266,7 +302,7 @@ The tests are listed below.
    ==========================  ===========================================================
 
 Run it with ``python -m pytest dv/unit/csr`` from the repository root, in
-about a minute.
+about two and a half minutes.
 
 ``tb_csr_x.sv`` starts the full and the single-channel builds with every
 flop unknown, releases the two resets apart, resets each domain alone, and

@@ -651,6 +651,37 @@ async def test_core_reset(dut):
 
 
 @cocotb.test()
+async def test_short_core_reset(dut):
+    """Core resets of one to four core cycles alone, each released at a
+    different phase of the APB clock, then a write set up in the first APB
+    cycle after the reset ends: it completes without PSLVERR and is applied
+    once, after the reset."""
+    b = await setup(dut)
+    cases = []
+    for length in (1, 2, 3, 4):
+        for phase in range(6):
+            label = f"{length}-cycle core reset, phase {phase}"
+            await b.write(SCALE, 0x1111)
+            snaps = len(b.snap_edges)
+            await FallingEdge(dut.i_pclk)
+            for _ in range(phase):
+                await RisingEdge(dut.i_clk)
+            await FallingEdge(dut.i_clk)
+            dut.i_rst_n.value = 0
+            for _ in range(length):
+                await FallingEdge(dut.i_clk)
+            dut.i_rst_n.value = 1
+            await FallingEdge(dut.i_pclk)
+            info = {}
+            res = await raw_access(dut, True, SNAPSHOT, 1, settle=False, info=info)
+            cases.append((label, res, info.get("cycles")))
+            assert res == (0, 0), f"{label}: write in the first APB cycle after it {res}"
+            assert len(b.snap_edges) - snaps == 1, f"{label}: applied {len(b.snap_edges) - snaps} times"
+            assert await b.read(SCALE) == 0x2020, f"{label}: SCALE not reset"
+    dut._log.info(f"short core resets: {cases}")
+
+
+@cocotb.test()
 async def test_apb_reset(dut):
     """APB reset alone in mid-access: the core keeps its state and counts on,
     the abandoned access is applied whole once or not at all, and an access
@@ -893,10 +924,20 @@ async def test_both_resets(dut):
 # -----------------------------------------------------------------------------
 # Runner
 # -----------------------------------------------------------------------------
+FULL = {"NUM_CH": 4, "CHASE_EN": 1, "SCHED_EN": 1, "HIST_EN": 1}
+NO_HIST = {"NUM_CH": 4, "CHASE_EN": 1, "SCHED_EN": 1, "HIST_EN": 0}
+SINGLE = {"NUM_CH": 1, "CHASE_EN": 0, "SCHED_EN": 0, "HIST_EN": 0}
+
+# Runs by name: parameters and APB clock period in ns. With the 2.5 ns core
+# clock the full build crosses at core to APB clock ratios of about 3:1, 2:1,
+# 1:1 and 1:2, each period chosen so that the two clocks' edges drift.
 BUILDS = {
-    "full": ({"NUM_CH": 4, "CHASE_EN": 1, "SCHED_EN": 1, "HIST_EN": 1}, 7.3),
-    "no_hist": ({"NUM_CH": 4, "CHASE_EN": 1, "SCHED_EN": 1, "HIST_EN": 0}, 7.3),
-    "single": ({"NUM_CH": 1, "CHASE_EN": 0, "SCHED_EN": 0, "HIST_EN": 0}, 1.9),
+    "full": (FULL, 7.3),
+    "full_2to1": (FULL, 4.9),
+    "full_1to1": (FULL, 2.7),
+    "full_1to2": (FULL, 1.3),
+    "no_hist": (NO_HIST, 7.3),
+    "single": (SINGLE, 1.9),
 }
 
 
@@ -911,7 +952,11 @@ def test_csr(name):
     sources += asb_paths.bind_sources("asb_csr")
     sys.path.insert(0, str(Path(__file__).resolve().parent))
     params, pclk = BUILDS[name]
-    build_dir = asb_paths.build_dir("csr") / name
+    # runs of one parameter set share their build
+    build_tag = "_".join(f"{k}{v}" for k, v in params.items())
+    build_dir = asb_paths.build_dir("csr") / build_tag
+    test_dir = asb_paths.build_dir("csr") / name
+    test_dir.mkdir(parents=True, exist_ok=True)
     runner = get_runner("verilator")
     runner.build(
         sources=sources,
@@ -927,14 +972,14 @@ def test_csr(name):
     runner.test(
         hdl_toplevel="asb_csr",
         test_module="test_csr",
-        test_dir=build_dir,
+        test_dir=test_dir,
         build_dir=build_dir,
-        results_xml=str(build_dir / "results.xml"),
+        results_xml=str(test_dir / "results.xml"),
         extra_env=env,
         plusargs=["+verilator+rand+reset+2", "+verilator+seed+11",
-                  f"+verilator+coverage+file+{build_dir / 'coverage_csr.dat'}"],
+                  f"+verilator+coverage+file+{test_dir / 'coverage_csr.dat'}"],
     )
-    asb_paths.check_results(build_dir / "results.xml", f"csr build {name}")
+    asb_paths.check_results(test_dir / "results.xml", f"csr build {name}")
 
 
 def test_regs_header():
