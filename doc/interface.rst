@@ -36,7 +36,10 @@ with one option cleared is a shipped build.
 
 All ports except the APB group are in the core clock domain. Inputs are
 sampled at the rising edge of their clock and outputs are driven from
-registers.
+registers, with two exceptions. ``o_tx_tready`` also follows ``i_tx_tdest``
+in the same cycle. ``o_tx_tready``, ``o_rx_tvalid`` and ``o_tx_valid`` are
+gated by ``i_rst_n``, and ``o_pready`` by ``i_presetn``, so they are low in
+every cycle in which that reset input is low.
 
 .. table:: Ports of asb_top
 
@@ -59,7 +62,7 @@ registers.
    ``o_rx_tuser``        out    1       block uncorrectable, set on every beat of its packet
    ``i_tx_tvalid``       in     1       transmit stream valid
    ``o_tx_tready``       out    1       space for the channel named by ``i_tx_tdest``; low
-                                        during a core reset and in the cycle after it
+                                        while ``i_rst_n`` is low
    ``i_tx_tdata``        in     1280    client data
    ``i_tx_tkeep``        in     160     null bytes allowed anywhere
    ``i_tx_tlast``        in     1       ignored
@@ -196,16 +199,18 @@ effect of each reset is listed below.
    Event                Effect
    ===================  ============================================================================
    Core reset alone     The datapath, the calendars, the registers and the counters return to their
-                        reset values. An access made during the reset ends with PSLVERR and no
-                        effect, and its access phase lasts at most 34 pclk cycles, the PREADY cycle
-                        included. An access in flight when the reset starts ends with PSLVERR and no
+                        reset values. An access made while the core is held in reset ends with
+                        PSLVERR and no effect, and its access phase lasts at most 34 pclk cycles,
+                        the PREADY cycle included. An access that begins in the reset and outlasts
+                        it ends the same way or completes normally, applied once after the reset.
+                        An access in flight when the reset starts ends with PSLVERR and no
                         effect, unless its answer had already reached the APB side, in which case
                         it completes normally and the reset then clears what it wrote. The APB
                         side keeps running.
-   APB reset alone      The APB slave returns to idle with PREADY low and the access in flight is
-                        abandoned. Its request is applied once if the core saw it before it saw the
-                        reset, and otherwise not at all. The core keeps its registers and counters
-                        running.
+   APB reset alone      The APB slave returns to idle with PREADY low from the first cycle of the
+                        reset, and the access in flight is abandoned. Its request is applied once
+                        if the core saw it before it saw the reset, and otherwise not at all. The
+                        core keeps its registers and counters running.
    Both resets          Each acts as it does alone, in either order and at any distance.
    End of a reset       The crossing reopens within 10 core cycles plus 10 pclk cycles after
                         either reset ends. An access set up meanwhile waits with PREADY low and
@@ -255,7 +260,8 @@ below.
    bank                                             update port
    crossing update and own clear, one codeword      clear, then XOR; the issue rule keeps them apart
    lending and the owner, one pool cycle            the owner issues if it can
-   APB access during core reset                     PSLVERR, no effect
+   APB access during core reset                     PSLVERR, no effect; an access that outlasts the reset
+                                                    may instead complete normally, applied once after it
    core reset and the answer to an access           normal completion if the answer reached the APB side
                                                     first, otherwise PSLVERR and no effect
    APB reset during an access                       abandoned on the APB side; applied once if the core saw

@@ -569,14 +569,21 @@ description of the transmit unit.
 ========
 
 The core reset and the APB reset are synchronous and independent, and each
-may be asserted alone at any time. No port accepts a transfer while the
-logic behind it is in reset: the transmit client port takes no beat during
-a core reset or in the cycle it ends in, the line input ignores symbols
-during a core reset, and the APB port completes no access while the APB
-slave is in reset and ends every access with PSLVERR while the core is in
-reset. The register crossing carries a reset indication each way and holds
-it until the other side has answered, so a reset of one cycle is never
-missed by the other clock. Each event is listed below.
+may be asserted alone at any time. A domain is in reset at every rising
+edge of its clock at which its reset input is low. No port accepts a
+transfer while the logic behind it is in reset. ``o_tx_tready``,
+``o_rx_tvalid`` and ``o_tx_valid`` are low whenever ``i_rst_n`` is low, and
+``o_pready`` is low whenever ``i_presetn`` is low, from the first cycle of
+the reset on, so no transfer completes at an edge that resets its logic.
+The line input ignores symbols during a core reset. Every port takes a
+transfer again at the first edge at which its reset input is high: the
+line input takes the symbols of that cycle, the transmit client port takes
+a beat of that cycle when the addressed channel has space, and an APB
+access set up then completes once the register crossing has reopened.
+While the core is in reset the APB port ends every access with PSLVERR.
+The register crossing carries a reset indication each way and holds it
+until the other side has answered, so a reset of one cycle is never missed
+by the other clock. Each event is listed below.
 
 .. table:: Reset behaviour
 
@@ -584,12 +591,14 @@ missed by the other clock. Each event is listed below.
    Event                        Action
    ===========================  =================================================================
    Core reset                   Datapath, calendars, registers and counters return to their
-                                reset values, and the transmit fill restarts. An APB access made
-                                during the reset ends with PSLVERR and no effect, and its access
-                                phase lasts at most 34 pclk cycles, the PREADY cycle included.
-                                An access in flight when the reset starts ends the same way,
-                                unless its answer had already reached the APB side. The APB
-                                slave keeps running. When core resets follow one another
+                                reset values, and the transmit fill restarts. An APB access
+                                made while the core is held in reset ends with PSLVERR and no
+                                effect, and its access phase lasts at most 34 pclk cycles, the
+                                PREADY cycle included. An access that begins in the reset and
+                                outlasts it ends the same way or completes normally, applied
+                                once after the reset. An access in flight when the reset starts
+                                ends with PSLVERR and no effect, unless its answer had already
+                                reached the APB side. The APB slave keeps running. When core resets follow one another
                                 before the crossing has reopened, an access ended with PSLVERR
                                 by the last of them can still be applied once after it.
    APB reset alone              The APB slave goes idle and the access in flight is abandoned.
@@ -605,9 +614,15 @@ missed by the other clock. Each event is listed below.
    Receive soft reset           The channel goes to HUNT and its epoch advances. Its open
                                 packet is closed at once by a closing beat (TLAST and TUSER
                                 set, TKEEP clear, zero data) and the rest of its block is
-                                discarded. Other channels are unaffected.
-   Transmit soft reset          The channel's buffer and framer clear. Its beats are discarded,
-                                and its slots carry fill until its next superframe.
+                                discarded. Other channels are unaffected. The channel searches
+                                its line cycles from the first one after the core cycle in which
+                                the write that clears its RX_RST bit is applied.
+   Transmit soft reset          The channel's buffer and framer clear. Its beats are accepted
+                                and discarded, and its slots carry fill until its next
+                                superframe. A beat for the channel in the first cycle after the
+                                write that clears its TX_RST bit is applied is buffered, and
+                                its bytes are the first client bytes of that superframe. Other
+                                channels are unaffected.
    Loss of frame                The block in delivery finishes, the window is discarded and the
                                 channel restarts at its next lock.
    Map change                   Accepted only while every channel is in receive and transmit

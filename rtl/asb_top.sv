@@ -402,6 +402,7 @@ module asb_top
   logic [NUM_CH-1:0]             eg_uncorr;
   logic [NUM_CH-1:0]             eg_drop;
   logic                          eg_map_busy;
+  logic                          eg_tvalid;
 
   asb_egress #(
     .NUM_CH (NUM_CH)
@@ -417,7 +418,7 @@ module asb_top
     .i_rd_data    (rd_data),
     .i_rd_tog     (rd_tog),
     .i_rd_tag     (rd_tag),
-    .o_tvalid     (o_rx_tvalid),
+    .o_tvalid     (eg_tvalid),
     .i_tready     (i_rx_tready),
     .o_tdata      (o_rx_tdata),
     .o_tkeep      (o_rx_tkeep),
@@ -430,6 +431,10 @@ module asb_top
     .o_map_busy   (eg_map_busy)
   );
 
+  // A stream output is forced low by the reset input itself, so that no
+  // beat leaves at an edge that resets the logic behind it.
+  assign o_rx_tvalid = i_rst_n && eg_tvalid;
+
   // a map write also waits for the flip path to drain every channel
   assign map_busy = eg_map_busy || !(&fl_idle);
 
@@ -439,6 +444,7 @@ module asb_top
   logic [NUM_CH-1:0]             tx_underrun;
   logic [NUM_CH-1:0]             tx_discard;
   logic [NUM_CH-1:0][3:0]        tx_space;
+  logic                          tx_valid;
 
   asb_tx #(
     .NUM_CH (NUM_CH)
@@ -454,12 +460,15 @@ module asb_top
     .i_tlast     (i_tx_tlast),
     .i_tdest     (i_tx_tdest),
     .o_space     (tx_space),
-    .o_valid     (o_tx_valid),
+    .o_valid     (tx_valid),
     .i_ready     (i_tx_ready),
     .o_sym       (o_tx_sym),
     .o_underrun  (tx_underrun),
     .o_discard   (tx_discard)
   );
+
+  // held low in core reset, as the receive stream
+  assign o_tx_valid = i_rst_n && tx_valid;
 
   always_comb begin
     o_tx_space = '0;

@@ -46,17 +46,6 @@ module asb_tx_ingress
   logic dest_live;
   logic dest_room;
   logic take;
-  logic run_r;
-
-  // No beat is taken, not even to be dropped, until the cycle after the core
-  // reset ends, because the buffers behind the port are held in reset.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      run_r <= 1'b0;
-    end else begin
-      run_r <= 1'b1;
-    end
-  end
 
   always_comb begin
     dest_live = 1'b0;
@@ -69,8 +58,10 @@ module asb_tx_ingress
     end
   end
 
-  assign o_tready = run_r && (!dest_live || dest_room);
-  assign take     = run_r && i_tvalid && dest_live && dest_room;
+  // TREADY is gated by the reset input itself, so that no beat is taken at
+  // an edge that resets the buffers behind the port, the first one included.
+  assign o_tready = i_rst_n && (!dest_live || dest_room);
+  assign take     = i_tvalid && o_tready && dest_live;
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) o_accept[c] = take && (i_tdest == CH_W'(c));
@@ -81,7 +72,7 @@ module asb_tx_ingress
       o_discard <= '0;
     end else begin
       for (int c = 0; c < NUM_CH; c++) begin
-        o_discard[c] <= run_r && i_tvalid && !dest_live && (i_tdest == CH_W'(c));
+        o_discard[c] <= i_tvalid && !dest_live && (i_tdest == CH_W'(c));
       end
     end
   end
@@ -320,6 +311,7 @@ module asb_tx_ingress
     s2_valid |-> (s2_cnt <= CNT_W'(NB)));
   a_discard_ready: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_tvalid && !dest_live) |-> o_tready);
+  a_ready_in_reset: assert property (@(posedge i_clk) !i_rst_n |-> !o_tready);
 `endif
 
 endmodule

@@ -6,7 +6,7 @@ import os
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 import asb_stim as stim
 from asb_env import AsbEnv, record_result, sim_cycle, target_make
@@ -37,9 +37,9 @@ HARD_DECODER_SAVING = 7
 LATENCY_BLOCKS      = 16
 
 # An APB access in core reset must end with PSLVERR within this many APB cycles
-# of its setup phase.
-CORE_RESET_ERROR_BOUND = 20
-CORE_RESET_CYCLES      = 200
+# of its setup phase: the setup cycle and an access phase of at most 34.
+CORE_RESET_ERROR_BOUND = 1 + 34
+CORE_RESET_CYCLES      = 320
 
 # Ticks of the slowest channel after the last whole superframe of the counter
 # test. The last whole block leaves within about 40, and a channel of twice the
@@ -91,8 +91,17 @@ class ApbPort:
 
     async def idle(self):
         await FallingEdge(self.dut.i_pclk)
-        self.dut.i_psel.value = 0
-        self.dut.i_penable.value = 0
+        self.release()
+
+    def release(self):
+        """Bus back to its idle values. Another master of the bus sets PWRITE
+        only for its writes, so a PWRITE left high would turn its reads into
+        writes."""
+        d = self.dut
+        d.i_psel.value = 0
+        d.i_penable.value = 0
+        d.i_pwrite.value = 0
+        d.i_pstrb.value = 0
 
     async def setup(self, addr, write=False, data=0, strb=0xF):
         d = self.dut
@@ -120,11 +129,9 @@ class ApbPort:
                 data = int(d.o_prdata.value)
                 error = bool(d.o_pslverr.value)
                 await RisingEdge(d.i_pclk)
-                d.i_psel.value = 0
-                d.i_penable.value = 0
+                self.release()
                 return data, error, cycles
-        d.i_psel.value = 0
-        d.i_penable.value = 0
+        self.release()
         return None
 
     async def access(self, addr, write=False, data=0, strb=0xF, limit=400):
@@ -161,14 +168,15 @@ class TxStream:
         d = self.dut
         while True:
             await FallingEdge(d.i_clk)
-            # an input written in this step reads back its old value, so the
-            # handshake uses the value just driven
-            if self._present() and d.o_tx_tready.value:
+            valid = self._present()
+            # the handshake is read once every write of this step, the reset
+            # of the test included, has reached TREADY
+            await ReadOnly()
+            if valid and d.o_tx_tready.value:
                 if not d.i_rst_n.value:
                     self.refused_in_reset.append(cycle_at_fall())
                 self.accepted.append(cycle_at_fall())
                 self.position += 160
-                await RisingEdge(d.i_clk)
 
     def sent_bytes(self):
         return self.data[:self.position]
@@ -183,18 +191,17 @@ class TxLine:
         self.cycles = []
         self.in_reset = []
         self.recording = False
-        self.ready = bool(dut.i_tx_ready.value)
         self._task = cocotb.start_soon(self._run())
 
     def set_ready(self, ready):
-        self.ready = ready
         self.dut.i_tx_ready.value = int(ready)
 
     async def _run(self):
         d = self.dut
         while True:
             await FallingEdge(d.i_clk)
-            if d.o_tx_valid.value and self.ready:
+            await ReadOnly()
+            if d.o_tx_valid.value and d.i_tx_ready.value:
                 if not d.i_rst_n.value:
                     self.in_reset.append(cycle_at_fall())
                 if self.recording:
@@ -561,16 +568,20 @@ async def core_reset(dut):
     failures = []
     watch = {"on": True}
 
+    # The stream ports are checked from the half cycle in which the reset is
+    # driven, before its first edge, and the level interrupt from the cycle
+    # after that edge.
     async def outputs_in_reset():
-        await RisingEdge(dut.i_clk)
-        await RisingEdge(dut.i_clk)
+        first = True
         while watch["on"]:
+            await ReadOnly()
+            if not dut.i_rst_n.value:
+                names = ("o_rx_tvalid", "o_tx_tready", "o_tx_valid")
+                for name in names if first else names + ("o_irq",):
+                    if getattr(dut, name).value:
+                        failures.append(f"cycle {cycle_at_fall()}: {name} high in core reset")
+                first = False
             await FallingEdge(dut.i_clk)
-            if dut.i_rst_n.value:
-                continue
-            for name in ("o_rx_tvalid", "o_tx_tready", "o_tx_valid", "o_irq"):
-                if getattr(dut, name).value:
-                    failures.append(f"cycle {cycle_at_fall()}: {name} high in core reset")
 
     await FallingEdge(dut.i_clk)
     dut.i_rst_n.value = 0
@@ -633,6 +644,9 @@ async def core_reset(dut):
                         f"with PSLVERR within {CORE_RESET_ERROR_BOUND} APB cycles: {late[:3]}")
     if first_apb is None or first_apb[1]:
         problems.append(f"access in the first APB cycle after core reset: {first_apb}")
+    if release not in tx.accepted:
+        problems.append(f"no client beat taken in the first cycle after core reset (cycle "
+                        f"{release}), first at {[c for c in tx.accepted if c > release][:1]}")
     if tx.refused_in_reset:
         problems.append(f"{len(tx.refused_in_reset)} client beats taken in core reset, first "
                         f"in cycle {tx.refused_in_reset[0]}")
@@ -748,3 +762,4 @@ async def apb_reset(dut):
     record_result("apb_reset", f"8 APB resets cutting a write at APB cycles 0 to 7: "
                   f"{outcomes}; {score.matched} blocks bit-exact, {n_sf} transmit "
                   f"superframes with {carried} client bytes, counters {counters}")
+

@@ -103,7 +103,6 @@ BUILD_TESTS = {
 
 # known failures, kept in the lists and expected to fail until the issue is closed
 KNOWN_FAILURES = {
-    "build_tests:core_reset": "known issue: o_tx_tready high in core reset",
     "build_tests:corr_counter": "known issue: CORR leaves out B(0) and B(1)",
 }
 
