@@ -437,16 +437,15 @@ that need a map other than 1x400G.
    Build         Tests
    ============  ===================================================================
    default       the CI tests of section 4, ``registers_build``, ``latency`` in
-                 every map, ``counters`` and ``corr_counter`` in 1x400G,
-                 ``core_reset``, ``apb_reset``
+                 every map, ``counters`` and ``corr_counter`` in 1x400G, the
+                 reset tests
    no_chase      ``smoke_1x400g``, ``awgn_hard_1x400g``, ``registers_build``,
-                 ``latency`` and ``counters`` in 1x400G, ``core_reset``,
-                 ``apb_reset``
+                 ``latency`` and ``counters`` in 1x400G, the reset tests
    no_hist       ``smoke_1x400g``, ``registers_build``, ``latency`` in 1x400G,
-                 ``core_reset``, ``apb_reset``
+                 the reset tests
    single        ``smoke_1x400g``, ``awgn_1x400g``, ``target_zero_drops`` in
-                 1x400G, ``registers_build``, ``latency`` in 1x400G,
-                 ``core_reset``, ``apb_reset``
+                 1x400G, ``registers_build``, ``latency`` in 1x400G, the reset
+                 tests
    ============  ===================================================================
 
 The tests of this section are described below.
@@ -476,15 +475,33 @@ The tests of this section are described below.
                           SLOT_USED of every channel equal the model's
    ``corr_counter``       the same line; CORR of every channel equals the model's       CI, long
                           toggles of the rows read out
-   ``core_reset``         core reset of 200 cycles in mid-packet with the line, the     CI
-                          client stream and APB accesses running; then a line whose
-                          first marker cycle, a client beat, TREADY and the
-                          transmit ready come in the first cycle after the reset,
-                          and an APB write in the first APB cycle after it
+   ``core_reset``         core reset of 320 cycles in mid-packet with the line, the     CI
+                          client stream and APB accesses running; ``o_rx_tvalid``,
+                          ``o_tx_tready`` and ``o_tx_valid`` low from the cycle in
+                          which the reset is driven; then a line whose first
+                          marker cycle, a client beat taken and the transmit
+                          ready come in the first cycle after the reset, and an
+                          APB write in the first APB cycle after it
    ``apb_reset``          eight APB resets, each cutting a write of INT_ENABLE at a     CI
                           later APB cycle, under line and client traffic and STATUS
                           polling, each followed by a read in the first APB cycle
                           after the reset
+   ``rx_soft_reset``      2x200G (1x400G in the single-channel build), receive soft     CI
+                          reset of the last channel in its first superframe under
+                          the line, released a few line cycles ahead of its next
+                          marker; a read in the first APB cycle after the release;
+                          the channel's lock event comes before the marker after
+                          that one, and every other channel delivers the blocks of
+                          its first superframe bit-exact
+   ``tx_soft_reset``      2x200G (1x400G in the single-channel build), client beats     CI
+                          of every channel in calendar order, transmit soft reset
+                          of the last channel for about 200 cycles; its beats are
+                          discarded and counted in TX_DISCARD, a beat of the first
+                          cycle after the release (read from ``o_tx_space``) is
+                          taken and starts the client bytes of its next superframe,
+                          which equals the model's; a read in the first APB cycle
+                          after the release; every other channel's line carries its
+                          stream whole and equal to the model's
    =====================  ============================================================  ==========
 
 The expected end-to-end latency of the first beat is the specification's
@@ -518,7 +535,7 @@ The reset tests expect the outcomes below.
    Port                  Core reset alone                         APB reset alone
    ====================  =======================================  =======================================
    APB                   every access started in the reset ends   a cut write is applied once or not at
-                         with PSLVERR within 20 APB cycles of     all; a read in the first APB cycle
+                         with PSLVERR within 35 APB cycles of     all; a read in the first APB cycle
                          its setup phase and has no effect; a     after the reset completes without
                          write in the first APB cycle after the   PSLVERR; the registers keep their
                          reset is applied                         values and the counters run on
@@ -528,21 +545,20 @@ The reset tests expect the outcomes below.
    Receive stream        ``o_rx_tvalid`` low in the reset; the    every block delivered in order
                          packets of the new line bit-exact
    Transmit stream       ``o_tx_tready`` low in the reset; the    the client stream reaches the line
-                         beat held in the first cycle is the      whole
-                         first client byte on the line
+                         beat held in the first cycle is taken    whole
+                         and is the first client beat on the
+                         line
    Transmit symbols      ``o_tx_valid`` low in the reset; the     the line equals the model's
                          line from the first cycle equals the
                          model's
    ====================  =======================================  =======================================
 
-The bound of 20 APB cycles is the testbench's and must follow the figure of
-the specification's reset section.
+The bound of 35 APB cycles is the setup cycle and the access phase of at
+most 34 cycles that the specification's reset section gives.
 
-``core_reset`` and ``corr_counter`` fail on the design today and are marked as
-expected failures in ``dv/top/test_top.py``, with their known issues.
-``core_reset`` finds ``o_tx_tready`` high through the reset, and every other
-check of the test passes. ``corr_counter`` finds CORR without the toggles of
-``B(0)`` and ``B(1)``.
+``corr_counter`` fails on the design today and is marked as an expected
+failure in ``dv/top/test_top.py``, with its known issue. It finds CORR
+without the toggles of ``B(0)`` and ``B(1)``.
 
 10 Target tests
 ===============

@@ -16,7 +16,7 @@ from asb_model.params import (BLK_ROWS, GRP_ROWS, GRP_TICKS, HAM_WORDS, LINE_BIT
                               MAP_NAMES, SF_BLOCKS, SF_TICKS, SLOTS, channels, weight)
 from asb_regs import (COUNTERS, HIST_BINS, ID_VALUE, REGS, RESET_VALUES, counter_addr,
                       hist_addr, int_bit, sync_value)
-from asb_scoreboard import compare_channel
+from asb_scoreboard import compare_channel, required_packets
 from top_tests import (FAST_SYNC, RESET_SYNC, WATCHDOG_NS, assert_no_loss, bring_up,
                        decode_tx_line, dump_packets, expect, infer_rows, run_and_check)
 
@@ -763,3 +763,284 @@ async def apb_reset(dut):
                   f"{outcomes}; {score.matched} blocks bit-exact, {n_sf} transmit "
                   f"superframes with {carried} client bytes, counters {counters}")
 
+
+# ---------------------------------------------------------------------------
+# 6 Soft resets of one channel
+# ---------------------------------------------------------------------------
+def soft_reset_map():
+    """2x200G with its last channel reset, or 1x400G in the single-channel build."""
+    chmap = 0 if BUILD_NAME == "single" else 1
+    chs = channels(chmap)
+    return chmap, chs, chs[-1]
+
+
+class TxClients:
+    """Client beats of every channel in calendar order, one beat in each cycle.
+
+    A beat stays on the port until it is taken. Setting `only` limits the
+    beats to those channels from the next beat on.
+    """
+
+    def __init__(self, dut, chmap, streams):
+        from asb_model.params import CALENDAR
+        self.dut = dut
+        self.order = list(CALENDAR[chmap])
+        self.streams = streams
+        self.position = {ch: 0 for ch in streams}
+        self.accepted = {ch: [] for ch in streams}
+        self.only = None
+        self.enabled = False
+        self.slot = 0
+        self.current = None
+        self._task = cocotb.start_soon(self._run())
+
+    def _next(self):
+        for _ in range(len(self.order)):
+            ch = self.order[self.slot]
+            self.slot = (self.slot + 1) % len(self.order)
+            if self.only is None or ch in self.only:
+                return ch
+        return None
+
+    async def _run(self):
+        d = self.dut
+        d.i_tx_tkeep.value = (1 << 160) - 1
+        d.i_tx_tlast.value = 0
+        while True:
+            await FallingEdge(d.i_clk)
+            if self.current is None and self.enabled:
+                self.current = self._next()
+                if self.current is not None:
+                    ch = self.current
+                    data = self.streams[ch][self.position[ch]:self.position[ch] + 160]
+                    d.i_tx_tdata.value = int.from_bytes(data, "little")
+                    d.i_tx_tdest.value = ch
+            ch = self.current
+            valid = ch is not None
+            d.i_tx_tvalid.value = int(valid)
+            await ReadOnly()
+            if valid and d.o_tx_tready.value:
+                self.accepted[ch].append((cycle_at_fall(), self.position[ch]))
+                self.position[ch] += 160
+                self.current = None
+
+    def bytes_from(self, ch, cycle):
+        """Bytes of the channel's beats taken in `cycle` or later."""
+        first = next((p for c, p in self.accepted[ch] if c >= cycle), self.position[ch])
+        return self.streams[ch][first:self.position[ch]]
+
+    def count(self, ch, start, end):
+        return sum(1 for c, _ in self.accepted[ch] if start <= c < end)
+
+
+def check_channel_line(samples, chmap, ch, stream):
+    """Whole superframes of one channel on a recorded line, from its first
+    marker, equal to the model's with the inferred zero-filled rows.
+
+    Returns (index of the first marker, superframes, client bytes carried).
+    """
+    first, stride, cycles = decode_tx_line(samples, chmap, ch)
+    n_sf = cycles.shape[0] // SF_TICKS
+    assert n_sf >= 1, f"channel {ch}: no whole superframe on o_tx_sym"
+    underrun, errors, carried = infer_rows(cycles[:n_sf * SF_TICKS], stream, 0)
+    assert not errors, f"channel {ch}: rows neither client bytes in order nor zero: {errors[:5]}"
+    ctx = transmit.ChannelTx(chmap, ch)
+    ctx.push(stream)
+    for s in range(n_sf):
+        _, expected = ctx.build_superframe(underrun=underrun[s])
+        got = samples[first + s * SF_TICKS * stride::stride][:SF_TICKS]
+        bad = np.nonzero(np.any(line.map_bits(expected) != got, axis=(1, 2)))[0]
+        assert bad.size == 0, (f"channel {ch} superframe {s}: {bad.size} cycles differ, "
+                               f"first at {bad[0]}")
+    return first, n_sf, carried
+
+
+def tx_space(dut, ch):
+    return (int(dut.o_tx_space.value) >> (4 * ch)) & 0xF
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def tx_soft_reset(dut):
+    """Transmit soft reset of one channel under client traffic on every channel:
+    its beats are taken and discarded, the beat of the first cycle after the
+    release is carried from the channel's next superframe, an APB access in
+    the first APB cycle after the release completes, and the other channels'
+    lines are unchanged."""
+    chmap, chs, target = soft_reset_map()
+    env = await bring_up(dut, chmap)
+    apb = ApbPort(dut)
+    rng = np.random.default_rng(SEED + 1700)
+    streams = {ch: transmit.random_client(rng, 3 * transmit.SF_CLIENT_BYTES) for ch in chs}
+    tx_line = TxLine(dut)
+    tx_line.set_ready(True)
+    tx_line.recording = True
+    clients = TxClients(dut, chmap, streams)
+    clients.enabled = True
+    stride = SLOTS // weight(chmap, target)
+
+    # reset in the middle of the first superframe
+    await ClockCycles(dut.i_clk, SF_TICKS * stride // 2)
+    await FallingEdge(dut.i_pclk)
+    set_start = cycle_at_fall()
+    await apb.setup(REGS["TX_RST"], True, 1 << target)
+    set_done = await apb.finish()
+    set_end = sim_cycle()
+    assert set_done is not None and not set_done[1], f"TX_RST write: {set_done}"
+    await ClockCycles(dut.i_clk, 200)
+
+    # release with only the reset channel's beats offered, one in every cycle
+    clients.only = [target]
+    release = {}
+
+    async def watch_release():
+        while True:
+            await FallingEdge(dut.i_clk)
+            await ReadOnly()
+            if tx_space(dut, target):
+                release["cycle"] = cycle_at_fall()
+                return
+
+    watcher = cocotb.start_soon(watch_release())
+    await FallingEdge(dut.i_pclk)
+    await apb.setup(REGS["TX_RST"], True, 0)
+    done = await apb.finish()
+    done_cycle = sim_cycle()
+    await FallingEdge(dut.i_pclk)
+    await apb.setup(REGS["TX_RST"])
+    first_apb = await apb.finish()
+    await ClockCycles(dut.i_clk, 8)
+    clients.only = None
+    watcher.cancel()
+
+    problems = []
+    if done is None or done[1]:
+        problems.append(f"release write: {done}")
+    if first_apb is None or first_apb[1] or first_apb[0] != 0:
+        problems.append(f"access in the first APB cycle after the release: {first_apb}")
+    r = release.get("cycle")
+    if r is None or r > done_cycle:
+        problems.append(f"channel {target} not released by the PREADY of its write "
+                        f"(space first nonzero in cycle {r}, PREADY by cycle {done_cycle})")
+    elif not clients.count(target, r, r + 1):
+        problems.append(f"no beat of channel {target} taken in the first cycle after its "
+                        f"release (cycle {r})")
+    assert not problems, "; ".join(problems)
+
+    # line long enough for a whole superframe of the channel after its release
+    await ClockCycles(dut.i_clk, SF_TICKS * stride + 800 * stride)
+    clients.enabled = False
+    await ClockCycles(dut.i_clk, 4)
+    samples = tx_line.samples()
+    cycles = np.array(tx_line.cycles)
+
+    # every other channel carries its stream whole across the reset
+    spans = []
+    for ch in chs:
+        if ch == target:
+            continue
+        first, n_sf, carried = check_channel_line(samples, chmap, ch, streams[ch])
+        spans.append((ch, n_sf, carried))
+        assert cycles[first] < set_start, f"channel {ch}: first superframe after the reset"
+
+    # the reset channel starts over with the beat of its first cycle after the release
+    after = int(np.searchsorted(cycles, r))
+    stream_after = clients.bytes_from(target, r)
+    _, n_sf, carried = check_channel_line(samples[after:], chmap, target, stream_after)
+
+    # beats of the reset channel taken while the reset held are discarded and counted
+    values = await env.regs.counters(chs, ["TX_DISCARD"])
+    low = clients.count(target, set_end, r)
+    high = clients.count(target, set_start, r)
+    got = values[target]["TX_DISCARD"]
+    assert low <= got <= high and low > 0, (
+        f"channel {target} TX_DISCARD {got}, {low} to {high} beats taken in its reset")
+    others = {ch: values[ch]["TX_DISCARD"] for ch in chs if ch != target}
+    assert not any(others.values()), f"TX_DISCARD of other channels {others}"
+    record_result("tx_soft_reset", f"{BUILD_NAME} {MAP_NAMES[chmap]}: channel {target} in "
+                  f"reset from cycle {set_start}-{set_end} to {r}, {got} beats discarded, "
+                  f"a beat taken in cycle {r} and carried from its next superframe "
+                  f"({n_sf} superframes, {carried} bytes), first APB access {first_apb}, "
+                  f"other channels (channel, superframes, bytes) {spans}")
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def rx_soft_reset(dut):
+    """Receive soft reset of one channel under line traffic: the release is
+    placed a few line cycles ahead of the channel's next marker, the channel
+    locks at that marker, an APB access in the first APB cycle after the
+    release completes, and every other channel stays bit-exact."""
+    chmap, chs, target = soft_reset_map()
+    env = await bring_up(dut, chmap)
+    apb = ApbPort(dut)
+    stride = SLOTS // weight(chmap, target)
+    s = stim.build_line(chmap, 3, SEED + 1800, sigma=stim.SIGMA_MODERATE)
+    starts = [int(i) for i in np.nonzero((s.meta["ch"] == target) & (s.meta["sf_pos"] == 0))[0]]
+    env.rx.load(s.packed)
+
+    # reset in the middle of the channel's first superframe
+    await env.run_until(lambda: len(env.rx.sent) >= starts[0] + SF_TICKS * stride // 2,
+                        len(s.packed), what="before reset", poll=1)
+    await FallingEdge(dut.i_pclk)
+    a = len(env.rx.sent)
+    await apb.setup(REGS["RX_RST"], True, 1 << target)
+    done = await apb.finish()
+    assert done is not None and not done[1], f"RX_RST write: {done}"
+    latency = len(env.rx.sent) - a
+
+    # only the lock event of the reset channel drives o_irq from here on
+    await env.regs.write("INT_ENABLE", 0)
+    await env.regs.write("INT_STATUS", 0xFFFFFFFF)
+    await env.regs.write("INT_ENABLE", int_bit(target, "LOCK"))
+    lock = {}
+
+    async def watch_lock():
+        await RisingEdge(dut.o_irq)
+        lock["line"] = len(env.rx.sent)
+
+    watcher = cocotb.start_soon(watch_lock())
+
+    # release a few cycles ahead of the channel's next marker
+    marker = next(t for t in starts if t > len(env.rx.sent) + 300)
+    following = marker + SF_TICKS * stride
+    await env.run_until(lambda: len(env.rx.sent) >= marker - latency - 4 * stride,
+                        len(s.packed), what="reset held", poll=1)
+    await FallingEdge(dut.i_pclk)
+    await apb.setup(REGS["RX_RST"], True, 0)
+    done = await apb.finish()
+    b = len(env.rx.sent)
+    await FallingEdge(dut.i_pclk)
+    await apb.setup(REGS["RX_RST"])
+    first_apb = await apb.finish()
+    problems = []
+    if done is None or done[1]:
+        problems.append(f"release write: {done}")
+    if first_apb is None or first_apb[1] or first_apb[0] != 0:
+        problems.append(f"access in the first APB cycle after the release: {first_apb}")
+    if b >= marker:
+        problems.append(f"release at line cycle {b} not ahead of the marker at {marker}")
+    assert not problems, "; ".join(problems)
+
+    # The channel locks at that marker, and the other channels deliver bit-exact
+    # the blocks of their first superframe, which spans the reset.
+    results, _ = expect(env, s, chmap, resets={target: [(a, b)]})
+    others = [ch for ch in chs if ch != target]
+    need = {ch: required_packets(results[ch].packets, SF_BLOCKS) for ch in others}
+
+    def settled():
+        return "line" in lock and all(env.sink.packet_count(ch) >= len(need[ch]) for ch in others)
+
+    await env.run_until(settled, following - b + 4000, what="after release")
+    watcher.cancel()
+    assert marker <= lock["line"] < following, (
+        f"channel {target} locked by line cycle {lock['line']}, not at its marker at {marker} "
+        f"(next at {following})")
+    for ch in chs:
+        score = compare_channel(ch, env.sink.packets[ch], results[ch].packets)
+        if score.errors:
+            dump_packets("rx_soft_reset", ch, env.sink.packets[ch], results[ch].packets)
+        assert not score.errors, f"channel {ch}: " + "; ".join(score.errors[:5])
+    record_result("rx_soft_reset", f"{BUILD_NAME} {MAP_NAMES[chmap]}: channel {target} in "
+                  f"reset from line cycle {a} to {b}, {marker - b} line cycles before its "
+                  f"marker, locked by line cycle {lock['line']}, other channels' packets "
+                  f"{ {ch: env.sink.packet_count(ch) for ch in others} } bit-exact, first APB "
+                  f"access {first_apb}")

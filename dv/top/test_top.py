@@ -75,6 +75,8 @@ BUILD_CI_TESTS = [
     "build_tests:latency/chmap=0",
     "build_tests:core_reset",
     "build_tests:apb_reset",
+    "build_tests:rx_soft_reset",
+    "build_tests:tx_soft_reset",
 ]
 BUILD_LONG_TESTS = [
     "build_tests:latency/chmap=1",
