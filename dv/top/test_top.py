@@ -77,6 +77,8 @@ BUILD_CI_TESTS = [
     "build_tests:latency/chmap=0",
     "build_tests:core_reset",
     "build_tests:apb_reset",
+    "build_tests:rx_soft_reset",
+    "build_tests:tx_soft_reset",
 ]
 BUILD_LONG_TESTS = [
     "build_tests:latency/chmap=1",
@@ -105,7 +107,6 @@ BUILD_TESTS = {
 
 # known failures, kept in the lists and expected to fail until the issue is closed
 KNOWN_FAILURES = {
-    "build_tests:core_reset": "known issue: o_tx_tready high in core reset",
 }
 
 # tests that need a map other than 1x400G, left out of the single-channel build
