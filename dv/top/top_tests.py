@@ -648,6 +648,11 @@ async def target_zero_drops(dut, chmap):
     results, _ = expect(env, s, chmap, max_packets=blocks + 6)
     results, scores, _ = await run_and_check(env, s, chmap, blocks, results=results,
                                              name=f"drops{chmap}")
+    # TAIL_SKIP is the offset of LATE_REJECT
+    losses = await env.regs.counters(channels(chmap), ["TAIL_SKIP", "ABANDON"])
+    record_result(f"target_zero_drops[{MAP_NAMES[chmap]}] counters",
+                  ", ".join(f"ch{ch} LATE_REJECT {losses[ch]['TAIL_SKIP']} "
+                            f"ABANDON {losses[ch]['ABANDON']}" for ch in channels(chmap)))
     await assert_no_loss(env, channels(chmap))
     unlimited_figure(s, chmap, env, results, f"target_zero_drops[{MAP_NAMES[chmap]}]")
     total = sum(sc.matched for sc in scores.values())
