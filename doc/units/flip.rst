@@ -389,7 +389,9 @@ every eight for the channel's own readout and clears. Busy is checked cycle by
 cycle against the issues in flight, and pending is checked never to clear
 while an update into the slot is outstanding. Both shipped builds (four
 channels and one) are run. The tests that need a second channel run in the
-four-channel build only.
+four-channel build only. The random load of ``test_random_ops`` and
+``test_random_no_late`` is drawn from seed 11, and ``ASB_FLIP_SEED`` sets
+another.
 
 The lending order of the toggle banks is withdrawn with the per-channel
 ports, and so are its tests. In their place the scoreboard is keyed by the
@@ -407,8 +409,7 @@ The unit tests are listed below.
    ============================  ====================================================
    ``test_random_ops``           random results on every channel, random toggle
                                  back-pressure, decoder failures and rejections
-   ``test_random_no_late``       the same load draws no late rejection (fails at
-                                 weight 1, known issue)
+   ``test_random_no_late``       the same load draws no late rejection
    ``test_row_burst``            48 lanes flipping one row in each of 11 issue
                                  cycles: one RMW and one update per issue cycle
    ``test_ready_stall``          channel 0's engines never ready on half the banks:
@@ -446,6 +447,8 @@ logs of the flip unit tests (``make test`` with ``TEST_ARGS="-k flip"``) in
 both builds, where the two agree. The sizing load is the unit test's form
 of the first decode of the newest group at the acceptance BER (501 flips in
 11 issue cycles, 1x400G), issued with a whole block time to the next event.
+The random-load row comes from ``test_random_no_late``, run once for each
+seed with ``ASB_FLIP_SEED`` set.
 
 .. table:: Measured figures
 
@@ -467,7 +470,7 @@ of the first decode of the newest group at the acceptance BER (501 flips in
    single codewords                            update 5 cycles after the result
    update order, 1x400G and 2x200G             18 updates of bank 0 per channel in merge
                                                order, one a cycle
-   random load of ``test_random_ops``,         late rejections of 27 and 135 codewords in
-   4x100G, no event near                       channels 0 and 3 (known issue); none in the
-                                               one-channel build
+   random load of ``test_random_no_late``,     no late rejection in any channel on seeds 1
+   4x100G, no event near                       to 31, and none in the one-channel build on
+                                               seeds 1 to 20
    ==========================================  =============================================

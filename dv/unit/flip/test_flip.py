@@ -526,7 +526,7 @@ async def test_random_ops(dut):
 
 
 async def random_ops(dut):
-    rng = random.Random(11)
+    rng = random.Random(int(os.environ.get("ASB_FLIP_SEED", "11")))
     tb = await setup(dut, map_code=3 if NUM_CH == 4 else 0)
     tb.ready_fn = lambda c, b, t: rng.random() < 0.7
     for rnd in range(12):
@@ -1161,9 +1161,6 @@ def test_flip_evt_assertion():
     assert not failures, "; ".join(failures)
 
 
-# A failing test stays in the suite; this one is on the known-issues list.
-@pytest.mark.xfail(reason="known issue: late rejections under back-to-back load at weight 1",
-                   strict=False)
 def test_flip_no_late():
     failures = run_groups(("nolate",))
     assert not failures, "; ".join(failures)
