@@ -293,6 +293,8 @@ the arriving block after the event.
                        and a visit passed over finds its group clean or not decodable
    program finished    the program has issued all its visits, or ABANDON counts one     four cycles after each
                                                                                         block event
+   held program        a program counted finished with operations pending for its       24 cycles after each
+                       remaining visits had every such result rejected late             block event
    block spacing       218 or 219 ticks of the channel between block events             each block event
    epoch change        no clear, update or toggle of the channel after the first 2      from the epoch change to
                        cycles, no issue, rows of a draining block equal to the          the restart
@@ -305,10 +307,17 @@ The flag of an exiting block is taken from the store as it stood six cycles
 before ``o_evt`` (asb_syn unit document, section Latencies), so an update
 into the FROZEN or G1 group must be applied at least 7 cycles before
 ``o_evt``. The decode start flags are taken from ``o_nz`` two cycles before
-the issue reaches the pool input (Specification, section Decode loop). A
-program whose remaining visits find clean groups while operations of the
-channel are still pending may be either finished or abandoned, so either
-count is accepted and the verdict is counted as undecided.
+the issue reaches the pool input (Specification, section Decode loop).
+
+A program whose remaining visits find clean groups while operations of the
+channel are still pending is undecided at the event. It passes when ABANDON
+counts one. When ABANDON counts zero, the operations that could still have
+changed a remaining group must come to nothing: every result of the
+program's own issues that was in flight at the event for a remaining group
+``G(j)`` or its neighbours ``G(j-1)`` and ``G(j+1)`` must be rejected late,
+and no update into ``G(j)`` (for G1 and G2 also into ``G(j-1)``) may be
+outstanding at the event. The fate of those results is known 24 cycles
+after the event, and the program fails then.
 
 The syndromes, the toggle memory and the program are not checked between
 an epoch change and the restart, because the window of the old epoch is
@@ -362,6 +371,11 @@ cocotb tests of ``dv/inv/inv_tests.py`` under the checkers.
    ``test_program_groups``
    ``test_operations_in_*``    a decode whose clear is applied and whose toggles and            test
                                updates are not: the check with them included holds
+   ``test_held_program``       a program counted finished at cycle 100 whose last visit G4 is  test
+                               clean, with a G5 result of its own issues in flight: the held
+                               program check passes when that result is rejected late and
+                               fails when it is accepted or when an update into G4 was
+                               outstanding
    ``test_clean_awgn_1x400g``  1x400G AWGN run, landing rule enforced                          test
    ``test_inflight_at_event``  noiseless 1x400G line with three errors in every column of      test
                                B(3), all in the rows of toggle bank 5; the G5 decode of G(4)

@@ -49,6 +49,7 @@ POOL_IN_LAG    = 2              # issue decision to the pool input
 FLAG_LEAD      = 7              # last update cycle before o_evt that the flag still sees
 CLEAR_LIMIT    = 8              # pool result to its own clear or late rejection
 EPOCH_LAG      = 2              # operations already on a port when the epoch changes
+HELD_RESOLVE   = 24             # block event to the fate of the results its program left in flight
 IDLE_BOUND     = 12             # epoch change to o_idle
 QUIET          = 10             # pool input to the issue rule seeing the clears
 NZ_HISTORY     = 8
@@ -245,11 +246,14 @@ class Program:
 # Channel state
 # -----------------------------------------------------------------------------
 class Record:
-    def __init__(self, group, cycle, lanes):
+    def __init__(self, group, cycle, lanes, arr=None):
         self.group = group
         self.cycle = cycle
+        self.arr = arr                    # arriving block of the issuing program
         self.codewords = set(lanes)
         self.upd, self.tog = flip_ops(group, lanes)
+        self.outcome = None               # accepted, rejected or lost
+        self.done = None
 
 
 class Channel:
@@ -276,6 +280,13 @@ class Channel:
         self.old_until = None
         self.last_issue = -1000
         self.busy_prev = False
+        self.history = []                 # recent pool results, with their outcome
+        self.evt_upd = {}                 # groups with updates outstanding at the last event
+        self.held = None                  # undecided program waiting for its results' fate
+        self.upd_src = defaultdict(list)  # (group, codeword) to issuing programs, as exp_upd
+        self.tog_src = defaultdict(list)  # (block, row) to [mask left, issuing program]
+        self.land = {}                    # program to the cycle of its last landing
+        self.evt_cycle = {}               # arriving block to the cycle of its event
 
     def restart(self, epoch, cycle):
         self.__init__(self.ch)
@@ -297,6 +308,9 @@ class Channel:
         self.pending_clear = {}
         self.exp_upd = defaultdict(list)
         self.exp_tog = defaultdict(list)
+        self.upd_src = defaultdict(list)
+        self.tog_src = defaultdict(list)
+        self.held = None
         return n
 
 
@@ -408,6 +422,23 @@ class Invariants:
         if self.stats["groups checked"] == 0:
             raise InvariantError("invariants: no group was checked")
 
+    def program_landings(self, c):
+        """(arriving block, event cycle, cycles from that event to the last
+        clear, update or toggle of the program's own issues) of every program
+        of channel c whose block time has ended and whose operations have all
+        landed."""
+        st = self.chs[c]
+        busy = {r.arr for r in st.records}
+        busy |= {a for src in st.upd_src.values() for a in src}
+        busy |= {e[1] for src in st.tog_src.values() for e in src}
+        out = []
+        for a, start in sorted(st.evt_cycle.items()):
+            if a + 1 not in st.evt_cycle or a in busy:
+                continue
+            land = st.land.get(a)
+            out.append((a, start, 0 if land is None else land - start))
+        return out
+
     def error(self, text):
         msg = f"invariant, cycle {self.cycle}: {text}"
         self.errors.append(msg)
@@ -447,6 +478,7 @@ class Invariants:
             self._tail_skips()
             self._events()
             self._abandons()
+            self._held()
             self._idle()
 
     # -------------------------------------------------------------------------
@@ -533,8 +565,10 @@ class Invariants:
                 cw = lane + BANKS * field(his, 4 * lane, 4)
                 lanes[cw] = [field(pos, 10 * (3 * lane + k), 10)
                              for k in range(field(nerr, 2 * lane, 2))]
-        rec = Record(group, self.cycle, lanes)
+        rec = Record(group, self.cycle, lanes, arr_at_issue)
         st.records.append(rec)
+        st.history = [r for r in st.history if r.done is None or r.done > self.cycle - 64]
+        st.history.append(rec)
         for cw in lanes:
             st.pending_clear[(group, cw)] = rec
 
@@ -552,10 +586,12 @@ class Invariants:
                                f"waiting for its clears")
                     continue
                 self._drop_record(st, rec)
+                rec.outcome, rec.done = "rejected", self.cycle
                 self.stats["records rejected late"] += 1
         for st in self.chs:
             for rec in [r for r in st.records if self.cycle - r.cycle > CLEAR_LIMIT]:
                 self._drop_record(st, rec)
+                rec.outcome, rec.done = "lost", self.cycle
                 self.error(f"ch{st.ch}: accepted decode of G({rec.group}) at cycle {rec.cycle} "
                            f"neither cleared nor rejected within {CLEAR_LIMIT} cycles")
 
@@ -564,14 +600,22 @@ class Invariants:
         for cw in rec.codewords:
             st.pending_clear.pop((rec.group, cw), None)
 
+    def _landed(self, st, arr):
+        if arr is not None:
+            st.land[arr] = self.cycle
+
     def _accept(self, st, rec):
         st.records.remove(rec)
+        rec.outcome, rec.done = "accepted", self.cycle
+        self._landed(st, rec.arr)
         for key, value in rec.upd.items():
             st.exp_upd[key].append(value)
+            st.upd_src[key].append(rec.arr)
         for (blk, row), mask in rec.tog.items():
             if (blk, row) <= st.read_pos:
                 self.error(f"ch{st.ch}: flip into block {blk} row {row} applied after its readout")
             st.exp_tog[(blk, row)].append(mask)
+            st.tog_src[(blk, row)].append([mask, rec.arr])
         self.stats["flips"] += sum(bin(m).count("1") for m in rec.tog.values())
 
     # -------------------------------------------------------------------------
@@ -633,9 +677,14 @@ class Invariants:
             group = st.group_of_slot(slot)
             pend = st.exp_upd.get((group, cw))
             if pend and value in pend:
-                pend.remove(value)
+                k = pend.index(value)
+                pend.pop(k)
+                src = st.upd_src.get((group, cw))
+                if src and k < len(src):
+                    self._landed(st, src.pop(k))
                 if not pend:
                     del st.exp_upd[(group, cw)]
+                    st.upd_src.pop((group, cw), None)
                 st.upd_cycle[group] = self.cycle
                 self.stats["updates"] += 1
                 return
@@ -715,6 +764,25 @@ class Invariants:
         pend = st.exp_tog.get((blk, row))
         if not pend:
             return False
+        if not self._take_toggle(pend, mask):
+            return False
+        # landing time of each issuing program, bits taken in the same order
+        src = st.tog_src.get((blk, row), [])
+        exact = next((e for e in src if e[0] == mask), None)
+        for entry in [exact] if exact is not None else list(src):
+            take = entry[0] & mask
+            entry[0] &= ~take
+            mask &= ~take
+            if take and not entry[0]:
+                self._landed(st, entry[1])
+        src[:] = [e for e in src if e[0]]
+        if not pend:
+            del st.exp_tog[(blk, row)]
+            st.tog_src.pop((blk, row), None)
+        return True
+
+    @staticmethod
+    def _take_toggle(pend, mask):
         if mask in pend:
             pend.remove(mask)
         else:
@@ -727,8 +795,6 @@ class Invariants:
             if left:
                 return False
             pend[:] = [m for m in pend if m]
-        if not pend:
-            del st.exp_tog[(blk, row)]
         return True
 
     # -------------------------------------------------------------------------
@@ -763,6 +829,7 @@ class Invariants:
             want = st.tog.pop((blk, row), 0)
             st.tog_cycle.pop((blk, row), None)
             pend = st.exp_tog.pop((blk, row), [])
+            st.tog_src.pop((blk, row), None)
             st.read_pos = max(st.read_pos, (blk, row))
             if blk < 0:
                 continue
@@ -889,6 +956,8 @@ class Invariants:
             evt = due - 2
             dec = prog.decode
             verdict = "finished"
+            prog.clean = []
+            prog.evt = evt
             if dec is not None and not dec.complete():
                 verdict = "unfinished"
             else:
@@ -901,11 +970,12 @@ class Invariants:
                     if self.nz_group(c, prog.group(role), evt - 1):
                         verdict = "unfinished"
                         break
+                    prog.clean.append(role)
                     if not self._quiet(st, prog.group(role), evt):
                         verdict = "undecided"
             prog.verdict = verdict
             if c in self.abandon_due:
-                self.abandon_due[c] = self.abandon_due[c][:2] + (verdict,)
+                self.abandon_due[c] = self.abandon_due[c][:2] + (prog,)
 
     # -------------------------------------------------------------------------
     # Block events: landing rule and the start of the next program
@@ -931,6 +1001,10 @@ class Invariants:
                 if span not in BLOCK_TICKS:
                     self.error(f"ch{c}: {span} ticks between block events")
             st.evt_tick = st.ticks
+            st.evt_cycle[st.arr] = self.cycle
+            st.evt_upd = defaultdict(int)
+            for (group, _), pend in st.exp_upd.items():
+                st.evt_upd[group] += len(pend)
             self._landing(st)
             st.prog_old = st.prog
             st.old_until = self.cycle + POOL_IN_LAG - 1
@@ -960,6 +1034,7 @@ class Invariants:
                                 f"after the flag was taken")
         for key in [k for k in st.exp_upd if k[0] <= a - 7]:
             del st.exp_upd[key]
+            st.upd_src.pop(key, None)
         if late:
             self.stats["landing misses"] += len(late)
             if self.landing:
@@ -973,23 +1048,63 @@ class Invariants:
         return field(narrow, 32 * 6, 32)
 
     def _abandons(self):
-        for c, (when, before, verdict) in list(self.abandon_due.items()):
+        for c, (when, before, prog) in list(self.abandon_due.items()):
             if self.cycle < when:
                 continue
             del self.abandon_due[c]
-            if verdict is None:
+            if prog is None:
                 continue
+            verdict = prog.verdict
             counted = self._abandon_count(c) - before
             if verdict == "undecided":
                 if counted not in (0, 1):
                     self.error(f"ch{c}: ABANDON counted {counted} at one block event")
                 self.stats["program verdicts undecided"] += 1
-                self.stats["programs abandoned" if counted else "programs finished"] += 1
+                if counted:
+                    self.stats["programs abandoned"] += 1
+                else:
+                    # finished only if what was still pending for its groups is rejected
+                    self.chs[c].held = (prog, prog.evt + HELD_RESOLVE)
                 continue
             if counted != int(verdict == "unfinished"):
                 self.error(f"ch{c}: program {verdict} at the block event by the pool input and "
                            f"the flags, ABANDON counted {counted}")
             self.stats["programs abandoned" if verdict == "unfinished" else "programs finished"] += 1
+
+    def _held(self):
+        """An undecided program counted as finished: every result of its own
+        issues that was still in flight at the event for one of its remaining
+        groups or their neighbours must be rejected late, and no update into
+        those groups may have been outstanding."""
+        for st in self.chs:
+            if st.held is None or self.cycle < st.held[1]:
+                continue
+            prog = st.held[0]
+            st.held = None
+            groups = set()
+            upd_groups = set()
+            for role in prog.clean:
+                g = prog.group(role)
+                groups |= {g - 1, g, g + 1}
+                upd_groups.add(g)
+                # the start flags of G1 and G2 are read against the group below
+                if role in (1, 2):
+                    upd_groups.add(g - 1)
+            held = [r for r in st.history if r.arr == prog.arr and r.group in groups
+                    and (r.done is None or r.done > prog.evt)]
+            accepted = [r for r in held if r.outcome != "rejected"]
+            upd = sum(n for g, n in st.evt_upd.items() if g in upd_groups)
+            self.stats["programs finished"] += 1
+            if accepted or upd:
+                self.stats["programs finished with operations pending"] += 1
+                self.error(f"ch{st.ch}: program of arriving block {prog.arr} counted finished at "
+                           f"its block event with operations pending for its remaining groups "
+                           f"{sorted(prog.group(r) for r in prog.clean)}: {len(accepted)} results "
+                           f"in flight not rejected, {upd} updates outstanding, ABANDON counted 0")
+            elif held:
+                self.stats["undecided programs finished, results in flight rejected"] += 1
+            else:
+                self.stats["undecided programs finished, nothing pending for their groups"] += 1
 
     # -------------------------------------------------------------------------
     # Flip-path idle flag

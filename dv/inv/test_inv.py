@@ -2,11 +2,13 @@
 # test_inv.py : invariant checkers on asb_top, clean and with planted faults
 # =============================================================================
 
+import logging
 import os
 import re
 import shutil
 import sys
 import time
+from collections import defaultdict
 from contextlib import contextmanager
 from pathlib import Path
 from types import SimpleNamespace
@@ -23,8 +25,9 @@ for p in (HERE, TOP, ROOT / "dv" / "model", ROOT / "dv"):
 
 import asb_paths  # noqa: E402
 import test_top  # noqa: E402
-from asb_invariants import (BANKS, BCH_N, P, Decode, InvariantError, Invariants,  # noqa: E402
-                            Ports, Program, codeword_syndrome, flip_ops, group_syndromes)
+from asb_invariants import (BANKS, BCH_N, HELD_RESOLVE, P, Channel, Decode,  # noqa: E402
+                            InvariantError, Invariants, Ports, Program, Record,
+                            codeword_syndrome, flip_ops, group_syndromes)
 
 SEED = int(os.environ.get("ASB_SEED", "1"))
 BUILD = asb_paths.build_dir("inv")
@@ -335,6 +338,41 @@ def test_toggle_port_forms(form):
         mem.i_tog_ch.value = FakeValue(c << (2 * b), 2 * lanes)
     inv._toggles()
     assert seen == [(c, 6, b + BANKS * 9, 1 << 509 | 1)]
+
+
+def held_checker(outcome, updates=0):
+    """A checker one cycle before it decides on a program counted finished at
+    the event of cycle 100, whose last visit G4 (G(8)) was clean, with a G5
+    result of its own issues in flight at the event."""
+    inv = object.__new__(Invariants)
+    inv.log = logging.getLogger("test_inv")
+    inv.raise_on_error = True
+    inv.max_errors = 20
+    inv.errors = []
+    inv.stats = defaultdict(int)
+    inv.chs = [Channel(0)]
+    prog = Program(10)
+    prog.clean, prog.evt, prog.verdict = [4], 100, "undecided"
+    rec = Record(9, 98, {9: [600]}, arr=10)
+    rec.outcome, rec.done = outcome, 102
+    st = inv.chs[0]
+    st.history = [rec]
+    st.evt_upd = {8: updates} if updates else {}
+    st.held = (prog, 100 + HELD_RESOLVE)
+    inv.cycle = 100 + HELD_RESOLVE
+    return inv
+
+
+def test_held_program():
+    """A program counted finished with a result in flight for a neighbour of
+    its clean remaining group passes only if that result is rejected late."""
+    inv = held_checker("rejected")
+    inv._held()
+    assert not inv.errors and inv.stats["programs finished"] == 1
+    with pytest.raises(InvariantError, match="counted finished at its block event"):
+        held_checker("accepted")._held()
+    with pytest.raises(InvariantError, match="1 updates outstanding"):
+        held_checker("rejected", updates=1)._held()
 
 
 def test_port_form_refused():
