@@ -136,7 +136,8 @@ channel. The internal invariant checkers run in every test.
                                  channel unchanged
    ``target_zero_drops``         every map at the full-budget BER, every block       CI (1x400G),
                                  delivered and bit-exact, no abandoned program, no   long
-                                 skipped tail decode, no egress cut
+                                 late rejection, no egress cut; LATE_REJECT and
+                                 ABANDON of every channel are reported
    ``target_isolation``          neighbour clean, in loss of frame, and at twice     CI (2x200G),
                                  the full-budget line BER; the other channels'       long (4x100G)
                                  beats are identical in data and cycle
@@ -593,10 +594,12 @@ simulator, with a core reset and a new configuration between them.
                                  other channels are bit-exact, no stale operation,
                                  and LATE_REJECT of every channel is reported
    ``sizing_1x400g``             1x400G at sigma 14.2; the cycles from each block    CI
-                                 event to the last issue of the program, and the
-                                 issue cycles per block time, from the scheduler's
-                                 issue register; LATE_REJECT and ABANDON at zero,
-                                 every block bit-exact
+                                 event to the last landing of the program's
+                                 operations, from the invariant checkers, within
+                                 the block time; the last issue and the issue
+                                 cycles per block time, from the scheduler's issue
+                                 register; LATE_REJECT and ABANDON at zero, every
+                                 block bit-exact
    ``map_change``                2x200G traffic at sigma 13; a MAP write with        CI
                                  channels active ends with PSLVERR and STATUS[8];
                                  every channel is put in soft reset, STATUS is
@@ -635,8 +638,12 @@ each delivered block of the overloaded channel as bit-exact with the model
 or flagged with TUSER. Every other check of the target tests is bit-exact.
 
 The program length of ``sizing_1x400g`` counts the cycles from a block event
-to the last issue of channel 0 before the next event. The first six block
-times after the restart decode fewer groups and are left out.
+to the last landing of an operation of the program, that is, the last own
+clear, crossing update or toggle accepted by the memory that comes from an
+issue of channel 0 in that block time. The invariant checkers attribute each
+operation to its issue, so the test fails when they are turned off. The
+program must land before the next block event. The first six block times
+after the restart decode fewer groups and are left out.
 
 The model maps, demaps and adds noise to long lines in slices of 4,096
 cycles. A 300-block run of four channels then peaks at about 3.6 GB in the

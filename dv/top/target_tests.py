@@ -474,10 +474,13 @@ class ProgramMonitor:
 
 @cocotb.test(timeout_time=watchdog_ns(line_cycles(0, SIZING_BLOCKS)), timeout_unit="ns")
 async def sizing_1x400g(dut):
-    """1x400G at the full-budget BER: worst program length per block time with
-    no late rejection and no abandoned program."""
+    """1x400G at the full-budget BER: worst program length per block time, to
+    the last landing of its operations, with no late rejection and no abandoned
+    program."""
     blocks = SIZING_BLOCKS
     env = await bring_up(dut, 0)
+    # the landing times come from the invariant checkers
+    assert env.invariants is not None, "sizing_1x400g needs the invariant checkers (ASB_INV=1)"
     monitor = ProgramMonitor(dut)
     s = stim.build_line(0, stim.superframes_needed(blocks), SEED + 1500,
                         sigma=stim.SIGMA_FULL_BUDGET, clean_markers=True)
@@ -493,16 +496,21 @@ async def sizing_1x400g(dut):
     longest = max(full, key=lambda b: b[1])
     busiest = max(full, key=lambda b: b[2])
     spans = [b2[0] - b1[0] for b1, b2 in zip(full, full[1:])]
+    # programs of arriving block 7 on, the same block times as full
+    landed = [p for p in env.invariants.program_landings(0) if p[0] >= 7]
+    assert landed, "no program of a full window has landed all its operations"
+    worst = max(landed, key=lambda p: p[2])
     record_result("sizing_1x400g",
-                  f"{len(full)} block times with all window groups: worst program "
-                  f"{longest[1]} cycles from the block event to its last issue (event at "
-                  f"cycle {longest[0]}), most issue cycles {busiest[2]}, block time "
+                  f"{len(landed)} block times with all window groups: worst program "
+                  f"{worst[2]} cycles from the block event to the last landing of its "
+                  f"operations (arriving block {worst[0]}), worst last issue {longest[1]} "
+                  f"cycles, most issue cycles {busiest[2]}, block time "
                   f"{min(spans)} to {max(spans)} cycles, LATE_REJECT "
                   f"{counters[0]['LATE_REJECT']}, ABANDON {counters[0]['ABANDON']}, sigma "
                   f"{stim.SIGMA_FULL_BUDGET}, {blocks} blocks ({target_make()})")
     assert counters[0]["LATE_REJECT"] == 0, f"{counters[0]['LATE_REJECT']} late rejections"
     assert counters[0]["ABANDON"] == 0, f"{counters[0]['ABANDON']} programs abandoned"
-    assert longest[1] < min(spans), "a program ran into the next block time"
+    assert worst[2] < min(spans), "a program's operations landed in the next block time"
 
 
 # ---------------------------------------------------------------------------
