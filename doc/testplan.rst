@@ -136,7 +136,8 @@ channel. The internal invariant checkers run in every test.
                                  channel unchanged
    ``target_zero_drops``         every map at the full-budget BER, every block       CI (1x400G),
                                  delivered and bit-exact, no abandoned program, no   long
-                                 skipped tail decode, no egress cut
+                                 late rejection, no egress cut; LATE_REJECT and
+                                 ABANDON of every channel are reported
    ``target_isolation``          neighbour clean, in loss of frame, and at twice     long
                                  the full-budget line BER; the other channels'
                                  beats are identical in data and cycle
@@ -294,6 +295,8 @@ the arriving block after the event.
                        and a visit passed over finds its group clean or not decodable
    program finished    the program has issued all its visits, or ABANDON counts one     four cycles after each
                                                                                         block event
+   held program        a program counted finished with operations pending for its       24 cycles after each
+                       remaining visits had every such result rejected late             block event
    block spacing       218 or 219 ticks of the channel between block events             each block event
    epoch change        no clear, update or toggle of the channel after the first 2      from the epoch change to
                        cycles, no issue, rows of a draining block equal to the          the restart
@@ -306,10 +309,17 @@ The flag of an exiting block is taken from the store as it stood six cycles
 before ``o_evt`` (asb_syn unit document, section Latencies), so an update
 into the FROZEN or G1 group must be applied at least 7 cycles before
 ``o_evt``. The decode start flags are taken from ``o_nz`` two cycles before
-the issue reaches the pool input (Specification, section Decode loop). A
-program whose remaining visits find clean groups while operations of the
-channel are still pending may be either finished or abandoned, so either
-count is accepted and the verdict is counted as undecided.
+the issue reaches the pool input (Specification, section Decode loop).
+
+A program whose remaining visits find clean groups while operations of the
+channel are still pending is undecided at the event. It passes when ABANDON
+counts one. When ABANDON counts zero, the operations that could still have
+changed a remaining group must come to nothing: every result of the
+program's own issues that was in flight at the event for a remaining group
+``G(j)`` or its neighbours ``G(j-1)`` and ``G(j+1)`` must be rejected late,
+and no update into ``G(j)`` (for G1 and G2 also into ``G(j-1)``) may be
+outstanding at the event. The fate of those results is known 24 cycles
+after the event, and the program fails then.
 
 The syndromes, the toggle memory and the program are not checked between
 an epoch change and the restart, because the window of the old epoch is
@@ -363,6 +373,11 @@ cocotb tests of ``dv/inv/inv_tests.py`` under the checkers.
    ``test_program_groups``
    ``test_operations_in_*``    a decode whose clear is applied and whose toggles and            test
                                updates are not: the check with them included holds
+   ``test_held_program``       a program counted finished at cycle 100 whose last visit G4 is  test
+                               clean, with a G5 result of its own issues in flight: the held
+                               program check passes when that result is rejected late and
+                               fails when it is accepted or when an update into G4 was
+                               outstanding
    ``test_clean_awgn_1x400g``  1x400G AWGN run, landing rule enforced                          test
    ``test_inflight_at_event``  noiseless 1x400G line with three errors in every column of      test
                                B(3), all in the rows of toggle bank 5; the G5 decode of G(4)
@@ -596,10 +611,12 @@ simulator, with a core reset and a new configuration between them.
                                  other channels are bit-exact, no stale operation,
                                  and LATE_REJECT of every channel is reported
    ``sizing_1x400g``             1x400G at sigma 14.2; the cycles from each block    CI
-                                 event to the last issue of the program, and the
-                                 issue cycles per block time, from the scheduler's
-                                 issue register; LATE_REJECT and ABANDON at zero,
-                                 every block bit-exact
+                                 event to the last landing of the program's
+                                 operations, from the invariant checkers, within
+                                 the block time; the last issue and the issue
+                                 cycles per block time, from the scheduler's issue
+                                 register; LATE_REJECT and ABANDON at zero, every
+                                 block bit-exact
    ``map_change``                2x200G traffic at sigma 13; a MAP write with        CI
                                  channels active ends with PSLVERR and STATUS[8];
                                  every channel is put in soft reset, STATUS is
@@ -638,8 +655,12 @@ each delivered block of the overloaded channel as bit-exact with the model
 or flagged with TUSER. Every other check of the target tests is bit-exact.
 
 The program length of ``sizing_1x400g`` counts the cycles from a block event
-to the last issue of channel 0 before the next event. The first six block
-times after the restart decode fewer groups and are left out.
+to the last landing of an operation of the program, that is, the last own
+clear, crossing update or toggle accepted by the memory that comes from an
+issue of channel 0 in that block time. The invariant checkers attribute each
+operation to its issue, so the test fails when they are turned off. The
+program must land before the next block event. The first six block times
+after the restart decode fewer groups and are left out.
 
 The model maps, demaps and adds noise to long lines in slices of 4,096
 cycles. A 300-block run of four channels then peaks at about 3.6 GB in the
