@@ -87,10 +87,19 @@ test-long: venv
 # -----------------------------------------------------------------------------
 # Fault injection: drawn one-line faults, each on its own copy of rtl/
 # -----------------------------------------------------------------------------
-MUTANT_UNITS ?= demap chase frm_rx bch_pool syn flip sched egress csr tx
+MUTANT_UNITS ?= demap chase frm_rx bch_pool syn blk_mem flip flip_adm flip_tog flip_syn flip_merge \
+                sched egress csr tx
+# units still to be drawn, five faults each; the new rows are committed
+# before they are run
+DRAW_UNITS   ?= blk_mem syn flip_adm flip_tog flip_syn flip_merge
+
+.PHONY: mutants-draw
 
 mutants: venv
 	$(VPY) scripts/mutants.py run --jobs $(JOBS) --units $(MUTANT_UNITS)
+
+mutants-draw: venv
+	$(VPY) scripts/mutants.py draw --upto 5 --units $(DRAW_UNITS)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -2,15 +2,19 @@
 # =============================================================================
 # mutants.py : draw and run one-line RTL faults
 # =============================================================================
-"""Draw one-line faults into the RTL and run each against its unit test.
+"""Draw one-line faults into the RTL and run each against the test that kills it.
 
-draw: picks lines with shuf from the unit sources, half of them control
-logic, and appends rows to the table. Rows already in the table stay.
+draw: picks lines with shuf from a unit's sources, half of them control
+logic, until the unit has --upto rows. Rows already in the table stay.
+add:  appends a row for one named line, its fault taken from the operator list.
 check: tells which rows no longer match their lines, and where the text went.
 run:  applies each row to its own copy of rtl/ and runs the row's test there,
 in parallel jobs, after checking that every row's old text is on its line.
 A fault is killed when the test fails. A copy that does not build is no kill,
 and a survivor fails the run unless its status is "waived: <reason>".
+
+A row's test is a pytest node, optionally followed by "@" and the name of
+one cocotb test of that node, which is then the only one run.
 """
 
 import argparse
@@ -31,19 +35,33 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "status"]
 MAX_WAIVED = 2
 
-# unit, its sources and the test that must catch a fault in them
+# unit, its sources and the test that must catch a fault in them. asb_blk_mem
+# has no testbench of its own: the syndrome unit test drives it through its
+# arrival, readout and toggle ports.
 UNITS = {
     "demap": (["rtl/asb_demap*.sv"], "dv/unit/demap"),
     "chase": (["rtl/asb_chase*.sv"], "dv/unit/chase/test_chase.py"),
     "frm_rx": (["rtl/asb_frm_rx*.sv"], "dv/unit/frm_rx"),
     "bch_pool": (["rtl/asb_bch_*.sv"], "dv/unit/bch_pool"),
-    "syn": (["rtl/asb_syn*.sv", "rtl/asb_blk_mem*.sv"], "dv/unit/syn"),
+    "syn": (["rtl/asb_syn*.sv"], "dv/unit/syn"),
+    "blk_mem": (["rtl/asb_blk_mem*.sv"], "dv/unit/syn"),
     "flip": (["rtl/asb_flip*.sv"], "dv/unit/flip"),
+    "flip_adm": (["rtl/asb_flip.sv", "rtl/asb_flip_adm.sv"], "dv/unit/flip"),
+    "flip_tog": (["rtl/asb_flip_tog_bank.sv"], "dv/unit/flip"),
+    "flip_syn": (["rtl/asb_flip_syn_bank.sv"], "dv/unit/flip"),
+    "flip_merge": (["rtl/asb_flip_merge.sv", "rtl/asb_flip_sel.sv", "rtl/asb_flip_form.sv"], "dv/unit/flip"),
     "sched": (["rtl/asb_sched*.sv"], "dv/unit/sched"),
     "egress": (["rtl/asb_egress*.sv"], "dv/unit/egress"),
     "csr": (["rtl/asb_csr*.sv"], "dv/unit/csr"),
     "tx": (["rtl/asb_tx*.sv"], "dv/unit/tx"),
 }
+
+# "flip" holds the rows drawn before the flip path was split into its four
+# parts, and draws go to the parts
+DRAW_UNITS = [unit for unit in UNITS if unit != "flip"]
+
+# tests outside a unit's own folder that may kill its faults
+TOP_TESTS = ("dv/top/", "dv/inv/")
 
 # fixed operator list, tried in this order on a drawn line
 OPERATORS = [
@@ -69,22 +87,72 @@ SKIP = re.compile(r"^\s*(//|assert|cover|assume|\$|`|import|localparam|parameter
 # resets, lint sinks and assertion bodies are no product logic
 NOT_LOGIC = re.compile(r"rst_n|unused|\|->|\|=>|\$stable|\$past|disable iff")
 
+# declarations, with or without an initial value
+DECL = re.compile(r"^\s*(logic|wire|reg|bit|int|integer|genvar|byte|var|automatic|static|function|task|"
+                  r"struct|enum|inout|[a-z_][a-z0-9_]*_[te])\b(?!\s*(<=|=|\(|'))")
+# an assignment, maybe under a case label, and its right-hand side
+ASSIGN = re.compile(r"^\s*(\w+\s*:\s*)?(begin\s+)?(?P<lhs>[^=?]+?)\s*<?=\s*(?P<rhs>[^;]+);\s*(end)?\s*$")
+LITERAL = re.compile(r"\d*'[sS]?[bdhoBDHO][0-9a-fA-FxzXZ_]+|'[01xzXZ]|\b\d+\b")
 
-def candidates():
+
+def constant_line(code):
+    """An assignment of a constant and nothing else, such as a reset value, a
+    default or a table entry: signals are lower case, constants upper case."""
+    match = ASSIGN.match(code)
+    if not match or re.search(r"\b(if|case)\b", match.group("lhs")):
+        return False
+    return not re.search(r"\b[a-z_][a-z0-9_]*\b", LITERAL.sub(" ", match.group("rhs")))
+ASSERTION = re.compile(r"\b(assert|assume|cover)\s+property\b|^\s*property\b|^\s*\w+\s*:\s*(assert|assume|cover)\b")
+
+
+def code_lines(path):
+    """Numbered lines of product logic: no comment, declaration, constant
+    line, assertion or simulation-only block."""
+    skip_depth = 0
+    depth_stack = []
+    in_assert = False
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        code = text.split("//")[0]
+        # simulation-only blocks hold the assertions and their helpers
+        directive = re.match(r"^\s*`(ifndef|ifdef|else|elsif|endif)\b\s*(\w*)", code)
+        if directive:
+            word, name = directive.groups()
+            if word in ("ifndef", "ifdef"):
+                simulation = (word == "ifndef" and name == "SYNTHESIS") or (word == "ifdef" and name == "FORMAL")
+                depth_stack.append(simulation)
+                skip_depth += simulation
+            elif word == "endif" and depth_stack:
+                skip_depth -= depth_stack.pop()
+            continue
+        if skip_depth:
+            continue
+        if ASSERTION.search(code):
+            in_assert = True
+        if in_assert:
+            if ";" in code:
+                in_assert = False
+            continue
+        if not code.strip() or SKIP.match(code) or DECL.match(code) or constant_line(code):
+            continue
+        if NOT_LOGIC.search(code) or "=" not in code and not re.search(r"\bif\b", code):
+            continue
+        yield number, text
+
+
+def unit_files(unit):
+    files = []
+    for pattern in UNITS[unit][0]:
+        files += [str(path.relative_to(ROOT)) for path in sorted(ROOT.glob(pattern))]
+    return files
+
+
+def candidates(units=None):
     rows = []
-    for unit, (globs, test) in UNITS.items():
+    for unit in units or DRAW_UNITS:
+        globs, test = UNITS[unit]
         for pattern in globs:
             for path in sorted(ROOT.glob(pattern)):
-                in_assert = False
-                for number, text in enumerate(path.read_text().splitlines(), 1):
-                    if re.search(r"\bassert property|\bproperty\b", text):
-                        in_assert = True
-                    if in_assert:
-                        if ";" in text:
-                            in_assert = False
-                        continue
-                    if SKIP.match(text) or NOT_LOGIC.search(text) or "<=" not in text and "=" not in text and "if" not in text:
-                        continue
+                for number, text in code_lines(path):
                     for old, new in OPERATORS:
                         if re.search(old, text.split("//")[0]):
                             kind = "control" if CONTROL.search(text) else "data"
@@ -105,7 +173,7 @@ def shuf(lines, count, seed):
 def save(rows):
     with TABLE.open("w", newline="") as handle:
         handle.write("# Deliberate test bugs: one-line faults applied to a copy of rtl/, never to the product.\n")
-        writer = csv.DictWriter(handle, FIELDS)
+        writer = csv.DictWriter(handle, FIELDS, lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
 
@@ -117,36 +185,69 @@ def load_rows(table=TABLE):
     return list(csv.DictReader(text))
 
 
+def next_id(rows):
+    # ids are never reused, also after a row has left the table
+    return "M%02d" % (max([int(row["id"][1:]) for row in rows] + [0]) + 1)
+
+
+def make_row(rows, candidate):
+    unit, kind, file, number, text, old, new, test = candidate
+    mutated = re.sub(old, new, text.split("//")[0], count=1)
+    return {"id": next_id(rows), "unit": unit, "kind": kind, "file": file, "line": number,
+            "old": text.strip(), "new": mutated.strip(), "test": test, "status": "drawn"}
+
+
 def draw(args):
     rows = load_rows()
-    taken = {(row["file"], row["line"]) for row in rows}
-    pool = [c for c in candidates() if (c[2], str(c[3])) not in taken]
-    control_total = sum(1 for row in rows if row["kind"] == "control")
+    taken = {(row["file"], str(row["line"])) for row in rows}
+    pool = [c for c in candidates(args.units) if (c[2], str(c[3])) not in taken]
+    added = 0
     for unit in args.units:
-        # keep the table half control logic
-        target = (len(rows) + args.per_unit + 1) // 2
-        control = max(0, min(args.per_unit, target - control_total))
-        plan = (("control", control), ("data", args.per_unit - control))
+        # rows already on the unit's files count, whatever unit they name
+        files = set(unit_files(unit))
+        have = [row for row in rows if row["file"] in files]
+        need = max(0, args.upto - len(have))
+        if not need:
+            continue
+        # keep the unit's rows half control logic
+        have_control = sum(1 for row in have if row["kind"] == "control")
+        control = max(0, min(need, (len(have) + need + 1) // 2 - have_control))
+        plan = (("control", control), ("data", need - control))
         picked = []
         for kind, count in plan:
             keys = ["%s:%d" % (c[2], c[3]) for c in pool if c[0] == unit and c[1] == kind]
             picked += shuf(keys, count, args.seed)
-        if len(picked) < args.per_unit:
+        if len(picked) < need:
             keys = ["%s:%d" % (c[2], c[3]) for c in pool if c[0] == unit and
                     "%s:%d" % (c[2], c[3]) not in picked]
-            picked += shuf(keys, args.per_unit - len(picked), args.seed)
+            picked += shuf(keys, need - len(picked), args.seed)
         for key in picked:
-            unit_, kind_, file, number, text, old, new, test = next(
-                c for c in pool if "%s:%d" % (c[2], c[3]) == key)
-            mutated = re.sub(old, new, text.split("//")[0], count=1)
-            # ids are never reused, also after a row has left the table
-            next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
-            rows.append({"id": "M%02d" % next_id, "unit": unit_, "kind": kind_,
-                         "file": file, "line": number, "old": text.strip(),
-                         "new": mutated.strip(), "test": test, "status": "drawn"})
-            control_total += kind_ == "control"
+            rows.append(make_row(rows, next(c for c in pool if "%s:%d" % (c[2], c[3]) == key)))
+            added += 1
     save(rows)
-    print("table has %d rows, %d in control logic" % (len(rows), control_total))
+    control_total = sum(1 for row in rows if row["kind"] == "control")
+    print("drew %d rows, table has %d rows, %d in control logic" % (added, len(rows), control_total))
+
+
+def add(args):
+    """One row for a named line, with the first operator of the list that
+    applies to it, for a fault that a test was written against."""
+    rows = load_rows()
+    file, _, number = args.line.rpartition(":")
+    if any(row["file"] == file and str(row["line"]) == number for row in rows):
+        print("mutants: %s already has a row" % args.line)
+        return 2
+    found = [c for c in candidates([args.unit]) if c[2] == file and str(c[3]) == number]
+    if not found:
+        print("mutants: %s is no candidate line of unit %s" % (args.line, args.unit))
+        return 2
+    row = make_row(rows, found[0])
+    if args.test:
+        row["test"] = args.test
+    rows.append(row)
+    save(rows)
+    print("%s %s: %s -> %s" % (row["id"], args.line, row["old"], row["new"]))
+    return 0
 
 
 # -----------------------------------------------------------------------------
@@ -186,8 +287,14 @@ def check_table(rows, selected):
         if not waiver(row):
             problems.append("%s: waived without a reason" % row["id"])
     for row in selected:
-        if row["test"] != UNITS[row["unit"]][1]:
-            problems.append("%s: test %s is not the test of unit %s" % (row["id"], row["test"], row["unit"]))
+        node, cocotb_test = split_test(row["test"])
+        path = node.split("::")[0]
+        own = UNITS[row["unit"]][1].split("::")[0]
+        if not (path.startswith(own) or path.startswith(TOP_TESTS)):
+            problems.append("%s: test %s is neither a test of unit %s nor a top-level test"
+                            % (row["id"], row["test"], row["unit"]))
+        if not (ROOT / path).exists():
+            problems.append("%s: test file %s is missing" % (row["id"], path))
         for error in line_errors(row):
             problems.append("%s %s:%s: %s" % (row["id"], row["file"], row["line"], error))
     return problems
@@ -212,16 +319,36 @@ def check(args):
     return 1 if moved else 0
 
 
-def run_test(test, env, work, timeout):
-    """Run one unit test, return (verdict, seconds). Verdicts: pass, fail,
-    build, timeout and error (pytest could not run the test)."""
+def split_test(test):
+    """A row's test as (pytest node, cocotb test or None)."""
+    node, _, cocotb_test = test.partition("@")
+    return node, (cocotb_test or None)
+
+
+def cocotb_results(log):
+    """Verdicts of the cocotb tests in a run log, by test name."""
+    results = {}
+    log = re.sub(r"\x1b\[[0-9;]*m", "", log)
+    for match in re.finditer(r"^\s*\*\*\s+(\S+)\s+(PASS|FAIL|SKIP|XFAIL)\s", log, re.M):
+        results[match.group(1).split(".", 1)[-1]] = match.group(2)
+    return results
+
+
+def run_test(test, names, env, work, timeout):
+    """Run one test, return (verdict, seconds). Verdicts: pass, fail,
+    build, timeout and error (pytest could not run the test). names are the
+    cocotb tests of the node to run, None for all of them."""
+    node, _ = split_test(test)
     failures = work / "failures.txt"
     failures.unlink(missing_ok=True)
     env = dict(env, ASB_FAILURE_LOG=str(failures))
+    if names:
+        env["COCOTB_TEST_FILTER"] = r"\.(%s)$" % "|".join(re.escape(name) for name in sorted(names))
     started = time.monotonic()
-    with open(work / "test.log", "w") as log:
-        process = subprocess.Popen([sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
-                                    test], cwd=ROOT, env=env, stdout=log, stderr=subprocess.STDOUT,
+    log_path = work / "test.log"
+    with open(log_path, "w") as log:
+        process = subprocess.Popen([sys.executable, "-m", "pytest", "-x", "-q", "-s", "-p", "no:cacheprovider",
+                                    node], cwd=ROOT, env=env, stdout=log, stderr=subprocess.STDOUT,
                                    start_new_session=True)
         try:
             code = process.wait(timeout=timeout)
@@ -230,14 +357,24 @@ def run_test(test, env, work, timeout):
             process.wait()
             return "timeout", time.monotonic() - started
     seconds = time.monotonic() - started
+    # a named cocotb test decides only if it ran
+    results = cocotb_results(log_path.read_text(errors="replace")) if names else {}
+    if names and any(name not in results for name in names):
+        return "error", seconds
     if code == 0:
+        if names and any(results[name] != "PASS" for name in names):
+            return "error", seconds
         return "pass", seconds
     # the first failure decides: a failed build is no kill, and a failure
     # outside the test body (collection, fixtures) is no verdict
     first = failures.read_text().split()[:2] if failures.exists() else []
     if code != 1 or len(first) < 2 or first[1] != "call":
         return "error", seconds
-    return ("build" if first[0] == "build" else "fail"), seconds
+    if first[0] == "build":
+        return "build", seconds
+    if names and not any(results[name] == "FAIL" for name in names):
+        return "error", seconds
+    return "fail", seconds
 
 
 def prepare(work):
@@ -245,11 +382,12 @@ def prepare(work):
     shutil.copytree(ROOT / "rtl", work / "rtl")
 
 
-def run_baseline(unit, timeout):
-    work = ROOT / "build" / "mutants" / ("base_" + unit)
+def run_baseline(index, node, names, timeout):
+    """The node on the unchanged RTL, with every cocotb test that a row names."""
+    work = ROOT / "build" / "mutants" / ("base_%02d" % index)
     prepare(work)
-    env = dict(os.environ, ASB_RTL_DIR=str(work / "rtl"), ASB_BUILD_TAG="mutants/base_" + unit)
-    return run_test(UNITS[unit][1], env, work, timeout)
+    env = dict(os.environ, ASB_RTL_DIR=str(work / "rtl"), ASB_BUILD_TAG="mutants/base_%02d" % index)
+    return run_test(node, names, env, work, timeout)
 
 
 def run_mutant(row, timeout):
@@ -262,7 +400,8 @@ def run_mutant(row, timeout):
     lines[index] = indent + row["new"]
     target.write_text("\n".join(lines) + "\n")
     env = dict(os.environ, ASB_RTL_DIR=str(work / "rtl"), ASB_BUILD_TAG="mutants/" + row["id"])
-    verdict, seconds = run_test(row["test"], env, work, timeout)
+    node, name = split_test(row["test"])
+    verdict, seconds = run_test(node, [name] if name else None, env, work, timeout)
     if verdict == "fail":
         # keep the log only, the builds of a killed fault are large
         for item in work.iterdir():
@@ -304,29 +443,37 @@ def run(args):
     units = [unit for unit in dict.fromkeys(args.units) if any(row["unit"] == unit for row in selected)]
     selected.sort(key=lambda row: units.index(row["unit"]))
     print("mutants: %d rows of %s, %d jobs" % (len(selected), " ".join(units), args.jobs))
+    # every named test must pass on the unchanged RTL, or a kill means nothing;
+    # a node runs once with all the cocotb tests that rows name in it
+    nodes = {}
+    for row in selected:
+        node, name = split_test(row["test"])
+        names = nodes.setdefault(node, set())
+        if names is not None:
+            nodes[node] = None if name is None else names | {name}
     with ThreadPoolExecutor(args.jobs) as pool:
-        # every unit test must pass on the unchanged RTL, or a kill means nothing
-        baselines = {unit: pool.submit(run_baseline, unit, args.timeout) for unit in units}
+        baselines = {node: pool.submit(run_baseline, index, node, names, args.timeout)
+                     for index, (node, names) in enumerate(nodes.items())}
         jobs = {row["id"]: pool.submit(run_mutant, row, args.timeout) for row in selected}
 
         broken = set()
-        for unit in units:
-            verdict, seconds = baselines[unit].result()
-            print("base %-9s %-7s %6.0f s" % (unit, verdict, seconds))
+        for node in nodes:
+            verdict, seconds = baselines[node].result()
+            print("base %-60s %-7s %6.0f s" % (node, verdict, seconds))
             if verdict != "pass":
-                broken.add(unit)
+                broken.add(node)
 
         killed = []
         failed = []
         for row in selected:
             verdict, seconds = jobs[row["id"]].result()
             word, kill = OUTCOMES[verdict]
-            if row["unit"] in broken:
-                word, kill = "NO VERDICT, unit test fails without the fault", False
+            if split_test(row["test"])[0] in broken:
+                word, kill = "NO VERDICT, the test fails without the fault", False
             elif verdict == "pass" and waiver(row):
                 word, kill = "survived, waived: " + waiver(row), True
-            print("%s %-9s %-28s %6.0f s  %s" % (row["id"], row["unit"], "%s:%s" % (row["file"], row["line"]),
-                                                 seconds, word))
+            print("%s %-10s %-32s %6.0f s  %s" % (row["id"], row["unit"], "%s:%s" % (row["file"], row["line"]),
+                                                  seconds, word))
             (killed if kill else failed).append(row["id"])
 
     print("mutants: %.0f s wall time, logs in build/mutants" % (time.monotonic() - started))
@@ -340,9 +487,13 @@ def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     p_draw = sub.add_parser("draw")
-    p_draw.add_argument("--per-unit", type=int, default=3)
+    p_draw.add_argument("--upto", type=int, default=5, help="rows a unit must have")
     p_draw.add_argument("--seed", type=int, default=2026)
-    p_draw.add_argument("--units", nargs="*", default=list(UNITS))
+    p_draw.add_argument("--units", nargs="*", default=DRAW_UNITS, choices=DRAW_UNITS)
+    p_add = sub.add_parser("add")
+    p_add.add_argument("unit", choices=DRAW_UNITS)
+    p_add.add_argument("line", help="FILE:LINE")
+    p_add.add_argument("--test", help="the test that kills the fault, if not the unit's")
     p_run = sub.add_parser("run")
     p_run.add_argument("ids", nargs="*")
     p_run.add_argument("--units", nargs="*", default=list(UNITS))
@@ -356,6 +507,8 @@ def main():
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "add":
+        return add(args)
     if args.command == "check":
         return check(args)
     return run(args)
