@@ -71,13 +71,10 @@ class Program:
         self.out_abandon = 0
         self.out_hist_valid = 0
         self.out_hist = 0
+        self.fwd_held = 0
 
-    def evaluate(self, x, en, fwd_slot):
-        """Returns (can, slot, role, lane_valid, lane_hi, left, scan)."""
-        restart = x.evt or x.epoch != self.epoch
-        busy = x.busy
-        if fwd_slot is not None:
-            busy |= 1 << fwd_slot
+    def scan(self, x, busy):
+        """Role table and the program's next start under the given busy slots."""
         info = {}
         for r in range(1, 6):
             s = slot_of(x.arr, r)
@@ -99,6 +96,19 @@ class Program:
                 break
         stop_role = ORDER[stop % 5] if stop < VISITS else ORDER[0]
         start_ok = stop < VISITS and info[stop_role][1]
+        return stop, stop_role, start_ok
+
+    def evaluate(self, x, en, fwd_slot):
+        """Returns (can, slot, role, lane_valid, lane_hi, left, scan)."""
+        restart = x.evt or x.epoch != self.epoch
+        busy = x.busy
+        if fwd_slot is not None:
+            busy |= 1 << fwd_slot
+        stop, stop_role, start_ok = self.scan(x, busy)
+        # a start that only the own issue on the bus holds back
+        if en and not restart and not self.active and fwd_slot is not None and x.share_ok:
+            if self.scan(x, x.busy) != (stop, stop_role, start_ok):
+                self.fwd_held += 1
         if self.active:
             role = self.role
             src = self.work

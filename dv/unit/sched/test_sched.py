@@ -207,11 +207,12 @@ class SchedTb:
         t = self.cycle
         for fn in self.events.pop(t, []):
             fn()
-        # the issue now on the bus: busy from the next cycle, then the decode
+        # The flip path registers the issue now on the bus, so its busy flag
+        # shows one cycle later and the issue rule must cover that cycle.
         if iss is not None:
             ch = self.chans[iss["ch"]]
             s = iss["slot"]
-            ch.busy[s] += 1
+            self.at(t + 1, lambda ch=ch, s=s, e=iss["epoch"]: self.mark_busy(ch, s, e))
             cws = [l + LANES * iss["lane_hi"][l] for l in range(LANES) if iss["lane_valid"] >> l & 1]
             self.at(t + LAT, lambda c=iss["ch"], s=s, cws=cws, e=iss["epoch"]: self.decoded(c, s, cws, e))
         # channel ticks and block events
@@ -233,6 +234,10 @@ class SchedTb:
                     if self.refill_fn:
                         self.refill_fn(c, ch)
                     self.nz_dirty = True
+
+    def mark_busy(self, ch, s, epoch):
+        if epoch == ch.epoch:
+            ch.busy[s] += 1
 
     def decoded(self, c, s, cws, epoch):
         ch = self.chans[c]
@@ -384,6 +389,39 @@ async def test_epoch_restart(dut):
     tb.nz_dirty = True
     await tb.cycles(300)
     tb.check()
+
+
+def one_cycle_flags(rng):
+    """Flags that a decode issues in exactly one cycle: one codeword in each
+    of a random set of lanes."""
+    v = 0
+    for lane in rng.sample(range(LANES), rng.randint(1, LANES)):
+        v |= 1 << (lane + LANES * rng.randrange((ROWS - 1 - lane) // LANES + 1))
+    return v
+
+
+@cocotb.test()
+async def test_own_issue_busy(dut):
+    """Single-cycle decodes with clean groups between them, so that the next
+    start is often adjacent to the group whose issue is still on the bus. The
+    issue rule counts that issue as busy before the flip path shows it."""
+    rng = random.Random(12)
+    tb = SchedTb(dut, 0, rng, block_ticks=120, fix_rate=1.0, cross_rate=0.0)
+
+    def refill(c, ch):
+        for role in range(1, 6):
+            slot = (ch.arr - role) % WIN_SLOTS
+            ch.nz[slot] = one_cycle_flags(rng) if rng.random() < 0.5 else 0
+
+    for c, ch in enumerate(tb.chans):
+        refill(c, ch)
+    tb.refill_fn = refill
+    await tb.start()
+    await tb.cycles(8000)
+    tb.check()
+    held = tb.model.progs[0].fwd_held
+    dut._log.info("starts held by the own issue on the bus: %d", held)
+    assert held >= 20, f"only {held} starts were held by the own issue on the bus"
 
 
 async def fairness(dut, map_code):
