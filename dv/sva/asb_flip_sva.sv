@@ -190,8 +190,8 @@ module asb_flip_bank_sva
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_ch
     logic [TOK_W-1:0]  held;
+    logic [TOK_W-1:0]  rsv_left;
     logic [QCNT_W-1:0] size;
-    logic              idle;
     logic              balance;
     logic              fits;
     logic              own_room;
@@ -201,8 +201,12 @@ module asb_flip_bank_sva
     assign held     = TOK_W'(cnt_r[c]) + TOK_W'(held_r[c]) + TOK_W'(o_stale[c]);
     assign balance  = (in_r[c] == out_r[c] + held);
     assign fits     = (cnt_r[c] <= size) && (used_r[c] <= size);
-    assign idle     = (rsvd_r[c] == out_r[c] + held) && (held == '0);
-    assign own_room = !idle || (o_room[c] == {size >= QCNT_W'(2), size >= QCNT_W'(1)});
+
+    // reservations not yet taken from the queue, and the room they leave
+    assign rsv_left = rsvd_r[c] - out_r[c] - TOK_W'(held_r[c]) - TOK_W'(o_stale[c]);
+    assign own_room = (TOK_W'(used_r[c]) == rsv_left)
+                      && (o_room[c] == {TOK_W'(size) >= rsv_left + TOK_W'(2),
+                                        TOK_W'(size) >= rsv_left + TOK_W'(1)});
 
     // an entry leaves with a stamp of the current epoch and an unrecycled slot
     assign live = (held_stamp_r[c].epoch == i_epoch[c])
