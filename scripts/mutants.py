@@ -10,8 +10,9 @@ add:  appends a row for one named line, its fault taken from the operator list.
 check: tells which rows no longer match their lines, and where the text went.
 run:  applies each row to its own copy of rtl/ and runs the row's test there,
 in parallel jobs, after checking that every row's old text is on its line.
-A fault is killed when the test fails. A copy that does not build is no kill,
-and a survivor fails the run unless its status is "waived: <reason>".
+A fault is killed when the test fails. A copy that does not build and a test
+stopped by the wall clock are no kill, and a survivor fails the run unless a
+miter proof shows it equivalent or its status is "waived: <reason>".
 
 A row's test is a pytest node, optionally followed by "@" and the name of
 one cocotb test of that node, which is then the only one run.
@@ -170,8 +171,8 @@ def shuf(lines, count, seed):
     return [line for line in result.stdout.splitlines() if line]
 
 
-def save(rows):
-    with TABLE.open("w", newline="") as handle:
+def save(rows, table=TABLE):
+    with Path(table).open("w", newline="") as handle:
         handle.write("# Deliberate test bugs: one-line faults applied to a copy of rtl/, never to the product.\n")
         writer = csv.DictWriter(handle, FIELDS, lineterminator="\n")
         writer.writeheader()
@@ -410,13 +411,75 @@ def run_mutant(row, timeout):
     return verdict, seconds
 
 
+# -----------------------------------------------------------------------------
+# Equivalence proofs
+# -----------------------------------------------------------------------------
+EQUIV_DIR = ROOT / "dv" / "mutants" / "equiv"
+
+
+def proof_file(row):
+    """The miter proof of a row whose status reads "equivalent: <file>, ...",
+    None for any other row."""
+    status = row["status"].strip()
+    if not status.startswith("equivalent"):
+        return None
+    match = re.search(r"dv/mutants/equiv/\S+?\.sby", status)
+    return ROOT / match.group(0) if match else EQUIV_DIR / "missing.sby"
+
+
+def run_proof(row, timeout):
+    """Prove the faulty copy equal to the product at the ports of a miter.
+    The files named on the proof's "fault copy" line are taken from a copy of
+    rtl/ with the fault applied, each module and package renamed with a
+    _fault suffix. Verdicts: proved, cex (counterexample) and error."""
+    sby = proof_file(row)
+    work = ROOT / "build" / "mutants" / "equiv" / row["id"]
+    started = time.monotonic()
+    if not sby.is_file():
+        return "error", 0.0
+    shutil.rmtree(work, ignore_errors=True)
+    (work / "fault").mkdir(parents=True)
+    text = sby.read_text()
+    copy_line = re.search(r"^# fault copy:(.*)$", text, re.M)
+    names = copy_line.group(1).split() if copy_line else []
+    stems = [Path(name).stem for name in names]
+    pattern = re.compile(r"\b(%s)\b" % "|".join(map(re.escape, stems))) if stems else None
+    for name in names:
+        lines = (ROOT / "rtl" / name).read_text().splitlines()
+        if "rtl/" + name == row["file"]:
+            index = int(row["line"]) - 1
+            indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+            lines[index] = indent + row["new"]
+        renamed = [pattern.sub(r"\1_fault", line) for line in lines]
+        (work / "fault" / (Path(name).stem + "_fault.sv")).write_text("\n".join(renamed) + "\n")
+    if not any("rtl/" + name == row["file"] for name in names):
+        return "error", 0.0
+    job = work / (row["id"] + ".sby")
+    job.write_text(text.replace("@ROOT@", str(ROOT)).replace("@FAULT@", str(work / "fault")))
+    with open(work / "sby.log", "w") as log:
+        process = subprocess.Popen(["sby", "-f", job.name], cwd=work, stdout=log, stderr=subprocess.STDOUT,
+                                   env=dict(os.environ, TMPDIR="/tmp"), start_new_session=True)
+        try:
+            process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "error", time.monotonic() - started
+    seconds = time.monotonic() - started
+    status = (work / row["id"] / "status")
+    verdict = status.read_text().split()[0] if status.is_file() else ""
+    return {"PASS": "proved", "FAIL": "cex"}.get(verdict, "error"), seconds
+
+
 # verdict of a fault: (word printed, counts as a kill)
 OUTCOMES = {
     "fail": ("killed", True),
-    "timeout": ("killed by time-out", True),
+    "timeout": ("TIME-OUT, no kill", False),
     "pass": ("SURVIVED", False),
+    "proved": ("survived, proved equivalent", True),
+    "cex": ("NOT EQUIVALENT, the proof found a counterexample", False),
     "build": ("DOES NOT BUILD, no kill, row must leave the table", False),
-    "error": ("NO VERDICT, the test did not run", False),
+    "error": ("NO VERDICT, the test or proof did not run to its end", False),
 }
 
 
@@ -447,6 +510,8 @@ def run(args):
     # a node runs once with all the cocotb tests that rows name in it
     nodes = {}
     for row in selected:
+        if proof_file(row):
+            continue
         node, name = split_test(row["test"])
         names = nodes.setdefault(node, set())
         if names is not None:
@@ -454,7 +519,8 @@ def run(args):
     with ThreadPoolExecutor(args.jobs) as pool:
         baselines = {node: pool.submit(run_baseline, index, node, names, args.timeout)
                      for index, (node, names) in enumerate(nodes.items())}
-        jobs = {row["id"]: pool.submit(run_mutant, row, args.timeout) for row in selected}
+        jobs = {row["id"]: pool.submit(run_proof if proof_file(row) else run_mutant, row, args.timeout)
+                for row in selected}
 
         broken = set()
         for node in nodes:
@@ -468,7 +534,7 @@ def run(args):
         for row in selected:
             verdict, seconds = jobs[row["id"]].result()
             word, kill = OUTCOMES[verdict]
-            if split_test(row["test"])[0] in broken:
+            if not proof_file(row) and split_test(row["test"])[0] in broken:
                 word, kill = "NO VERDICT, the test fails without the fault", False
             elif verdict == "pass" and waiver(row):
                 word, kill = "survived, waived: " + waiver(row), True
@@ -481,6 +547,36 @@ def run(args):
         print("mutants: not killed: " + " ".join(failed))
     print("mutants: %d passed, %d failed" % (len(killed), len(failed)))
     return 1 if failed else 0
+
+
+def narrow(args):
+    """Name in each killed row the pytest node and the cocotb test that failed
+    first in its last run, so that later runs start only that test. A row
+    whose run left no such record keeps its test."""
+    rows = load_rows(Path(args.table))
+    changed = 0
+    for row in rows:
+        if args.ids and row["id"] not in args.ids:
+            continue
+        work = ROOT / "build" / "mutants" / row["id"]
+        failures = work / "failures.txt"
+        log = work / "test.log"
+        if proof_file(row) or waiver(row) is not None or not failures.is_file() or not log.is_file():
+            continue
+        first = failures.read_text().split()
+        if len(first) < 3 or first[:2] != ["test", "call"]:
+            continue
+        node = first[2]
+        failed = [name for name, verdict in cocotb_results(log.read_text(errors="replace")).items()
+                  if verdict == "FAIL"]
+        test = node + ("@" + failed[0] if failed and "/" not in failed[0] else "")
+        if test != row["test"]:
+            print("%s: %s -> %s" % (row["id"], row["test"], test))
+            row["test"] = test
+            changed += 1
+    save(rows, args.table)
+    print("mutants: %d rows narrowed" % changed)
+    return 0
 
 
 def main():
@@ -498,8 +594,11 @@ def main():
     p_run.add_argument("ids", nargs="*")
     p_run.add_argument("--units", nargs="*", default=list(UNITS))
     p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    p_run.add_argument("--timeout", type=float, default=1800, help="seconds for one test run")
+    p_run.add_argument("--timeout", type=float, default=900, help="seconds for one test or proof")
     p_run.add_argument("--table", default=str(TABLE), help="another table, for trying the script")
+    p_narrow = sub.add_parser("narrow")
+    p_narrow.add_argument("ids", nargs="*")
+    p_narrow.add_argument("--table", default=str(TABLE), help="another table, for trying the script")
     p_check = sub.add_parser("check")
     p_check.add_argument("--units", nargs="*", default=list(UNITS))
     p_check.add_argument("--table", default=str(TABLE), help="another table, for trying the script")
@@ -509,6 +608,8 @@ def main():
         return 0
     if args.command == "add":
         return add(args)
+    if args.command == "narrow":
+        return narrow(args)
     if args.command == "check":
         return check(args)
     return run(args)
