@@ -1,3 +1,9 @@
+# Bounded at depth 16, the depth that finishes within the time of make
+# formal. It does not cover the longest wait of an entry plus the queue depth
+# (17 + 16 cycles). Each channel takes its head entry in every cycle, so a
+# share fills at a net rate of one entry a cycle, and 16 cycles fill a share
+# of 8 entries, not one of 16. Depth 36 and an unbounded run were stopped
+# unfinished.
 [options]
 mode bmc
 depth 16

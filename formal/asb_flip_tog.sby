@@ -1,3 +1,9 @@
+# Bounded at depth 32, the depth that finishes within the time of make
+# formal. Requests leave only when the free ready input allows, so 32 cycles
+# hold the fill of a full share of 16 entries at two a cycle, the share held
+# full and its drain, and every pointer wraps. With ready high an entry waits
+# at most 17 cycles, so the longest wait plus the queue depth (33 cycles) is
+# one cycle beyond the bound.
 [options]
 mode bmc
 depth 32

@@ -129,18 +129,19 @@ module asb_flip_tog_fv
   end
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_tok
-    logic [TOK_W-1:0] held;
+    logic [TOK_W-1:0]  held;
+    logic [TOK_W-1:0]  rsv_left;
     logic [QCNT_W-1:0] size;
-    logic             idle;
 
     assign size       = QCNT_W'(part_size(map_r, c, NUM_CH, TQ_DEPTH));
     assign held       = TOK_W'(u_dut.cnt_r[c]) + TOK_W'(u_dut.req_r[c]) + TOK_W'(stale[c]);
     assign balance[c] = (in_r[c] == out_r[c] + held);
     assign fits[c]    = (u_dut.cnt_r[c] <= size) && (u_dut.used_r[c] <= size);
 
-    // nothing of the channel's own is reserved or held: its whole share is free
-    assign idle        = (rsv_r[c] == out_r[c] + held) && (held == '0);
-    assign own_room[c] = !idle || (room[c] == {size >= QCNT_W'(2), size >= QCNT_W'(1)});
+    // reservations not yet taken from the queue, and the room they leave
+    assign rsv_left    = rsv_r[c] - out_r[c] - TOK_W'(u_dut.req_r[c]) - TOK_W'(stale[c]);
+    assign own_room[c] = (TOK_W'(u_dut.used_r[c]) == rsv_left)
+                         && (room[c] == {TOK_W'(size) >= rsv_left + TOK_W'(2), TOK_W'(size) >= rsv_left + TOK_W'(1)});
   end
 
   // a request on a channel's port carries a stamp of that channel's current
