@@ -20,8 +20,11 @@ module asb_top_cover
   input  logic [NUM_CH-1:0]                          locked,
   input  logic [NUM_CH-1:0]                          cs_evt,
   input  logic [NUM_CH-1:0][SLOT_W-1:0]              cs_arr_blk,
+  input  epoch_t [NUM_CH-1:0]                        cs_epoch,
   input  logic                                       iss_valid,
   input  iss_t                                       iss,
+  input  logic [BNK-1:0]                             iss_lane_valid,
+  input  logic [BNK-1:0][CW_HI_W-1:0]                iss_lane_hi,
   input  logic                                       pr_valid,
   input  iss_t                                       pr_iss,
   input  logic [BNK-1:0]                             pr_lane_valid,
@@ -61,18 +64,51 @@ module asb_top_cover
   // ---------------------------------------------------------------------------
   // Pass of each issue, carried to its result
   // ---------------------------------------------------------------------------
-  // A pass is counted at the first G1 issue after another group of the
-  // channel, so a skipped G1 decode makes the count low, never high.
-  logic [NUM_CH-1:0][1:0] pass_r;
-  logic [NUM_CH-1:0]      in_g1_r;
-  logic [FLIGHT-1:0][1:0] flight_r;
-  logic [FL_W-1:0]        flight_cnt_r;
-  logic [1:0]             iss_pass;
-  logic [1:0]             res_pass;
+  // A program visits G1, G3, G5, G2 and G4 once per pass. A decode starts a
+  // new pass when its role comes no later in that order than the previous
+  // decode, or when it repeats the role and a lane goes back to a lower or
+  // equal codeword, which a decode in progress never does. A pass with no
+  // decode at all goes unseen, so the count can be low, never high.
+  logic [NUM_CH-1:0][1:0]                 pass_r;
+  logic [NUM_CH-1:0]                      started_r;
+  logic [NUM_CH-1:0][2:0]                 order_r;
+  logic [NUM_CH-1:0][BNK-1:0]             seen_r;
+  logic [NUM_CH-1:0][BNK-1:0][CW_HI_W-1:0] hi_r;
+  epoch_t [NUM_CH-1:0]                    epoch_r;
+  logic [FLIGHT-1:0][1:0]                 flight_r;
+  logic [FL_W-1:0]                        flight_cnt_r;
+  logic [2:0]                             iss_order;
+  logic                                   lane_back;
+  logic                                   new_decode;
+  logic [1:0]                             iss_pass;
+  logic [1:0]                             res_pass;
+
+  function automatic logic [2:0] pass_order(role_e role);
+    case (role)
+      ROLE_G1: return 3'd0;
+      ROLE_G3: return 3'd1;
+      ROLE_G5: return 3'd2;
+      ROLE_G2: return 3'd3;
+      default: return 3'd4;
+    endcase
+  endfunction
 
   always_comb begin
-    iss_pass = pass_r[chi(iss.ch)];
-    if ((iss.role == ROLE_G1) && !in_g1_r[chi(iss.ch)] && (iss_pass != 2'd3)) iss_pass = iss_pass + 1'b1;
+    int c;
+    c         = chi(iss.ch);
+    iss_order = pass_order(iss.role);
+    lane_back = 1'b0;
+    for (int l = 0; l < BNK; l++) begin
+      if (iss_lane_valid[l] && seen_r[c][l] && (iss_lane_hi[l] <= hi_r[c][l])) lane_back = 1'b1;
+    end
+    new_decode = !started_r[c] || (iss_order != order_r[c]) || lane_back;
+    iss_pass   = pass_r[c];
+    if (!started_r[c]) begin
+      iss_pass = 2'd1;
+    end else if (((iss_order < order_r[c]) || ((iss_order == order_r[c]) && lane_back))
+                 && (iss_pass != 2'd3)) begin
+      iss_pass = iss_pass + 1'b1;
+    end
   end
 
   assign res_pass = flight_r[0];
@@ -80,20 +116,32 @@ module asb_top_cover
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pass_r       <= '0;
-      in_g1_r      <= '0;
+      started_r    <= '0;
+      order_r      <= '0;
+      seen_r       <= '0;
+      hi_r         <= '0;
+      epoch_r      <= '0;
       flight_cnt_r <= '0;
     end else begin
       logic [FLIGHT-1:0][1:0] q;
       logic [FL_W-1:0]        n;
+      logic [NUM_CH-1:0]      restart;
       for (int c = 0; c < NUM_CH; c++) begin
-        if (cs_evt[c]) begin
-          pass_r[c]  <= '0;
-          in_g1_r[c] <= 1'b0;
+        restart[c] = cs_evt[c] || (cs_epoch[c] != epoch_r[c]);
+        epoch_r[c] <= cs_epoch[c];
+        if (restart[c]) begin
+          pass_r[c]    <= '0;
+          started_r[c] <= 1'b0;
         end
       end
-      if (iss_valid && !cs_evt[chi(iss.ch)]) begin
-        pass_r[chi(iss.ch)]  <= iss_pass;
-        in_g1_r[chi(iss.ch)] <= (iss.role == ROLE_G1);
+      if (iss_valid && !restart[chi(iss.ch)]) begin
+        pass_r[chi(iss.ch)]    <= iss_pass;
+        started_r[chi(iss.ch)] <= 1'b1;
+        order_r[chi(iss.ch)]   <= iss_order;
+        seen_r[chi(iss.ch)]    <= new_decode ? iss_lane_valid : (seen_r[chi(iss.ch)] | iss_lane_valid);
+        for (int l = 0; l < BNK; l++) begin
+          if (iss_lane_valid[l]) hi_r[chi(iss.ch)][l] <= iss_lane_hi[l];
+        end
       end
       q = flight_r;
       n = flight_cnt_r;
@@ -190,6 +238,7 @@ module asb_top_cover
   logic lof;
   logic relock;
   logic underrun;
+  logic framed;
   logic [NUM_CH-1:0] reset_locked_r;
   logic seen_valid_r;
 
@@ -199,7 +248,9 @@ module asb_top_cover
     lof       = 1'b0;
     relock    = 1'b0;
     underrun  = 1'b0;
+    framed    = 1'b0;
     for (int c = 0; c < NUM_CH; c++) begin
+      if (lock_state[c] != ST_HUNT) framed = 1'b1;
       if ((lock_state[c] == ST_PRESYNC) && (lock_state_nxt[c] == ST_HUNT) && !cfg.rx_rst[c]) retry = 1'b1;
       if ((lock_state[c] == ST_LOCKED) && (lock_state_nxt[c] == ST_LOCKED)
           && (lock_count_nxt[c] > lock_count[c])) tolerated = 1'b1;
@@ -244,7 +295,7 @@ module asb_top_cover
   c_loss_of_frame  : cover property (@(posedge i_clk) disable iff (!i_rst_n) lof);
   c_soft_reset     : cover property (@(posedge i_clk) disable iff (!i_rst_n) relock);
   c_rotation       : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    (locked != '0) && (rotation != '0));
+    framed && (rotation != '0));
   c_idle_cycles    : cover property (@(posedge i_clk) disable iff (!i_rst_n)
     seen_valid_r && !i_rx_valid);
   c_underrun       : cover property (@(posedge i_clk) disable iff (!i_rst_n) underrun);
@@ -266,8 +317,11 @@ bind asb_top asb_top_cover #(
   .locked         (locked),
   .cs_evt         (cs_evt),
   .cs_arr_blk     (cs_arr_blk),
+  .cs_epoch       (cs_epoch),
   .iss_valid      (iss_valid),
   .iss            (iss),
+  .iss_lane_valid (iss_lane_valid),
+  .iss_lane_hi    (iss_lane_hi),
   .pr_valid       (pr_valid),
   .pr_iss         (pr_iss),
   .pr_lane_valid  (pr_lane_valid),
