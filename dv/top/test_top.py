@@ -163,6 +163,21 @@ def fast_runner():
     return PortsOnly()
 
 
+def cover_runner(runner, jobs):
+    """The same runner with its C++ make limited to jobs processes."""
+    build_command = runner._build_command
+
+    def limited():
+        cmds = build_command()
+        for cmd in cmds:
+            if cmd[0] == "make" and "-j" in cmd:
+                cmd[cmd.index("-j") + 1] = str(jobs)
+        return cmds
+
+    runner._build_command = limited
+    return runner
+
+
 _BUILT = {}
 
 
@@ -179,17 +194,23 @@ def top_build(build):
     if cover:
         # The instrumented build is long, so every test of the variant shares
         # it. The build is taken under its lock and left alone afterwards.
+        # The C++ is compiled file by file, ASB_COVER_JOBS at a time. Grouped
+        # into as many units as jobs, the 400 MB of it did not finish.
         build_dir = BUILD / build / "shared"
-        cover = cover + [str(COVER_SCOPE), "-CFLAGS", "-O1"]
+        cover = cover + [str(COVER_SCOPE), "--output-groups", "0", "-CFLAGS", "-O1"]
     else:
         # one build per worker, so that no build is rewritten under a running test
         worker = os.environ.get("PYTEST_XDIST_WORKER", "main")
         build_dir = BUILD / (build if asserts else build + "_noassert") / worker
     runner = fast_runner()
+    jobs = min(4, os.cpu_count() or 2)
+    if cover:
+        jobs = int(os.environ.get("ASB_COVER_JOBS", "2"))
+        runner = cover_runner(runner, jobs)
     args = ["--assert" if asserts else "--no-assert",
             "--x-assign", "unique", "--x-initial", "unique", "-O2",
             "-Wno-fatal", "-Wno-lint", "-Wno-style", "--threads", "1",
-            "-j", str(min(4, os.cpu_count() or 2))] + cover
+            "-j", str(jobs)] + cover
     waivers = filelist.RTL / "lint" / "waivers.vlt"
     if waivers.exists():
         args.insert(0, str(waivers))
