@@ -314,6 +314,18 @@ def unit_of(rel):
     return SHARED
 
 
+def alone_cell(alone, unit):
+    """Line and branch percentages of one unit, or of all, from the unit runs alone."""
+    if unit == "total":
+        figures = {k: [sum(r[k][0] for r in alone.values()), sum(r[k][1] for r in alone.values())]
+                   for k in ("line", "branch")}
+    elif unit in alone:
+        figures = alone[unit]
+    else:
+        return f"{'-':>9}    {'-':>8}"
+    return f"{percent(*figures['line']):8.1f}%   {percent(*figures['branch']):8.1f}%"
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -338,24 +350,9 @@ def run_tool(args, log):
     return result.stdout
 
 
-def report(opts):
-    build = opts.build
-    rtl = asb_paths.rtl_dir()
-    units = opts.units.split()
-    unknown = [u for u in units if u not in UNIT_FILES]
-    if unknown:
-        raise CoverageError(f"no RTL files are known for {', '.join(unknown)}")
-
-    # coverage files of every run of the units named
-    runs = []
-    for unit in units:
-        found = sorted((build / unit).glob("**/coverage*.dat"))
-        if not found:
-            raise CoverageError(f"no coverage file for unit {unit}")
-        runs += found
-    for path in runs:
-        if not parse_dat(path):
-            raise CoverageError(f"{path}: no coverage points")
+def measure(runs, build, rtl, exclusions_file, units):
+    """Merged figures of a set of coverage files, written below build."""
+    build.mkdir(parents=True, exist_ok=True)
 
     # a hierarchical block names its source by the copy in its own build
     # folder (Vasb_bch_lane/asb_bch_lane.sv), so such names are mapped back
@@ -420,7 +417,7 @@ def report(opts):
             sources[rel] = (Path(name), files[name])
 
     # exclusions
-    exclusions = read_exclusions(opts.exclusions)
+    exclusions = read_exclusions(exclusions_file)
     rows = defaultdict(lambda: {k: [0, 0] for k in SUMMARY_KINDS})
     details = []
     for rel, (source, data) in sources.items():
@@ -443,20 +440,53 @@ def report(opts):
         if unit not in rows or not rows[unit]["line"][1]:
             raise CoverageError(f"no RTL coverage points for unit {unit}")
 
+    return rows, details, labels, exclusions
+
+
+def report(opts):
+    build = opts.build
+    rtl = asb_paths.rtl_dir()
+    units = opts.units.split()
+    unknown = [u for u in units if u not in UNIT_FILES]
+    if unknown:
+        raise CoverageError(f"no RTL files are known for {', '.join(unknown)}")
+
+    # coverage files of every run of the units named
+    found = {}
+    for unit in units:
+        found[unit] = sorted((build / unit).glob("**/coverage*.dat"))
+        if not found[unit]:
+            raise CoverageError(f"no coverage file for unit {unit}")
+    runs = [path for unit in units for path in found[unit]]
+    for path in runs:
+        if not parse_dat(path):
+            raise CoverageError(f"{path}: no coverage points")
+    rows, details, labels, exclusions = measure(runs, build, rtl, opts.exclusions, units)
+
+    # the unit testbenches alone, shown beside the merged figures
+    alone = None
+    if "top" in units:
+        unit_runs = [path for unit in units if unit != "top" for path in found[unit]]
+        alone, _, _, _ = measure(unit_runs, build / "units_alone", rtl, opts.exclusions,
+                                 [u for u in units if u != "top"])
+
     # table
     order = [u for u in UNIT_FILES if u in rows] + ([SHARED] if SHARED in rows else [])
     total = {k: [sum(rows[u][k][0] for u in order), sum(rows[u][k][1] for u in order)]
              for k in SUMMARY_KINDS}
     out = []
-    rule = "-" * 84
-    out.append(f"{'unit':<10} {'lines':>15} {'':>7}   {'branches':>15} {'':>7}   {'cover points':>15}".rstrip())
+    rule = "-" * (84 + (24 if alone else 0))
+    extra = f"   {'unit runs alone':>21}" if alone else ""
+    out.append(f"{'unit':<10} {'lines':>15} {'':>7}   {'branches':>15} {'':>7}   "
+               f"{'cover points':>15} {'':>7}{extra}".rstrip())
     out.append(rule)
     for unit in order + ["total"]:
         figures = total if unit == "total" else rows[unit]
         if unit == "total":
             out.append(rule)
+        extra = f"   {alone_cell(alone, unit)}" if alone else ""
         out.append(f"{unit:<10} {cell(*figures['line'])}   {cell(*figures['branch'])}   "
-                   f"{cell(*figures['user'])}".rstrip())
+                   f"{cell(*figures['user'])}{extra}".rstrip())
     out.append("")
     out.append(f"Target {opts.min:g}% of lines and of branches, RTL only. Coverage files merged: "
                f"{len(runs)}. Points excluded: {sum(e.used for e in exclusions)}.")
@@ -491,7 +521,7 @@ def report(opts):
     text = "\n".join(out) + "\n"
     (build / "summary.txt").write_text(text)
     print("\n".join(out[:head]))
-    print(f"details in {build / 'summary.txt'}, annotated sources in {annotated}")
+    print(f"details in {build / 'summary.txt'}, annotated sources in {build / 'annotated'}")
 
     failed = [f"{unit} {what}" for unit in order + ["total"] for what in ("line", "branch")
               if (total if unit == "total" else rows[unit])[what][1]
