@@ -194,10 +194,11 @@ def top_build(build):
     if cover:
         # The instrumented build is long, so every test of the variant shares
         # it. The build is taken under its lock and left alone afterwards.
-        # The C++ is compiled file by file, ASB_COVER_JOBS at a time. Grouped
-        # into as many units as jobs, the 400 MB of it did not finish.
+        # The C++ is compiled file by file, ASB_COVER_JOBS at a time, and
+        # without optimisation, which takes about half the time of -O1.
+        # Grouped into as many units as jobs, its 400 MB did not finish.
         build_dir = BUILD / build / "shared"
-        cover = cover + [str(COVER_SCOPE), "--output-groups", "0", "-CFLAGS", "-O1"]
+        cover = cover + [str(COVER_SCOPE), "--output-groups", "0", "-CFLAGS", "-O0"]
     else:
         # one build per worker, so that no build is rewritten under a running test
         worker = os.environ.get("PYTEST_XDIST_WORKER", "main")
