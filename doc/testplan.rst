@@ -742,3 +742,76 @@ The room property compares only the two room bits, so a use count that leaks
 one entry at a flush is seen only once the share is nearly full (S2). S5
 needs a start adjacent to the group issued in the previous cycle, which
 the scheduler unit test does not reach.
+
+12 Coverage
+===========
+
+12.1 Targets
+------------
+
+Line and branch coverage is measured with Verilator, because the simulator
+of ``make test`` counts none. Every testbench is therefore built a second
+time with instrumentation. The two targets below measure it.
+
+.. table:: Coverage targets
+
+   =======================  ============================================  ==================================  ===========
+   Target                   Runs                                          Pass rule                           Run by
+   =======================  ============================================  ==================================  ===========
+   ``make coverage``        the unit testbenches of the ten units         90% of lines and of branches in     ``make ci``
+                                                                          every unit
+   ``make coverage-top``    the unit testbenches, then the top-level      90% of lines and of branches in     release
+                            tests of ``make test`` on each build of       every unit of the merged figure,
+                            ``COVER_TOP_BUILDS`` (all four by default)    every cover point of section 5
+                                                                          hit at least once
+   =======================  ============================================  ==================================  ===========
+
+The top-level runs do not fit the time of the per-landing checks, so only
+``make coverage-top`` has them. Its report gives the merged figure of each
+unit and, beside it, the figure of the unit testbenches alone. Both targets
+write the uncovered lines and branch arms of every file to
+``build/coverage/summary.txt`` and annotated sources to
+``build/coverage/annotated``.
+
+12.2 Instrumented top-level build
+---------------------------------
+
+Each build variant is verilated once, and every top-level test of the
+variant reuses that build. The variants are built one after another because
+verilating one takes about 4 GB. The generated C++ of the default build is
+about 400 MB and is compiled file by file without optimisation, ``JOBS``
+files at a time. Grouped into a few large files it did not finish, and a
+file compiles in a little over half the time it takes at ``-O1``.
+
+The leaves instantiated per lane, bank or channel (the pool lanes, Chase
+lanes, marker comparators, syndrome banks, toggle memory banks, flip path
+banks and transmit remainder slices) are not instrumented in this build, so
+their merged figures are those of their unit testbenches. The macro models
+are never counted. The build carries the cover properties of
+``dv/linecov/asb_top_cover.sv`` but not the bound checkers of ``dv/sva``,
+which ``make test`` runs. The invariant checkers of section 8 run as in
+``make test``.
+
+12.3 Exclusions
+---------------
+
+Code is excluded only where it cannot be reached, and every entry of
+``dv/linecov/exclusions.txt`` gives its reason. The entries are the
+assertion regions (```ifndef SYNTHESIS``), the functions evaluated only at
+elaboration and the reset arm of a synchronizer whose reset input is tied
+high. Cover points are never excluded.
+
+12.4 Cover points
+-----------------
+
+Each cover point of section 5 is a cover property bound into ``asb_top``,
+named ``c_`` followed by the point's name, and counted in cycles. A count of
+zero fails ``make coverage-top``.
+
+The pass of a G1 decode for ``tail_flip_last`` is inferred from the issue
+stream. A decode starts a new pass when its role comes no later in the pass
+order than the previous decode of the channel, or when it repeats the role
+and a lane goes back to a lower or equal codeword, which a decode in
+progress never does. A pass without any decode is not seen, so the count can
+be low but never high. ``rotation`` counts a symbol offset other than 0 once
+any channel has left HUNT, because the offset is held from then on.
