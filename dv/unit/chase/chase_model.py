@@ -137,7 +137,7 @@ def decode_cycle(llrs, chase=True):
     decode = chase_word if chase else hard_decision_word
     info = 0
     changed = 0
-    for w in range(WORDS):
+    for w in range(len(llrs) // N):
         bits, count = decode(llrs[N * w:N * (w + 1)])
         info |= bits << (K * w)
         changed += count

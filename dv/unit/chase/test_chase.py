@@ -19,7 +19,8 @@ COVERAGE = asb_paths.coverage_args()
 
 N = model.N
 K = model.K
-WORDS = model.WORDS
+# a layout-size netlist has fewer lanes
+WORDS = int(os.environ.get("ASB_CHASE_LANES", model.WORDS))
 LLR_W = 5
 TAG_W = 20
 LATENCY = {1: 9, 0: 2}

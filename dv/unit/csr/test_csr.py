@@ -129,6 +129,9 @@ class Bench:
 
     async def _watch_core(self):
         dut = self.dut
+        # a netlist keeps no internal names, so its runs watch nothing here
+        if not hasattr(dut, "wr_snapshot"):
+            return
         while True:
             await RisingEdge(dut.i_clk)
             await ReadOnly()

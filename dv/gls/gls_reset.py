@@ -1,0 +1,55 @@
+# =============================================================================
+# gls_reset.py : control outputs of a netlist known after reset
+# =============================================================================
+
+import os
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+RESET_CYCLES = 16
+WATCH_CYCLES = 32
+
+
+def pairs(name):
+    """NAME=VALUE words of an environment variable, as (name, int) pairs."""
+    words = os.environ.get(name, "").split()
+    return [(word.split("=")[0], int(word.split("=")[1], 0)) for word in words]
+
+
+# Every flop starts unknown. The inputs named in GLS_IDLE are held at their
+# idle values and the data inputs are left unknown, so a control output that
+# depends on data or on an unreset flop shows up as unknown.
+@cocotb.test()
+async def reset_from_x(dut):
+    clocks = pairs("GLS_CLOCKS")
+    resets = os.environ["GLS_RESETS"].split()
+    controls = os.environ["GLS_CONTROLS"].split()
+    main_clock = getattr(dut, clocks[0][0])
+
+    for name, value in pairs("GLS_IDLE"):
+        getattr(dut, name).value = value
+    for name in resets:
+        getattr(dut, name).value = 0
+    for name, period in clocks:
+        cocotb.start_soon(Clock(getattr(dut, name), period, unit="ps").start())
+
+    slowest = max(period for _, period in clocks)
+    await Timer(RESET_CYCLES * slowest, unit="ps")
+    await FallingEdge(main_clock)
+    for name in resets:
+        getattr(dut, name).value = 1
+
+    unknown = []
+    for cycle in range(WATCH_CYCLES):
+        await FallingEdge(main_clock)
+        for name in controls:
+            value = getattr(dut, name).value
+            if not value.is_resolvable:
+                unknown.append(f"cycle {cycle}: {name}={value}")
+    for line in unknown[:10]:
+        dut._log.error("unknown control output, %s", line)
+    assert not unknown, f"{len(unknown)} unknown control output samples after reset"
+    dut._log.info("all control outputs known for %d cycles after reset: %s",
+                  WATCH_CYCLES, " ".join(controls))
