@@ -10,9 +10,41 @@ link_design -as_written $top
 read_sdc $sdc
 
 # -----------------------------------------------------------------------------
+# Summary: cells, area, flops, macros and the worst setup slack
+# -----------------------------------------------------------------------------
+set leaves [get_cells -hierarchical -filter "is_hierarchical==false" *]
+set area   0.0
+foreach cell $leaves { set area [expr {$area + [get_property $cell area]}] }
+
+set macro_count [dict create]
+set macro_area  [dict create]
+foreach cell [get_cells -hierarchical -filter "is_macro==true" *] {
+  set ref [get_property $cell ref_name]
+  if {![dict exists $macro_area $ref]} { dict set macro_area $ref 0.0 }
+  dict incr macro_count $ref
+  dict set macro_area $ref [expr {[dict get $macro_area $ref] + [get_property $cell area]}]
+}
+
+set flops 0
+foreach cell [all_registers -cells -edge_triggered] {
+  if {![get_property $cell is_macro]} { incr flops }
+}
+
+set out [open $report w]
+puts $out [format "%-14s %s" summary $top]
+puts $out [format "%-14s %d" cells [llength $leaves]]
+puts $out [format "%-14s %.1f" area_um2 $area]
+puts $out [format "%-14s %d" flops $flops]
+dict for {ref count} $macro_count {
+  puts $out [format "%-14s %s %d %.1f" macro $ref $count [dict get $macro_area $ref]]
+}
+puts $out [format "%-14s %.1f" setup_ws_ps [worst_slack -max]]
+close $out
+
+# -----------------------------------------------------------------------------
 # Area, worst slack, the ten worst endpoints and the worst path in full
 # -----------------------------------------------------------------------------
-report_design_area                        > $report
+report_design_area                        >> $report
 report_cell_usage                        >> $report
 report_wns -max                          >> $report
 report_checks -path_count 10 -format end >> $report

@@ -15,7 +15,7 @@ ASAP7_MACRO = $(wildcard $(ASAP7_DIR)/lib/NLDM/fakeram7_64x256.lib $(ASAP7_DIR)/
                          $(ASAP7_DIR)/lib/NLDM/fakeregfile_64x64.lib)
 DONT_USE    = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-.PHONY: elab synth synth-report synth-units synth-units-report pnr equiv tools-check layout-check
+.PHONY: elab synth synth-report synth-units pnr equiv tools-check layout-check
 
 tools-check:
 	@for t in $(GATESYN) verilator slang; do \
@@ -41,52 +41,108 @@ elab: tools-check
 	done
 
 # -----------------------------------------------------------------------------
-# Full-size synthesis at the slow corner
+# Full-size synthesis at the slow corner, unit by unit, joined at the top
 # -----------------------------------------------------------------------------
-SYNTH_DIR   = $(BUILD_DIR)/synth
-SYNTH_LIBS  = $(wildcard $(ASAP7_WC)) $(ASAP7_MACRO)
+# The whole top does not fit in memory as one run. Each unit is synthesized
+# once at full size from its layout list without the size parameters, the
+# top's own logic is synthesized with the units as black boxes, and the
+# netlists are joined. A unit netlist is reused while it is newer than its
+# sources and its constraints. The joined netlist is written only
+# when every unit has one, and it is timed as a whole with the top
+# constraints. The units' defaults are the sizes of the default build.
+SYNTH_DIR    = $(BUILD_DIR)/synth
+SYNTH_LIBS   = $(wildcard $(ASAP7_WC)) $(ASAP7_MACRO)
 SYNTH_FLAGS ?=
+SYNTH_OPTS   = $(foreach l,$(ASAP7_WC) $(ASAP7_MACRO),--lib $(l)) --threads $(THREADS) \
+               $(foreach d,$(DONT_USE),--dont-use '$(d)') --same-polarity $(SYNTH_FLAGS)
+TOP_UNITS   := asb_demap asb_frm_rx asb_chase asb_syn asb_blk_mem asb_bch_pool asb_sched \
+               asb_flip asb_egress asb_tx asb_csr
+SYNTH_UNITS ?= $(TOP_UNITS)
+SYNTH_JOINED = $(SYNTH_DIR)/$(TOP).v
+
+synth_sources = $(filter rtl/%,$(shell cat syn/pnr/$(1).f))
+
+.PHONY: synth-glue synth-join synth-table
 
 synth: tools-check
-	@mkdir -p $(SYNTH_DIR); start=$$(date +%s); \
-	$(GATESYN) --top $(TOP) $(foreach l,$(ASAP7_WC) $(ASAP7_MACRO),--lib $(l)) \
-	  --threads $(THREADS) $(foreach d,$(DONT_USE),--dont-use '$(d)') --same-polarity \
-	  --sdc syn/asb_top.sdc $(SYNTH_FLAGS) --stat $(SYNTH_DIR)/$(TOP).stat -o $(SYNTH_DIR)/$(TOP).v -F rtl/asb_default.f \
-	  > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 40 $(SYNTH_DIR)/synth.log; exit 1; }; \
-	echo "synthesis: $$(( $$(date +%s) - start )) s on $(THREADS) threads"; \
-	grep -h 'FLOW-04[0-6]' $(SYNTH_DIR)/synth.log; \
-	$(MAKE) --no-print-directory synth-report SYNTH_TOP=$(TOP) SYNTH_NETLIST=$(SYNTH_DIR)/$(TOP).v \
+	@failed=; for u in $(SYNTH_UNITS); do \
+	  $(MAKE) --no-print-directory $(SYNTH_DIR)/$$u/netlist.v $(SYNTH_DIR)/$$u/timing \
+	    || failed="$$failed $$u"; done; \
+	$(MAKE) --no-print-directory synth-glue || failed="$$failed glue"; \
+	$(MAKE) --no-print-directory synth-join || failed="$$failed join"; \
+	$(MAKE) --no-print-directory synth-table; \
+	[ -z "$$failed" ] || { echo "synth failed:$$failed"; exit 1; }
+
+synth-units: tools-check
+	@failed=; for u in $(SYNTH_UNITS); do \
+	  $(MAKE) --no-print-directory $(SYNTH_DIR)/$$u/netlist.v $(SYNTH_DIR)/$$u/timing \
+	    || failed="$$failed $$u"; done; \
+	$(MAKE) --no-print-directory synth-table; \
+	[ -z "$$failed" ] || { echo "synth-units failed:$$failed"; exit 1; }
+
+.SECONDEXPANSION:
+
+# one unit at full size; a run that fails or is stopped leaves no netlist
+$(SYNTH_DIR)/%/netlist.v: syn/pnr/%.f $$(call synth_sources,$$*) syn/asb_unit.sdc
+	@mkdir -p $(@D); rm -f $@ $(@D)/timing; start=$$(date +%s); \
+	grep -v '^-G' syn/pnr/$*.f > $(@D)/sources.f; \
+	rc=0; $(GATESYN) --top $* $(SYNTH_OPTS) --sdc syn/asb_unit.sdc --stat $(@D)/synth.stat \
+	  -o $(@D)/partial.v -f $(@D)/sources.f > $(@D)/synth.log 2>&1 || rc=$$?; \
+	echo "synthesis $*: exit $$rc after $$(( $$(date +%s) - start )) s on $(THREADS) threads"; \
+	grep -h 'FLOW-04[0-6]' $(@D)/synth.log || tail -n 5 $(@D)/synth.log; \
+	[ $$rc = 0 ] && mv $(@D)/partial.v $@
+
+$(SYNTH_DIR)/%/timing: $(SYNTH_DIR)/%/netlist.v tools/synth_report.tcl
+	@$(MAKE) --no-print-directory synth-report SYNTH_TOP=$* SYNTH_NETLIST=$< \
+	  SYNTH_SDC=syn/asb_unit.sdc SYNTH_REPORT=$@.partial && mv $@.partial $@
+
+# the top's own logic, every unit a black box
+synth-glue: tools-check
+	@d=$(SYNTH_DIR)/glue; mkdir -p $$d; rm -f $$d/netlist.v; start=$$(date +%s); \
+	rc=0; $(GATESYN) --top $(TOP) $(SYNTH_OPTS) $(foreach u,$(TOP_UNITS),--blackbox $(u)) \
+	  --sdc syn/asb_top.sdc --stat $$d/synth.stat -o $$d/partial.v -F rtl/asb_default.f \
+	  > $$d/synth.log 2>&1 || rc=$$?; \
+	echo "synthesis $(TOP) without its units: exit $$rc after $$(( $$(date +%s) - start )) s"; \
+	grep -h 'FLOW-04[0-6]' $$d/synth.log || tail -n 5 $$d/synth.log; \
+	[ $$rc = 0 ] && mv $$d/partial.v $$d/netlist.v
+
+# The unit netlists are built at their default parameters, so the
+# parameter values that the top gives each black box are dropped.
+synth-join:
+	@rm -f $(SYNTH_JOINED) $(SYNTH_DIR)/$(TOP).timing; missing=; \
+	for u in $(TOP_UNITS); do test -f $(SYNTH_DIR)/$$u/netlist.v || missing="$$missing $$u"; done; \
+	test -f $(SYNTH_DIR)/glue/netlist.v || missing="$$missing glue"; \
+	[ -z "$$missing" ] || { echo "synthesis $(TOP): not joined, no netlist of$$missing"; exit 1; }; \
+	{ for u in $(TOP_UNITS); do cat $(SYNTH_DIR)/$$u/netlist.v; done; \
+	  sed -E 's/^(  asb_[a-z_]+) #\(.*\) (u_[a-z_0-9]+ \()$$/\1 \2/' $(SYNTH_DIR)/glue/netlist.v; \
+	} > $(SYNTH_JOINED).partial; \
+	dup=$$(grep -h '^module ' $(SYNTH_JOINED).partial | sort | uniq -d); \
+	[ -z "$$dup" ] || { echo "synthesis $(TOP): modules defined twice: $$dup"; exit 1; }; \
+	if grep -qE '^  asb_[a-z_]+ #\(' $(SYNTH_JOINED).partial; then \
+	  echo "synthesis $(TOP): a unit instance keeps its parameters"; exit 1; fi; \
+	mv $(SYNTH_JOINED).partial $(SYNTH_JOINED); \
+	echo "synthesis $(TOP): joined $(words $(TOP_UNITS)) units and the top"; \
+	$(MAKE) --no-print-directory synth-report SYNTH_TOP=$(TOP) SYNTH_NETLIST=$(SYNTH_JOINED) \
 	  SYNTH_SDC=syn/asb_top.sdc SYNTH_REPORT=$(SYNTH_DIR)/$(TOP).timing
+
+# Cells, area, flops, macros and worst setup slack per unit and in total,
+# beside the slack that synthesis estimates once layout has buffered the
+# large fanouts. The top's own logic is the whole less the units.
+synth-table:
+	@for u in $(TOP_UNITS) $(TOP); do \
+	  r=$(SYNTH_DIR)/$$u/timing; l=$(SYNTH_DIR)/$$u/synth.log; \
+	  [ $$u = $(TOP) ] && { r=$(SYNTH_DIR)/$(TOP).timing; l=$(SYNTH_DIR)/glue/synth.log; }; \
+	  if [ -f $$r ]; then sed -n '/^summary/,/^setup_ws_ps/p' $$r; \
+	  else echo "summary        $$u"; echo "missing        no report"; fi; \
+	  grep -sh 'FLOW-040' $$l | sed -E \
+	    -e 's/.* met with ([0-9.]+) ps .*/estimate_ps \1/' -e 's/.* missed by ([0-9.]+) ps.*/estimate_ps -\1/'; \
+	done | awk -f tools/synth_table.awk
 
 # Area, the worst setup slack and the ten worst endpoints of one netlist
 synth-report:
 	@$(GATESYN) tools/synth_report.tcl $(SYNTH_TOP) $(SYNTH_NETLIST) $(SYNTH_SDC) $(SYNTH_REPORT) \
 	  $(SYNTH_LIBS) > $(SYNTH_REPORT).log 2>&1 || { tail -n 20 $(SYNTH_REPORT).log; exit 1; }
-	@sed -n '1p;/ cells$$/p;/^wns/p;/^Endpoint .*, from /p' $(SYNTH_REPORT)
-
-# Each unit of the top at full size, from the same options, for a top that
-# does not finish in time
-SYNTH_UNITS ?= asb_demap asb_frm_rx asb_chase asb_syn asb_blk_mem asb_bch_pool asb_sched \
-               asb_flip asb_egress asb_tx asb_csr
-
-synth-units: tools-check
-	@set -e; for u in $(SYNTH_UNITS); do \
-	  d=$(SYNTH_DIR)/$$u; mkdir -p $$d; start=$$(date +%s); \
-	  grep -v '^-G' syn/pnr/$$u.f > $$d/sources.f; \
-	  rc=0; $(GATESYN) --top $$u $(foreach l,$(ASAP7_WC) $(ASAP7_MACRO),--lib $(l)) \
-	    --threads $(THREADS) $(foreach d,$(DONT_USE),--dont-use '$(d)') --same-polarity \
-	    --sdc syn/asb_unit.sdc -o $$d/$$u.v -f $$d/sources.f > $$d/synth.log 2>&1 || rc=$$?; \
-	  echo "synthesis $$u: exit $$rc after $$(( $$(date +%s) - start )) s"; \
-	  grep -h 'FLOW-04[0-6]' $$d/synth.log || tail -n 5 $$d/synth.log; \
-	done
-	@$(MAKE) --no-print-directory synth-units-report
-
-synth-units-report:
-	@for u in $(SYNTH_UNITS); do d=$(SYNTH_DIR)/$$u; \
-	  test -f $$d/$$u.v || { echo "synthesis $$u: no netlist"; continue; }; \
-	  $(MAKE) --no-print-directory synth-report SYNTH_TOP=$$u SYNTH_NETLIST=$$d/$$u.v \
-	    SYNTH_SDC=syn/asb_unit.sdc SYNTH_REPORT=$$d/$$u.timing || true; \
-	done
+	@sed -n '/^summary/,/^setup_ws_ps/p' $(SYNTH_REPORT)
 
 # -----------------------------------------------------------------------------
 # Layout, unit by unit, at reduced sizes
@@ -204,40 +260,150 @@ equiv-%: layout-check
 # -----------------------------------------------------------------------------
 # Gate-level simulation from X, cell models without timing
 # -----------------------------------------------------------------------------
-# A failed cocotb test can still exit 0, so the results file decides.
-GLS_DIR    = $(BUILD_DIR)/gls
-GLS_CELLS  = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
-GLS_UNIT  ?= asb_demap
-GLS_TEST  ?= demap
-GLS_PY     = $(CURDIR)/$(VPY)
-GLS_ENV    = TOPLEVEL_LANG=verilog PYGPI_PYTHON_BIN=$(GLS_PY) \
-             GPI_USERS="$$($(GLS_PY) -c 'import find_libpython; print(find_libpython.find_libpython())');$$($(GLS_PY) -c 'import cocotb_tools.config as c; print(c.pygpi_entry_point())')"
+# Each unit's netlist is synthesized at its layout size (the netlist of
+# make pnr-UNIT, or of make synth for a unit laid out whole, is taken when
+# it is newer than the sources and of the same size) and runs in the unit's
+# own cocotb test, compiled with the unit testbench wrapper where the test
+# has one, and with the macro models where it holds macros. The run starts with
+# dv/gls/gls_reset.py, which holds the idle inputs, leaves the data inputs
+# unknown and fails if a control output is unknown after reset. The
+# wrappers set the unit's size parameters, so the netlist module gets them
+# declared. A failed cocotb test can still exit 0, so the results file
+# decides.
+GLS_DIR     = $(BUILD_DIR)/gls
+GLS_CELLS   = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
+GLS_UNITS  ?= csr demap egress sched bch_pool chase tx syn flip frm_rx
+GLS_TIMEOUT ?= 5400
+GLS_PY      = $(CURDIR)/$(VPY)
+GLS_ENV     = TOPLEVEL_LANG=verilog PYGPI_PYTHON_BIN=$(GLS_PY) \
+              GPI_USERS="$$($(GLS_PY) -c 'import find_libpython; print(find_libpython.find_libpython())');$$($(GLS_PY) -c 'import cocotb_tools.config as c; print(c.pygpi_entry_point())')"
+
+# Per unit: size parameters (the layout list's by default), testbench top and
+# wrapper sources, test environment, clocks in ps, resets, idle inputs, the
+# control outputs that must be known after reset, and the tests when not all
+# of the module can run on a netlist.
+gls_layout_params = $(shell grep '^-G' syn/pnr/asb_$(1).f)
+gls_params        = $(if $(filter undefined,$(origin GLS_$(1)_PARAMS)),$(call gls_layout_params,$(1)),$(GLS_$(1)_PARAMS))
+gls_top           = $(or $(GLS_$(1)_TOP),asb_$(1))
+
+GLS_csr_ENV       = ASB_NUM_CH=4 ASB_SCHED_EN=1 ASB_HIST_EN=1 ASB_CHASE_EN=1 ASB_PCLK_NS=7.3
+GLS_csr_CLOCKS    = i_clk=2500 i_pclk=7300
+GLS_csr_RESETS    = i_rst_n i_presetn
+GLS_csr_IDLE      = i_psel=0 i_penable=0 i_stat=0 i_locked=0 i_hist_valid=0 i_map_busy=0
+GLS_csr_CONTROLS  = o_pready o_pslverr o_irq o_cfg
+# The other tests time snapshots by internal signals, which a netlist lacks.
+GLS_csr_TESTS     = test_reset_values test_access_types test_unmapped test_histograms \
+                    test_apb_reset_startup test_both_resets
+
+GLS_demap_IDLE     = i_valid=0
+GLS_demap_CONTROLS = o_valid
+
+GLS_egress_ENV      = ASB_NUM_CH=4
+GLS_egress_TB       = -F rtl/asb_sim_models.f
+GLS_egress_IDLE     = i_map=0 i_rx_rst=0 i_rd_tick=0 i_rd_valid=0 i_tready=1
+GLS_egress_CONTROLS = o_tvalid o_map_busy o_drop o_uncorr_blk
+
+GLS_sched_ENV      = ASB_NUM_CH=4
+GLS_sched_IDLE     = i_map=0 i_evt=0 i_nz=0 i_busy=0 i_pend=0 i_share_ok=15
+GLS_sched_CONTROLS = o_iss_valid o_iss_lane_valid o_snap_zero o_used o_lent o_borrowed o_abandon o_hist_valid
+
+GLS_bch_pool_PRE      = $(VPY) -c "import sys; sys.path.insert(0, 'dv/unit/bch_pool'); import test_bch_pool; test_bch_pool.write_vectors()"
+GLS_bch_pool_IDLE     = i_valid=0 i_lane_valid=0 i_snap_zero=0
+GLS_bch_pool_CONTROLS = o_valid o_lane_valid
+
+GLS_chase_ENV      = ASB_CHASE_EN=1 ASB_CHASE_LANES=$(patsubst -GLANES=%,%,$(filter -GLANES=%,$(call gls_params,chase)))
+GLS_chase_IDLE     = i_valid=0
+GLS_chase_CONTROLS = o_valid o_prefec
+
+# the staircase check needs every remainder slice, so the test gets the
+# one-channel build at full width rather than the layout's two slices
+GLS_tx_PARAMS   = -GNUM_CH=1
+GLS_tx_TOP      = tb_tx
+GLS_tx_TB       = rtl/asb_pkg.sv rtl/asb_tx_pkg.sv dv/unit/tx/tb_tx.sv
+GLS_tx_ENV      = TX_NUM_CH=1
+GLS_tx_CLOCKS   = clk=2500
+GLS_tx_RESETS   = rst_n
+GLS_tx_IDLE     = map=0 tx_rst=0 s_axis_tvalid=0 sym_ready=1
+GLS_tx_CONTROLS = s_axis_tready sym_valid space underrun discard
+
+GLS_syn_TOP      = tb_syn
+GLS_syn_TB       = rtl/asb_pkg.sv rtl/asb_syn_pkg.sv rtl/lib/asb_ram_sp.sv rtl/lib/asb_ram_1r1w.sv \
+                   rtl/asb_blk_mem_tog.sv rtl/asb_blk_mem.sv -F rtl/asb_sim_models.f dv/unit/syn/tb_syn.sv
+GLS_syn_IDLE     = i_valid=0 i_rx_rst=0 i_iss_valid=0 i_clr_valid=0 i_upd_valid=0 i_tog_valid=0 i_mem_direct=0
+GLS_syn_CONTROLS = o_arr_tick o_arr_row_valid o_arr_wr o_arr_rd o_evt o_srd_valid o_rd_tick o_rd_valid o_tog_ready
+
+GLS_flip_ENV      = ASB_NUM_CH=1
+GLS_flip_IDLE     = i_map=0 i_evt_ticks=0 i_iss_valid=0 i_res_valid=0 i_tog_ready=1
+GLS_flip_CONTROLS = o_clr_valid o_upd_valid o_tog_valid o_busy o_pend o_share_ok o_idle o_stall \
+                    o_stale o_tail_reject o_late_reject o_dec_fail
+
+# The frm_rx testbench instantiates the four-channel and the one-channel
+# aligner side by side, so it needs both netlists under one module name and
+# is refused here.
+GLS_frm_rx_TOP    = tb_frm_rx
+GLS_frm_rx_REFUSE = its testbench holds two sizes of asb_frm_rx, and a netlist has one
 
 .PHONY: gls gls-unit gls-top
 
 gls: gls-unit gls-top
 
-# the unit's own cocotb test on the netlist of make pnr-$(GLS_UNIT)
 gls-unit: venv sim-check
-	@net=$(BUILD_DIR)/pnr/$(GLS_UNIT)/netlist.v; d=$(GLS_DIR)/$(GLS_UNIT); \
-	test -f $$net || { echo "gls $(GLS_UNIT): no netlist, run make pnr-$(GLS_UNIT) first"; exit 1; }; \
-	rm -rf $$d; mkdir -p $$d; start=$$(date +%s); \
-	( cd $$d && $(GLS_ENV) COCOTB_TEST_MODULES=test_$(GLS_TEST) COCOTB_TOPLEVEL=$(GLS_UNIT) \
+	@failed=; for u in $(GLS_UNITS); do \
+	  $(MAKE) --no-print-directory gls-unit-$$u || failed="$$failed $$u"; done; \
+	for u in $(GLS_UNITS); do cat $(GLS_DIR)/$$u/result.txt 2>/dev/null || echo "gls $$u: no result"; done; \
+	[ -z "$$failed" ] || { echo "gls failed:$$failed"; exit 1; }
+
+# the unit netlist at layout size, or the pnr netlist of the same size
+$(GLS_DIR)/%/netlist.v: syn/pnr/asb_%.f $$(call synth_sources,asb_$$*) syn/asb_unit.sdc
+	@mkdir -p $(@D); rm -f $@; start=$$(date +%s); \
+	pnr=$(BUILD_DIR)/pnr/asb_$*/netlist.v; full=$(SYNTH_DIR)/asb_$*/netlist.v; \
+	if [ "$(strip $(call gls_params,$*))" = "$(strip $(call gls_layout_params,$*))" ] && [ -f $$pnr ] \
+	   && [ -z "$$(find $^ -newer $$pnr)" ]; then cp $$pnr $(@D)/partial.v; echo "gls $*: netlist of make pnr-asb_$*"; \
+	elif [ -z "$(strip $(call gls_params,$*))" ] && [ -f $$full ] && [ -z "$$(find $^ -newer $$full)" ]; then \
+	  cp $$full $(@D)/partial.v; echo "gls $*: netlist of make synth"; \
+	else \
+	  { grep -v '^-G' syn/pnr/asb_$*.f; for g in $(call gls_params,$*); do echo $$g; done; } > $(@D)/sources.f; \
+	  $(GATESYN) --top asb_$* $(SYNTH_OPTS) --sdc syn/asb_unit.sdc -o $(@D)/partial.v -f $(@D)/sources.f \
+	    > $(@D)/synth.log 2>&1 || { tail -n 20 $(@D)/synth.log; exit 1; }; \
+	  echo "gls $*: synthesized at $(or $(call gls_params,$*),full size) in $$(( $$(date +%s) - start )) s"; \
+	  grep -h 'FLOW-040' $(@D)/synth.log; \
+	fi; \
+	decl=$$(for g in $(call gls_params,$*); do g=$${g#-G}; echo "parameter $${g%%=*} = $${g#*=}"; done | paste -sd, -); \
+	if [ -n "$$decl" ]; then sed -i "s/^module asb_$*(/module asb_$* #($$decl) (/" $(@D)/partial.v; fi; \
+	mv $(@D)/partial.v $@
+
+gls-unit-%: venv sim-check
+	@d=$(GLS_DIR)/$*; rm -f $$d/result.txt; \
+	if [ -n "$(GLS_$*_REFUSE)" ]; then mkdir -p $$d; \
+	  echo "gls $*: not run, $(GLS_$*_REFUSE)" | tee $$d/result.txt; exit 1; fi; \
+	$(MAKE) --no-print-directory $$d/netlist.v || { echo "gls $*: FAILED, no netlist" | tee $$d/result.txt; exit 1; }; \
+	$(or $(GLS_$*_PRE),true); \
+	rm -rf $$d/run; mkdir -p $$d/run; start=$$(date +%s); \
+	( cd $$d/run && $(GLS_ENV) $(GLS_$*_ENV) \
+	  COCOTB_TEST_MODULES=gls_reset,test_$* COCOTB_TOPLEVEL=$(call gls_top,$*) \
 	  COCOTB_RESULTS_FILE=$(CURDIR)/$$d/results.xml \
-	  PYTHONPATH=$(CURDIR)/dv/unit/$(GLS_TEST):$(PYTHONPATH) \
-	  $(POPPY) sim --timescale 1ns/1ps -nospecify --threads $(THREADS) \
+	  GLS_CLOCKS="$(or $(GLS_$*_CLOCKS),i_clk=2500)" GLS_RESETS="$(or $(GLS_$*_RESETS),i_rst_n)" \
+	  GLS_IDLE="$(GLS_$*_IDLE)" GLS_CONTROLS="$(GLS_$*_CONTROLS)" \
+	  $(if $(GLS_$*_TESTS),COCOTB_TEST_FILTER='\.(reset_from_x|$(subst $(eval) ,|,$(strip $(GLS_$*_TESTS))))$$') \
+	  PYTHONPATH=$(CURDIR)/dv/gls:$(CURDIR)/dv/unit/$*:$(PYTHONPATH) \
+	  timeout $(GLS_TIMEOUT) $(POPPY) sim --timescale 1ns/1ps -nospecify --threads $(THREADS) \
 	    -vpi $$($(GLS_PY) -m cocotb_tools.config --lib-name-path vpi icarus) \
-	    $(GLS_CELLS) $(CURDIR)/$$net --top $(GLS_UNIT) ) > $$d/sim.log 2>&1 || true; \
-	echo "gls $(GLS_UNIT): $$(( $$(date +%s) - start )) s"; \
-	$(VPY) -c "import sys; sys.path.insert(0, 'dv'); from asb_paths import check_results; \
-	  check_results('$$d/results.xml', 'gls $(GLS_UNIT)')" && echo "gls $(GLS_UNIT): passed"
+	    $(call gls_params,$*) $(GLS_CELLS) $(CURDIR)/$$d/netlist.v \
+	    $(foreach f,$(GLS_$*_TB),$(if $(filter -F,$(f)),-F,$(CURDIR)/$(f))) \
+	    --top $(call gls_top,$*) ) > $$d/sim.log 2>&1; rc=$$?; \
+	secs=$$(( $$(date +%s) - start )); \
+	if $(VPY) -c "import sys; sys.path.insert(0, 'dv'); from asb_paths import check_results; \
+	  check_results('$$d/results.xml', 'gls $*')" > $$d/check.log 2>&1; then \
+	  echo "gls $*: passed in $$secs s, $$(grep -c '<testcase' $$d/results.xml) tests" | tee $$d/result.txt; \
+	else tail -n 5 $$d/check.log; \
+	  echo "gls $*: FAILED in $$secs s, simulator exit $$rc" | tee $$d/result.txt; exit 1; fi
 
 # the netlist of make synth, reset from X, control outputs watched
 gls-top: sim-check
-	@net=$(SYNTH_DIR)/$(TOP).v; d=$(GLS_DIR)/$(TOP); \
-	test -f $$net || { echo "gls $(TOP): no netlist, run make synth first"; exit 1; }; \
+	@net=$(SYNTH_JOINED); d=$(GLS_DIR)/$(TOP); \
+	test -f $$net || { echo "gls $(TOP): no joined netlist, run make synth first"; exit 1; }; \
 	rm -rf $$d; mkdir -p $$d; start=$$(date +%s); rc=0; \
-	$(POPPY) sim --timescale 1ns/1ps -nospecify --threads $(THREADS) $(GLS_CELLS) \
+	timeout $(GLS_TIMEOUT) $(POPPY) sim --timescale 1ns/1ps -nospecify --threads $(THREADS) $(GLS_CELLS) \
 	  -F rtl/asb_sim_models.f $$net dv/gls/tb_top_reset.sv --top tb_top_reset > $$d/sim.log 2>&1 || rc=$$?; \
 	tail -n 12 $$d/sim.log; \
 	echo "gls $(TOP): exit $$rc after $$(( $$(date +%s) - start )) s"; \
