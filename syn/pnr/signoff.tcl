@@ -26,7 +26,9 @@ foreach corner $::env(CORNERS) {
 # Ports without a minimum and a maximum delay
 # -----------------------------------------------------------------------------
 # A port that no cell reads, or that only a tie cell drives, has no path to
-# constrain. Such ports are counted apart.
+# constrain. Such ports are counted apart. The slack of a port is read from one
+# timing update, because a path search per port did not finish on units with
+# many thousand ports. A port with no path of a kind keeps an infinite slack.
 set block [ord::get_db_block]
 set clock_names {}
 foreach clock [all_clocks] {
@@ -42,14 +44,18 @@ proc port_is_idle {block name} {
   return 1
 }
 
+proc port_is_timed {port side} {
+  set slack [get_property $port slack_$side]
+  return [expr {[string is double -strict $slack] && abs($slack) < 1e6}]
+}
+
 set bare 0
 set idle 0
 foreach port [concat [all_inputs] [all_outputs]] {
   set name [get_full_name $port]
   if {[lsearch -exact $clock_names $name] >= 0} { continue }
   foreach side {min max} {
-    set paths [find_timing_paths -path_delay $side -through $port -group_path_count 1]
-    if {[llength $paths] != 0} { continue }
+    if {[port_is_timed $port $side]} { continue }
     if {[port_is_idle $block $name]} {
       incr idle
     } else {
