@@ -6,7 +6,8 @@ module asb_syn
   import asb_pkg::*;
   import asb_syn_pkg::*;
 #(
-  parameter int NUM_CH = MAX_CH
+  parameter int NUM_CH      = MAX_CH,
+  parameter int BUILT_BANKS = BANKS
 ) (
   input  logic                                            i_clk,
   input  logic                                            i_rst_n,
@@ -157,7 +158,8 @@ module asb_syn
   // Syndrome store
   // ---------------------------------------------------------------------------
   asb_syn_store #(
-    .NUM_CH (NUM_CH)
+    .NUM_CH      (NUM_CH),
+    .BUILT_BANKS (BUILT_BANKS)
   ) u_store (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),

@@ -2,6 +2,9 @@
 // asb_syn_bank.sv : syndrome store bank of one channel
 // =============================================================================
 
+// Kept as a module in synthesis, so its two forms are built once each. A flat
+// build of the 192 copies ran out of memory.
+(* keep_hierarchy *)
 module asb_syn_bank
   import asb_pkg::*;
 #(

@@ -6,7 +6,8 @@ module asb_syn_store
   import asb_pkg::*;
   import asb_syn_pkg::*;
 #(
-  parameter int NUM_CH = MAX_CH
+  parameter int NUM_CH      = MAX_CH,
+  parameter int BUILT_BANKS = BANKS
 ) (
   input  logic                                            i_clk,
   input  logic                                            i_rst_n,
@@ -86,7 +87,7 @@ module asb_syn_store
     assign ch_clr  = (i_clr_ch == ch_t'(c));
     assign ch_rd   = (i_iss.ch == ch_t'(c));
 
-    for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    for (genvar b = 0; b < BUILT_BANKS; b++) begin : g_bank
       localparam int NE = bank_entries(b);
 
       logic [NE-1:0][MAX_ROWS_TICK-1:0] acc_bits;
@@ -132,6 +133,13 @@ module asb_syn_store
       for (genvar s = 0; s < WIN_SLOTS; s++) begin : g_slot
         assign bank_nz[c][b][s] = ENT'(nz[s]);
       end
+    end
+
+    // banks left out of a layout build read as empty
+    for (genvar b = BUILT_BANKS; b < BANKS; b++) begin : g_absent
+      assign bank_rd[c][b]    = '0;
+      assign bank_nzany[c][b] = '0;
+      assign bank_nz[c][b]    = '0;
     end
   end
 

@@ -144,8 +144,14 @@ The store holds per channel seven group slots of 510 codewords of 30 bits and
 the accumulator, in flops with a synchronous reset. It is built from one
 ``asb_syn_bank`` per channel and bank. Bank ``b`` holds codewords ``b + 48 hi``
 with ``hi`` from 0 to 10 (banks 0 to 29) or 0 to 9 (banks 30 to 47), for all
-seven slots and the accumulator. A reduced build for layout can take one
-channel and a few bank instances.
+seven slots and the accumulator.
+
+``asb_syn_bank`` carries the ``keep_hierarchy`` attribute. Synthesis then
+builds its two forms (11 and 10 entries) once each and places them 192
+times, where a flat build of the four-channel store ran out of memory. The
+parameter ``BUILT_BANKS`` (48 by default) sets how many banks of each channel
+are built. It serves the layout build only, in which the banks past it are
+left out, read as zero and flag nothing.
 
 Crossing updates arrive on one port per channel and bank
 (``i_upd_valid[c][b]``, with ``i_upd_slot``, ``i_upd_hi`` and ``i_upd_val``
@@ -311,3 +317,48 @@ names the team simulator's compiler, with which both builds and runs take
 about one minute in all. With Verilator the single-channel test takes about
 two and a half minutes and the four-channel test about four, most of it C++
 compilation.
+
+10 Resources and Timing
+=======================
+
+The four-channel build was synthesized at full size for the slow ASAP7
+corner with the unit constraints (``make synth-units``). The figures are
+given below.
+
+.. table:: Full-size synthesis
+
+   ==============================  ================================
+   Quantity                        asb_syn
+   ==============================  ================================
+   Run time                        73 s on 3 threads
+   Cells                           3,738,586
+   Registers                       525,075
+   Cell area                       520,570 um2
+   Macros                          none
+   Slack, synthesis estimate       +21 ps
+   Slack, netlist read back        -19,983 ps
+   ==============================  ================================
+
+The syndrome store holds 489,600 of the registers, whose flops alone take
+142,767 um2 (27 % of the unit). The 192 bank instances, with their update,
+read and flag logic, take 500,796 um2 (96 %). The slack of the netlist read
+back is timed without buffers. Its worst path runs from the tick register of
+the syndrome stage through two unbuffered nets of 771 and 1,464 loads into
+the entries of a bank. The layout buffers such nets.
+
+The layout build has one channel and four store banks (``syn/pnr/asb_syn.f``).
+It was placed and routed at both corners with the unit constraints
+(``make pnr-asb_syn``), with the results below.
+
+.. table:: Layout of one channel and four banks
+
+   ==============================  ================================
+   Quantity                        Value
+   ==============================  ================================
+   Cells                           140,934
+   Cell area                       19,327 um2
+   Setup slack, WC / BC            +938.8 ps / +1,394.3 ps
+   Hold slack, WC / BC             +22.7 ps / +24.6 ps
+   Hold buffers                    436
+   Unrouted nets, router DRC       0, 0
+   ==============================  ================================

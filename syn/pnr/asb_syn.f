@@ -1,8 +1,9 @@
 // =============================================================================
-// asb_syn.f : sources of asb_syn for layout, one channel
+// asb_syn.f : sources of asb_syn for layout, one channel and four store banks
 // =============================================================================
 
 -GNUM_CH=1
+-GBUILT_BANKS=4
 
 rtl/asb_pkg.sv
 rtl/asb_syn_pkg.sv
