@@ -6,7 +6,9 @@ module asb_blk_mem
   import asb_pkg::*;
   import asb_syn_pkg::*;
 #(
-  parameter int NUM_CH = MAX_CH
+  parameter int NUM_CH           = MAX_CH,
+  parameter int BUILT_DATA_BANKS = 15,
+  parameter int BUILT_TOG_BANKS  = BANKS
 ) (
   input  logic                                     i_clk,
   input  logic                                     i_rst_n,
@@ -64,20 +66,44 @@ module asb_blk_mem
   // ---------------------------------------------------------------------------
   // Address decode
   // ---------------------------------------------------------------------------
+  localparam int ROW_SPAN = 1 << ROW_W;
+  localparam int Q15_W    = $clog2(DROWS);
+
+  typedef struct packed {
+    logic [DBANK_W-1:0]    dbank;
+    logic [Q15_W-1:0]      q15;
+    logic [CW_BANK_W-1:0]  tbank;
+    logic [CW_HI_W-1:0]    thi;
+  } row_loc_t;
+
+  // The row index comes from an input port late in the cycle, so its banks
+  // and indexes are read from a constant table rather than computed with the
+  // multiply-and-shift divisions.
+  function automatic row_loc_t [ROW_SPAN-1:0] row_loc_table();
+    for (int r = 0; r < ROW_SPAN; r++) begin
+      row_loc_table[r].dbank = DBANK_W'(r % DBANKS);
+      row_loc_table[r].q15   = Q15_W'(r / DBANKS);
+      row_loc_table[r].tbank = CW_BANK_W'(r % BANKS);
+      row_loc_table[r].thi   = CW_HI_W'(r / BANKS);
+    end
+  endfunction
+
+  localparam row_loc_t [ROW_SPAN-1:0] ROW_LOC = row_loc_table();
+
   logic [LANES-1:0][DBANK_W-1:0]     lane_dbank;
   logic [LANES-1:0][DAW-1:0]         lane_daddr;
   logic [LANES-1:0][CW_BANK_W-1:0]   lane_tbank;
   logic [LANES-1:0][CW_HI_W-1:0]     lane_thi;
-  logic [LANES-1:0][5:0]             lane_q15;
+  logic [LANES-1:0][Q15_W-1:0]       lane_q15;
   logic [LANE_W-1:0]                 rot;
 
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
-      lane_q15[k]   = div15(i_arr_row[k]);
-      lane_dbank[k] = DBANK_W'(i_arr_row[k] - ROW_W'(lane_q15[k]) * ROW_W'(DBANKS));
+      lane_q15[k]   = ROW_LOC[i_arr_row[k]].q15;
+      lane_dbank[k] = ROW_LOC[i_arr_row[k]].dbank;
       lane_daddr[k] = DAW'(i_arr_slot) * DAW'(DROWS) + DAW'(lane_q15[k]);
-      lane_thi[k]   = div48(i_arr_row[k]);
-      lane_tbank[k] = CW_BANK_W'(i_arr_row[k] - ROW_W'(lane_thi[k]) * ROW_W'(BANKS));
+      lane_thi[k]   = ROW_LOC[i_arr_row[k]].thi;
+      lane_tbank[k] = ROW_LOC[i_arr_row[k]].tbank;
     end
     unique case (lane_dbank[0])
       4'd0, 4'd3, 4'd6, 4'd9, 4'd12:  rot = 2'd0;
@@ -219,7 +245,7 @@ module asb_blk_mem
   logic [NUM_CH-1:0][DBANKS-1:0] dram_wr;
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_dch
-    for (genvar b = 0; b < DBANKS; b++) begin : g_dbank
+    for (genvar b = 0; b < BUILT_DATA_BANKS; b++) begin : g_dbank
       assign dram_rd[c][b] = a_drd_r[b] && (a_ch_r == ch_t'(c));
       assign dram_wr[c][b] = b_dwr_r[b] && (b_ch_r == ch_t'(c));
 
@@ -236,6 +262,13 @@ module asb_blk_mem
         .o_rdata (dram_rdata[c][b])
       );
     end
+
+    // banks left out of a layout build read as zero
+    for (genvar b = BUILT_DATA_BANKS; b < DBANKS; b++) begin : g_dabsent
+      assign dram_rd[c][b]    = 1'b0;
+      assign dram_wr[c][b]    = 1'b0;
+      assign dram_rdata[c][b] = '0;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -246,7 +279,7 @@ module asb_blk_mem
   logic [NUM_CH-1:0][BANKS-1:0] tram_wr;
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_tch
-    for (genvar b = 0; b < BANKS; b++) begin : g_tbank
+    for (genvar b = 0; b < BUILT_TOG_BANKS; b++) begin : g_tbank
       assign tram_rd[c][b] = a_trd_r[b] && (a_ch_r == ch_t'(c));
       assign tram_wr[c][b] = b_twr_r[b] && (b_ch_r == ch_t'(c));
 
@@ -266,6 +299,14 @@ module asb_blk_mem
         .i_tog_hi    (i_tog_hi[c][b]),
         .i_tog_mask  (i_tog_mask[c][b])
       );
+    end
+
+    // banks left out of a layout build take no request
+    for (genvar b = BUILT_TOG_BANKS; b < BANKS; b++) begin : g_tabsent
+      assign tram_rd[c][b]     = 1'b0;
+      assign tram_wr[c][b]     = 1'b0;
+      assign tog_rdata[c][b]   = '0;
+      assign o_tog_ready[c][b] = 1'b0;
     end
   end
 
@@ -338,7 +379,7 @@ module asb_blk_mem
     assign rd_any = (tram_rd[c] != '0);
     assign wr_any = (tram_wr[c] != '0);
 
-    for (genvar b = 0; b < BANKS; b++) begin : g_chk_tbank
+    for (genvar b = 0; b < BUILT_TOG_BANKS; b++) begin : g_chk_tbank
       a_tog_not_readout : assert property (@(posedge i_clk) disable iff (!i_rst_n)
         g_tch[c].g_tbank[b].u_tog.rmw_wr && rd_any |-> (g_tch[c].g_tbank[b].u_tog.pend_slot_r != a_slot_r));
 

@@ -54,12 +54,18 @@ in separate arrays so that each fits one 64-row macro.
                                                       ``hi = r / 48``
    ==============  ======  =========================  ====================================
 
-The divisions by 15 and 48 are exact multiply-and-shift forms for row indices
-below 512. Since 15 and 48 are multiples of 3, each bank serves one row class
+The bank and index of each row, for both memories, are read from a constant
+table of the 512 values of the row index, because the row index arrives late
+in the cycle of the decode. Since 15 and 48 are multiples of 3, each bank serves one row class
 ``r mod 3``, and the three rows of a tick are in three different classes. Row
 data moves between lanes and banks through the classes: a 3:1 rotation by
 the class of the first row, then a selection among the 5 data banks or 16
 toggle banks of the class.
+
+The parameters ``BUILT_DATA_BANKS`` (15 by default) and ``BUILT_TOG_BANKS``
+(48 by default) set how many banks of each memory are built per channel. They
+serve the layout build only. A bank left out reads as zero and never takes a
+toggle request.
 
 3 Arrival and readout
 =====================
@@ -225,3 +231,50 @@ dv/unit/syn``, seed 7).
    own access cycles in 10 cycles, worst       2          2
    own access cycles in 16 cycles, worst       4          2
    ==========================================  =========  ==========
+
+7 Resources and Timing
+======================
+
+The four-channel build was synthesized at full size for the slow ASAP7
+corner with the unit constraints (``make synth-units``), with the figures
+below. This run still computed the banks and indexes by multiply and shift.
+Its worst path ran from ``i_arr_row`` through that division into the bank
+decode, which the constant table replaced. The build with the table has not
+been synthesized at full size.
+
+.. table:: Full-size synthesis
+
+   ==============================  ===================================
+   Quantity                        asb_blk_mem
+   ==============================  ===================================
+   Run time                        291 s on 3 threads
+   Cells                           846,432
+   Registers                       106,420
+   Area, macros included           1,610,414 um2
+   Macros                          768 fakeram7_64x256 (1,165,372 um2)
+                                   and 120 fakeram7_256x256
+                                   (330,226 um2)
+   Slack, synthesis estimate       +204 ps
+   Slack, netlist read back        -260.8 ps
+   ==============================  ===================================
+
+The layout build has one channel, three data banks and three toggle banks,
+so it keeps 18 macros (``syn/pnr/asb_blk_mem.f``). It keeps every toggle
+request port, about 29,600 pins, so its core is drawn at 25 % utilization.
+It was placed and routed at both corners with the unit constraints
+(``make pnr-asb_blk_mem``), with the results below.
+
+.. table:: Layout of one channel and three banks of each memory
+
+   ==============================  ===================================
+   Quantity                        Value
+   ==============================  ===================================
+   Cells                           40,413
+   Cell area                       5,443 um2
+   Macros                          6 fakeram7_256x256 and 12
+                                   fakeram7_64x256 (35,431 um2)
+   Setup slack, WC / BC            +851.0 ps / +1,314.8 ps
+   Hold slack, WC / BC             +21.7 ps / +19.1 ps
+   Hold buffers                    1,008
+   Unrouted nets, router DRC       0, 0
+   ==============================  ===================================
