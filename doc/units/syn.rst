@@ -361,4 +361,6 @@ It was placed and routed at both corners with the unit constraints
    Hold slack, WC / BC             +22.7 ps / +24.6 ps
    Hold buffers                    436
    Unrouted nets, router DRC       0, 0
+   Equivalence with the RTL        proved, an x of the RTL taken as
+                                   don't care (``make equiv-asb_syn``)
    ==============================  ================================
