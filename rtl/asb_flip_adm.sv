@@ -48,6 +48,7 @@ module asb_flip_adm
   localparam int K_W   = 9;
 
   typedef logic signed [SLACK_W-1:0] slack_t;
+  typedef logic signed [SLACK_W:0]   thr_t;
 
   localparam slack_t SLACK_MAX = slack_t'((1 << (SLACK_W - 1)) - 1);
   localparam slack_t SLACK_NO  = slack_t'(-1);
@@ -193,8 +194,10 @@ module asb_flip_adm
     logic              tv;                               // toggle entries present
     logic              uv;                               // update entries present
     logic [5:0]        t3;                               // toggle service of the entries
+    logic [5:0]        t3m;                              // the same less one, where entries exist
     logic [NKEY_W-1:0] nt;
     logic [NKEY_W-1:0] nu;
+    logic [NKEY_W-1:0] num;                              // the same less one, where entries exist
     logic [K_W-1:0]    kt;
     logic [K_W-1:0]    kwt;
     logic [K_W-1:0]    ku;
@@ -203,6 +206,9 @@ module asb_flip_adm
     slack_t            qu;
     slack_t            r;                                // bound on the merge horizon
     slack_t            rw;                               // the same when the record may wait
+    thr_t              rw_tog;                           // rw for the waits on gh, uh and the
+    thr_t              rw_upd;                           // column vectors, moved to the state side
+    thr_t              rw_cv;
     logic signed [6:0] ft;                               // queue space left after the record
     logic signed [6:0] fu;
   } bank_chk_t;
@@ -228,7 +234,9 @@ module asb_flip_adm
       a_chk[b].uv  = (a_nu[b] != '0);
       a_chk[b].nt  = a_nt[b];
       a_chk[b].nu  = a_nu[b];
+      a_chk[b].num = a_nu[b] - NKEY_W'(a_chk[b].uv);
       a_chk[b].t3  = 6'(tog_cost(a_nt[b]));
+      a_chk[b].t3m = 6'(tog_cost(a_nt[b])) - 6'(a_chk[b].tv);
       a_chk[b].kt  = tog_k(a_turns[b], a_nt[b], a_sh);
       a_chk[b].kwt = a_chk[b].kt + xt;
       a_chk[b].ku  = (K_W'(a_turns[b]) << a_sh) + K_W'(a_nu[b]);
@@ -254,6 +262,9 @@ module asb_flip_adm
       a_chk[b].rw = (rwt < rwu) ? rwt : rwu;
       if (a_chk[b].r < slack_t'(3))  a_chk[b].r  = SLACK_NO;
       if (a_chk[b].rw < slack_t'(3)) a_chk[b].rw = SLACK_NO;
+      a_chk[b].rw_tog = thr_t'(a_chk[b].rw) + thr_t'(2 * tq_size[chx(a_ch)]) - thr_t'(2 * a_nt_max);
+      a_chk[b].rw_upd = thr_t'(a_chk[b].rw) + thr_t'(sq_size[chx(a_ch)]) - thr_t'(a_nu_max);
+      a_chk[b].rw_cv  = thr_t'(a_chk[b].rw) - thr_t'(cv_size[chx(a_ch)]);
       a_chk[b].ft = 7'(tq_size[chx(a_ch)]) - 7'(a_nt[b]);
       a_chk[b].fu = 7'(sq_size[chx(a_ch)]) - 7'(a_nu[b]);
     end
@@ -264,6 +275,7 @@ module asb_flip_adm
   // ---------------------------------------------------------------------------
   logic                  d_valid_r;
   logic [CHX_W-1:0]      d_ch_r;
+  logic [NUM_CH-1:0]     d_sel_r;                        // the channel again, one-hot
   epoch_t                d_epoch_r;
   logic [SLOT_W-1:0]     d_slot_r;
   logic                  d_ops_r;
@@ -276,10 +288,15 @@ module asb_flip_adm
   logic [K_W-1:0]        d_m_x_r;                        // extra wait of an oversize record
   logic [K_W-1:0]        d_g_k_r;
   logic [K_W-1:0]        d_g_x_r;
-  logic [5:0]            d_g_t3_r;
   logic [K_W-1:0]        d_u_k_r;
   logic [K_W-1:0]        d_u_x_r;
   logic [NKEY_W-1:0]     d_u_n_r;
+  logic [TIME_W:0]       d_g_m1_r;                       // g_t3 less one, as a 13-bit addend
+  logic [TIME_W:0]       d_u_m1_r;
+  logic [K_W:0]          d_g_c_r;                        // bank maximum past first + c wins
+  logic [K_W:0]          d_g_cw_r;
+  logic [K_W:0]          d_u_c_r;
+  logic [K_W:0]          d_u_cw_r;
   logic [NKEY_W-1:0]     d_nt_max_r;
 
   always_ff @(posedge i_clk) begin
@@ -297,6 +314,7 @@ module asb_flip_adm
       xt_max       = tog_x(a_nt_max, tq_size[chx(a_ch)], a_sh);
       xu_max       = syn_x(a_nu_max, sq_size[chx(a_ch)], a_sh);
       d_ch_r      <= a_ch;
+      d_sel_r     <= NUM_CH'(1) << chx(a_ch);
       d_epoch_r   <= i_iss.epoch;
       d_slot_r    <= i_iss.slot;
       d_ops_r     <= i_ops;
@@ -309,10 +327,15 @@ module asb_flip_adm
       d_m_x_r     <= (xt_max > xu_max) ? xt_max : xu_max;
       d_g_k_r     <= tog_k(a_turns_max, a_nt_max, a_sh);
       d_g_x_r     <= xt_max;
-      d_g_t3_r    <= 6'(tog_cost(a_nt_max));
       d_u_k_r     <= (K_W'(a_turns_max) << a_sh) + K_W'(a_nu_max);
       d_u_x_r     <= xu_max;
       d_u_n_r     <= a_nu_max;
+      d_g_m1_r    <= (TIME_W+1)'(tog_cost(a_nt_max)) - 1'b1;
+      d_u_m1_r    <= (TIME_W+1)'(a_nu_max) - 1'b1;
+      d_g_c_r     <= ((K_W+1)'(a_turns_max) << a_sh) + (K_W+1)'(TOG_LAT + 1);
+      d_g_cw_r    <= ((K_W+1)'(a_turns_max) << a_sh) + (K_W+1)'(TOG_LAT + 1) + (K_W+1)'(xt_max);
+      d_u_c_r     <= ((K_W+1)'(a_turns_max) << a_sh) + (K_W+1)'(1);
+      d_u_cw_r    <= ((K_W+1)'(a_turns_max) << a_sh) + (K_W+1)'(1) + (K_W+1)'(xu_max);
       d_nt_max_r  <= a_nt_max;
     end
   end
@@ -334,10 +357,7 @@ module asb_flip_adm
 
   logic                            d_live;
   logic                            may_wait;
-  logic [BANKS-1:0]                bank_ok;
   logic                            accept;
-  logic [TIME_W:0]                 base_w;
-  logic [TIME_W:0]                 first;
   logic [BANKS-1:0][TIME_W:0]      ht_new;
   logic [BANKS-1:0][TIME_W:0]      hu_new;
   logic [TIME_W:0]                 mh_new;
@@ -348,6 +368,10 @@ module asb_flip_adm
     tmax = (a > b) ? a : b;
   endfunction
 
+  function automatic logic [TIME_W-1:0] dec_sat(logic [TIME_W-1:0] t);
+    dec_sat = (t == '0) ? '0 : t - 1'b1;
+  endfunction
+
   // The all-bank horizons are rebuilt every cycle from the largest bank
   // horizon. Summing each record's largest bank instead would charge a long
   // group decode as if all its entries sat in one bank, and a record held by
@@ -355,19 +379,43 @@ module asb_flip_adm
   logic [NUM_CH-1:0][TIME_W-1:0] ht_max;
   logic [NUM_CH-1:0][TIME_W-1:0] hu_max;
 
-  // balanced tree over the banks padded to 64, six levels
-  localparam int MAX_LEVELS = 6;
+  // Tournament over the banks padded to 64, three rounds of four. Each round
+  // takes its six compares side by side and picks one-hot, which is about
+  // half the depth of a tree of pairs.
+  localparam int MAX_ROUNDS = 3;
+
+  function automatic logic [TIME_W:0] max4(logic [3:0][TIME_W:0] v);
+    logic [3:0] pick;
+    logic       ge01;
+    logic       ge02;
+    logic       ge03;
+    logic       ge12;
+    logic       ge13;
+    logic       ge23;
+    ge01    = (v[0] >= v[1]);
+    ge02    = (v[0] >= v[2]);
+    ge03    = (v[0] >= v[3]);
+    ge12    = (v[1] >= v[2]);
+    ge13    = (v[1] >= v[3]);
+    ge23    = (v[2] >= v[3]);
+    pick[0] = ge01 && ge02 && ge03;
+    pick[1] = !ge01 && ge12 && ge13;
+    pick[2] = !ge02 && !ge12 && ge23;
+    pick[3] = !ge03 && !ge13 && !ge23;
+    max4 = '0;
+    for (int i = 0; i < 4; i++) max4 |= {(TIME_W+1){pick[i]}} & v[i];
+  endfunction
 
   function automatic logic [TIME_W-1:0] bank_max(logic [BANKS-1:0][TIME_W-1:0] h);
-    logic [(1 << MAX_LEVELS)-1:0][TIME_W-1:0] level;
+    logic [(1 << (2 * MAX_ROUNDS))-1:0][TIME_W:0] level;
     level = '0;
-    for (int b = 0; b < BANKS; b++) level[b] = h[b];
-    for (int k = MAX_LEVELS - 1; k >= 0; k--) begin
-      for (int i = 0; i < (1 << k); i++) begin
-        level[i] = (level[i] > level[i + (1 << k)]) ? level[i] : level[i + (1 << k)];
+    for (int b = 0; b < BANKS; b++) level[b] = (TIME_W+1)'(h[b]);
+    for (int k = MAX_ROUNDS - 1; k >= 0; k--) begin
+      for (int i = 0; i < (1 << (2 * k)); i++) begin
+        level[i] = max4(level[4*i +: 4]);
       end
     end
-    bank_max = level[0];
+    bank_max = level[0][TIME_W-1:0];
   endfunction
 
   always_comb begin
@@ -377,70 +425,188 @@ module asb_flip_adm
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Decision
+  // ---------------------------------------------------------------------------
+  // Every bank check is a compare of the state against a slack of stage A. A
+  // record that may wait starts after the latest of its candidate times, so
+  // its check is one compare per candidate, and the waits only select among
+  // checks already reduced over the banks.
+  typedef logic signed [TIME_W+1:0] rel_t;
+
+  logic [TIME_W-1:0]  m;
+  logic [TIME_W-1:0]  g;
+  logic [TIME_W-1:0]  u;
+  logic               wait_t;
+  logic               wait_u;
+  logic               wait_cv;
+  rel_t               rel_tog;
+  rel_t               rel_upd;
+  logic [TIME_W:0]    rel_cv;
+  logic [BANKS-1:0]   fit;
+  logic [BANKS-1:0]   now_ok;
+  logic [BANKS-1:0]   m_ok;
+  logic [BANKS-1:0]   tog_ok;
+  logic [BANKS-1:0]   upd_ok;
+  logic [BANKS-1:0]   cv_ok;
+  logic               ok_now;
+  logic               ok_wait;
+
+  // The start of a waiting record is the longest path of the loop. Its inputs
+  // are selected by a one-hot copy of the channel, away from the wide bank
+  // multiplexers, and the waits are formed for every channel and then picked.
+  logic [NUM_CH-1:0] wait_t_ch;
+  logic [NUM_CH-1:0] wait_u_ch;
+  logic [QCNT_W-1:0] tq_sel;
+  logic [QCNT_W-1:0] sq_sel;
+  logic [CV_W:0]     cv_sel;
+  logic [CV_W:0]     cvq_sel;
+
   always_comb begin
-    logic [TIME_W-1:0] m;
-    logic [TIME_W-1:0] g;
-    logic [TIME_W-1:0] u;
-    logic              wait_t;
-    logic              wait_u;
-    logic              wait_cv;
-    logic [TIME_W+1:0] rel_t;
-    logic [TIME_W+1:0] rel_u;
-    m = mh_r[chx(d_ch_r)];
-    g = gh_r[chx(d_ch_r)];
-    u = uh_r[chx(d_ch_r)];
+    for (int c = 0; c < NUM_CH; c++) begin
+      wait_t_ch[c] = 1'b0;
+      wait_u_ch[c] = 1'b0;
+      for (int b = 0; b < BANKS; b++) begin
+        wait_t_ch[c] |= ($signed({2'b0, blt_r[c][b]}) > (BL_W+2)'(d_chk_r[b].ft));
+        wait_u_ch[c] |= ($signed({2'b0, blu_r[c][b]}) > (BL_W+2)'(d_chk_r[b].fu));
+      end
+    end
+  end
+
+  always_comb begin
+    m       = '0;
+    g       = '0;
+    u       = '0;
+    tq_sel  = '0;
+    sq_sel  = '0;
+    cv_sel  = '0;
+    cvq_sel = '0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      m       |= {TIME_W{d_sel_r[c]}} & mh_r[c];
+      g       |= {TIME_W{d_sel_r[c]}} & gh_r[c];
+      u       |= {TIME_W{d_sel_r[c]}} & uh_r[c];
+      tq_sel  |= {QCNT_W{d_sel_r[c]}} & tq_size[c];
+      sq_sel  |= {QCNT_W{d_sel_r[c]}} & sq_size[c];
+      cv_sel  |= {(CV_W+1){d_sel_r[c]}} & cv_size[c];
+      cvq_sel |= {(CV_W+1){d_sel_r[c]}} & cvq_r[c];
+    end
 
     d_live = d_valid_r && (d_epoch_r == i_epoch[chx(d_ch_r)]) && !i_flush[chx(d_ch_r)];
 
     // A bank whose share cannot take the record behind what is admitted, or a
     // full column vector share, may hold the merge. The record is then timed
     // from the moment every earlier entry has left.
-    wait_t = 1'b0;
-    wait_u = 1'b0;
-    for (int b = 0; b < BANKS; b++) begin
-      wait_t |= ($signed({2'b0, blt_r[chx(d_ch_r)][b]}) > (BL_W+2)'(d_chk_r[b].ft));
-      wait_u |= ($signed({2'b0, blu_r[chx(d_ch_r)][b]}) > (BL_W+2)'(d_chk_r[b].fu));
-    end
-    wait_cv  = d_has_col_r && (cvq_r[chx(d_ch_r)] >= cv_size[chx(d_ch_r)]);
+    wait_t   = |(wait_t_ch & d_sel_r);
+    wait_u   = |(wait_u_ch & d_sel_r);
+    wait_cv  = d_has_col_r && (cvq_sel >= cv_sel);
     may_wait = wait_t || wait_u || wait_cv;
 
     // A full toggle share frees room for the record once all but its last
     // (share - entries) admitted entries have left. Accepts of one engine are
     // at least two cycles apart and updates one, so that moment is the bound
     // on the last accept or landing less those spacings.
-    rel_t  = (TIME_W+2)'(g) - (TIME_W+2)'(2 * tq_size[chx(d_ch_r)]) + (TIME_W+2)'(2 * d_nt_max_r);
-    rel_u  = (TIME_W+2)'(u) - (TIME_W+2)'(sq_size[chx(d_ch_r)]) + (TIME_W+2)'(d_u_n_r);
-    base_w = (TIME_W+1)'(m);
-    if (wait_t && !rel_t[TIME_W+1]) base_w = tmax(base_w, rel_t[TIME_W:0]);
-    if (wait_u && !rel_u[TIME_W+1]) base_w = tmax(base_w, rel_u[TIME_W:0]);
-    if (wait_cv) base_w = tmax(base_w, (TIME_W+1)'(g) + (TIME_W+1)'(cv_size[chx(d_ch_r)]));
+    rel_tog = rel_t'(g) - rel_t'(2 * tq_sel) + rel_t'(2 * d_nt_max_r);
+    rel_upd = rel_t'(u) - rel_t'(sq_sel) + rel_t'(d_u_n_r);
+    rel_cv  = (TIME_W+1)'(g) + (TIME_W+1)'(cv_sel);
 
+    // The candidates are compared in the form g < rw - (g's offset), with the
+    // offsets taken off in stage A. A candidate below zero needs no compare of
+    // its own: where the record could start at m, the slack is at least 3.
     for (int b = 0; b < BANKS; b++) begin
-      bank_ok[b] = ($signed({2'b0, ht_r[chx(d_ch_r)][b]}) <= d_chk_r[b].qt)
-                   && ($signed({2'b0, hu_r[chx(d_ch_r)][b]}) <= d_chk_r[b].qu)
-                   && (may_wait ? ($signed({1'b0, base_w}) < d_chk_r[b].rw)
-                                : ($signed({2'b0, m}) < d_chk_r[b].r));
+      fit[b]    = ($signed({2'b0, ht_r[chx(d_ch_r)][b]}) <= d_chk_r[b].qt)
+                  && ($signed({2'b0, hu_r[chx(d_ch_r)][b]}) <= d_chk_r[b].qu);
+      now_ok[b] = ($signed({2'b0, m}) < d_chk_r[b].r);
+      m_ok[b]   = ($signed({2'b0, m}) < d_chk_r[b].rw);
+      tog_ok[b] = ($signed({3'b0, g}) < d_chk_r[b].rw_tog);
+      upd_ok[b] = ($signed({3'b0, u}) < d_chk_r[b].rw_upd);
+      cv_ok[b]  = ($signed({3'b0, g}) < d_chk_r[b].rw_cv);
     end
-    accept = d_live && (!d_ops_r || (!d_passed_r && (&bank_ok)));
-
-    // new horizons, one cycle on
-    first = tmax((may_wait ? base_w : (TIME_W+1)'(m)) + 1'b1, (TIME_W+1)'(3));
-    for (int b = 0; b < BANKS; b++) begin
-      ht_new[b] = tmax((TIME_W+1)'(ht_r[chx(d_ch_r)][b]) + (TIME_W+1)'(d_chk_r[b].t3),
-                       first + (TIME_W+1)'(may_wait ? d_chk_r[b].kwt : d_chk_r[b].kt)) - 1'b1;
-      hu_new[b] = tmax((TIME_W+1)'(hu_r[chx(d_ch_r)][b]) + (TIME_W+1)'(d_chk_r[b].nu),
-                       first + (TIME_W+1)'(may_wait ? d_chk_r[b].kwu : d_chk_r[b].ku)) - 1'b1;
-    end
-    mh_new = first + (TIME_W+1)'(d_m_k_r) + (may_wait ? (TIME_W+1)'(d_m_x_r) : '0) - (TIME_W+1)'(2);
-    gh_new = tmax((TIME_W+1)'(ht_max[chx(d_ch_r)]) + (TIME_W+1)'(d_g_t3_r),
-                  first + (TIME_W+1)'(d_g_k_r) + (may_wait ? (TIME_W+1)'(d_g_x_r) : '0)) - 1'b1;
-    uh_new = tmax((TIME_W+1)'(hu_max[chx(d_ch_r)]) + (TIME_W+1)'(d_u_n_r),
-                  first + (TIME_W+1)'(d_u_k_r) + (may_wait ? (TIME_W+1)'(d_u_x_r) : '0)) - 1'b1;
+    ok_now  = &(fit & now_ok);
+    ok_wait = (&(fit & m_ok)) && (!wait_t || (&tog_ok)) && (!wait_u || (&upd_ok))
+              && (!wait_cv || (&cv_ok));
+    accept  = d_live && (!d_ops_r || (!d_passed_r && (may_wait ? ok_wait : ok_now)));
   end
 
-  function automatic logic [TIME_W-1:0] dec_sat(logic [TIME_W-1:0] t);
-    dec_sat = (t == '0) ? '0 : t - 1'b1;
+  // ---------------------------------------------------------------------------
+  // New horizons, one cycle on
+  // ---------------------------------------------------------------------------
+  // The record's first turn less one is 2, m or, for a waiting record, the
+  // latest of 2, m and the included candidates. It is picked one-hot, ties to
+  // the lower index, and every sum with it is formed for each candidate before
+  // the pick, so that no add follows the waits.
+  localparam int CANDS = 5;
+
+  typedef logic [CANDS-1:0][TIME_W:0] cand_t;
+
+  cand_t            cand;
+  logic [CANDS-1:0] incl;
+  logic [CANDS-1:0] pick_w;
+  logic [CANDS-1:0] pick_n;
+
+  always_comb begin
+    cand[0] = (TIME_W+1)'(2);
+    cand[1] = (TIME_W+1)'(m);
+    cand[2] = rel_tog[TIME_W:0];
+    cand[3] = rel_upd[TIME_W:0];
+    cand[4] = rel_cv;
+    incl    = {wait_cv, wait_u && !rel_upd[TIME_W+1], wait_t && !rel_tog[TIME_W+1], 2'b11};
+    for (int i = 0; i < CANDS; i++) begin
+      pick_w[i] = incl[i];
+      for (int j = 0; j < CANDS; j++) begin
+        if (j < i) pick_w[i] &= !incl[j] || (cand[i] > cand[j]);
+        if (j > i) pick_w[i] &= !incl[j] || (cand[i] >= cand[j]);
+      end
+    end
+    pick_n    = '0;
+    pick_n[1] = (cand[1] > cand[0]);
+    pick_n[0] = !pick_n[1];
+  end
+
+  // first plus kn, or plus kw for a waiting record
+  function automatic logic [TIME_W:0] first_plus(logic mw, logic [CANDS-1:0] pw,
+                                                  logic [CANDS-1:0] pn, cand_t c,
+                                                  logic [TIME_W:0] kn, logic [TIME_W:0] kw);
+    logic [TIME_W:0] sum_w;
+    logic [TIME_W:0] sum_n;
+    sum_w = '0;
+    sum_n = '0;
+    for (int i = 0; i < CANDS; i++) sum_w |= {(TIME_W+1){pw[i]}} & (c[i] + kw);
+    for (int i = 0; i < 2; i++) sum_n |= {(TIME_W+1){pn[i]}} & (c[i] + kn);
+    first_plus = mw ? sum_w : sum_n;
   endfunction
+
+  // The horizons take one off for the cycle that passes. It is taken off the
+  // counts in stage A and off the first turn, so that nothing follows the
+  // maximum. A taken bank has entries, and the first turn is at least 3.
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      ht_new[b] = tmax((TIME_W+1)'(ht_r[chx(d_ch_r)][b]) + (TIME_W+1)'(d_chk_r[b].t3m),
+                       first_plus(may_wait, pick_w, pick_n, cand,
+                                  (TIME_W+1)'(d_chk_r[b].kt), (TIME_W+1)'(d_chk_r[b].kwt)));
+      hu_new[b] = tmax((TIME_W+1)'(hu_r[chx(d_ch_r)][b]) + (TIME_W+1)'(d_chk_r[b].num),
+                       first_plus(may_wait, pick_w, pick_n, cand,
+                                  (TIME_W+1)'(d_chk_r[b].ku), (TIME_W+1)'(d_chk_r[b].kwu)));
+    end
+    mh_new = first_plus(may_wait, pick_w, pick_n, cand, (TIME_W+1)'(d_m_k_r) - 1'b1,
+                        (TIME_W+1)'(d_m_k_r) + (TIME_W+1)'(d_m_x_r) - 1'b1);
+
+    // The bounds over all banks take the bank maximum where it exceeds the
+    // record's own term. The test is a compare of the maximum against the
+    // first turn plus a constant of stage A, beside the add, so that the
+    // maximum tree is followed by one compare and a select.
+    gh_new = ((TIME_W+1)'(ht_max[chx(d_ch_r)])
+              > first_plus(may_wait, pick_w, pick_n, cand, (TIME_W+1)'(d_g_c_r),
+                           (TIME_W+1)'(d_g_cw_r)))
+             ? (TIME_W+1)'(ht_max[chx(d_ch_r)]) + d_g_m1_r
+             : first_plus(may_wait, pick_w, pick_n, cand, (TIME_W+1)'(d_g_k_r),
+                          (TIME_W+1)'(d_g_k_r) + (TIME_W+1)'(d_g_x_r));
+    uh_new = ((TIME_W+1)'(hu_max[chx(d_ch_r)])
+              > first_plus(may_wait, pick_w, pick_n, cand, (TIME_W+1)'(d_u_c_r),
+                           (TIME_W+1)'(d_u_cw_r)))
+             ? (TIME_W+1)'(hu_max[chx(d_ch_r)]) + d_u_m1_r
+             : first_plus(may_wait, pick_w, pick_n, cand, (TIME_W+1)'(d_u_k_r),
+                          (TIME_W+1)'(d_u_k_r) + (TIME_W+1)'(d_u_x_r));
+  end
 
   function automatic logic [TIME_W-1:0] clip(logic [TIME_W:0] t);
     clip = t[TIME_W] ? '1 : t[TIME_W-1:0];

@@ -326,12 +326,8 @@ The record is admitted when every bound is within its deadline. The horizons
 then take the new bounds. A record is never charged for results still in
 the pool, and nothing of another channel and no other bank of the channel
 can hold its entries, except through the two waits above. The check runs
-once per record in arrival order, so its state is never stale. For timing,
-the counts, turns, deadlines and slacks of every bank are formed in stage A,
-and stage D compares the state against slacks only. The loop that carries
-the state from one record to the next is a maximum, an add and a maximum on
-12-bit values. The bank maxima that rebuild ``G`` and ``U`` are taken from
-the registered horizons, off the decision path. Synthesis of the unit with the admission has not been run.
+once per record in arrival order, so its state is never stale. Section 7.4
+gives its timing.
 
 A tail record with one bank of 12 toggle entries at weight 4 needs about 45
 cycles before the event on an empty flip path. The whole G1 decode of the
@@ -339,6 +335,54 @@ drain case (11 such records) needs more than 300 toggle cycles in one bank,
 more than a block time, so most of it is rejected. At the acceptance BER the
 first decode of the newest group makes one or two entries per bank and
 record, and nothing is rejected (section 9).
+
+7.4 Decision timing
+-------------------
+
+The decision and the update of the horizons form a loop of one cycle,
+because records of one channel can arrive in consecutive cycles. Stage A
+therefore forms everything that does not depend on the backlog: the counts,
+turns, deadlines and slacks of every bank, and the slack of a waiting record
+shifted by the offset of each of its three waits (``G`` less twice the
+toggle share plus ``2 ntmax``, ``U`` less the update share plus ``numax``, and
+``G`` plus the vector share). A waiting record starts after the latest of
+these times, so its check is the AND of one compare per time. Stage D holds
+only compares of the state against constants of the record, the AND over
+the banks, taken once for a record that starts at ``M`` and once for one that
+waits, and a select by the waits.
+
+The new horizons are the maximum of the bank's own term and the record's
+term. The cycle that passes is taken off the record's counts in stage A and
+off ``F`` before the add, so that nothing follows the maximum. ``G`` and ``U``
+compare the largest bank horizon against ``F`` plus a constant of stage A,
+beside the add, and the largest horizon comes from a tournament of three
+rounds of four, each round with its six compares side by side. The inputs of
+``F`` are selected by a one-hot copy of the channel, and the waits are formed
+for every channel and then picked, which keeps the wide bank multiplexers
+off that path. No stage is added, so the loop latency of section 3 stands.
+
+The slowest register-to-register paths of ``asb_flip_adm`` are given below,
+before and after this structure. Each figure comes from the module
+synthesized alone with the libraries, cells and constraints of
+``make synth-units``, timed at the slow corner with the paths restricted to
+start and end at registers, because every input of the module is registered
+in ``asb_flip``.
+
+.. table:: Admission timing after synthesis (slow corner, 2.5 ns)
+
+   ==========  ===============================  ===============================  ================
+   Build       Before                           After                            Cells after
+   ==========  ===============================  ===============================  ================
+   4 channels  -182.6 ps, ``ht`` from the       -70.2 ps, ``G`` from ``ht``      164,228
+               channel number                   through the bank maximum         (142,639 before)
+   1 channel   -185.8 ps, ``ht`` from ``blt``   -28.0 ps, ``G`` from ``ht``      85,860
+                                                through the bank maximum         (67,392 before)
+   ==========  ===============================  ===============================  ================
+
+The decision and the bank horizons meet the clock in both builds. The
+remaining path is the bound ``G`` (and ``U`` beside it): the tournament over
+the registered horizons of the channel, the channel select and the add of
+the record's toggle cost that follows it. It still misses 2.5 ns.
 
 8 Epochs and stale operations
 =============================
