@@ -446,8 +446,18 @@ in which either happens is not expected to match the reference model.
 Every issue carries the channel epoch and the channel's superframe count
 and arriving block index at issue. An operation whose epoch differs from
 the channel's current epoch, or whose target slot has been recycled since
-its issue, is discarded and counted and fires an assertion. In normal
-operation only an epoch change discards anything.
+its issue, is discarded and counted. A recycled slot also fires an
+assertion, because in normal operation only an epoch change discards
+anything.
+
+Every discard counts one in the channel's stale count. A pool result that
+is discarded whole before its admission decision counts one, and so does
+every toggle and every crossing update of an admitted result that is
+discarded before it lands. An epoch change discards at once the channel's
+results in the admission stages and the operations in its records, queues
+and output registers, and all of them are counted together. The own clears
+of a result decided in the cycle before the change are withheld with it and
+are not counted.
 
 5.6 Pool
 --------
@@ -632,8 +642,8 @@ missed by the other clock. Each event is listed below.
    Result whose operations cannot land before   rejected whole, codewords counted, interrupt
    their deadlines
    Epoch change                                 the channel's flip-path partition flushed,
-                                                old results from the pool discarded and
-                                                counted
+                                                its results and operations discarded and
+                                                counted (section 5.5)
    Operation of a recycled slot                 discarded, counted, assertion
    Flip-path share full                         that channel stops issuing, others continue
    Block leaves with a nonzero syndrome         TUSER set, counted, interrupt

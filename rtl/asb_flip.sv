@@ -205,6 +205,7 @@ module asb_flip
   logic [BANKS-1:0][NUM_CH-1:0]     tog_pop;
   logic [BANKS-1:0][NUM_CH-1:0]     syn_pop;
   logic [NUM_CH-1:0]                cv_free;
+  logic [NUM_CH-1:0][STALE_W-1:0]   flush_ops;
 
   asb_flip_adm #(
     .NUM_CH (NUM_CH)
@@ -230,6 +231,7 @@ module asb_flip
     .o_acc         (adm_acc),
     .o_rej         (adm_rej),
     .o_late_reject (o_late_reject),
+    .o_flush_ops   (flush_ops),
     .o_pend        (adm_pend),
     .o_busy        (adm_busy)
   );
@@ -250,6 +252,8 @@ module asb_flip
   logic [BANKS-1:0]  m_act_r;
   logic              a_cnt_r;
   logic              d_cnt_r;
+  logic              a_lv_r;
+  logic              d_lv_r;
   logic              cnt_valid_r;
   logic [CHX_W-1:0]  cnt_ch_r;
   logic [SLOT_W-1:0] cnt_slot_r;
@@ -259,10 +263,14 @@ module asb_flip
     if (!i_rst_n) begin
       a_cnt_r     <= 1'b0;
       d_cnt_r     <= 1'b0;
+      a_lv_r      <= 1'b0;
+      d_lv_r      <= 1'b0;
       cnt_valid_r <= 1'b0;
     end else begin
       a_cnt_r     <= res_cur;
       d_cnt_r     <= a_cnt_r;
+      a_lv_r      <= res_live;
+      d_lv_r      <= a_lv_r;
       cnt_valid_r <= d_cnt_r;
     end
   end
@@ -346,6 +354,8 @@ module asb_flip
   logic [BANKS-1:0][NUM_CH-1:0][1:0]         tog_stale;
   logic [BANKS-1:0][NUM_CH-1:0]              syn_busy;
   logic [BANKS-1:0][NUM_CH-1:0]              tog_busy;
+  logic [BANKS-1:0][NUM_CH-1:0]              syn_held;
+  logic [BANKS-1:0][NUM_CH-1:0]              tog_held;
 
   // per-bank views of the channel-major ports
   logic [BANKS-1:0][NUM_CH-1:0]              upd_valid;
@@ -399,6 +409,7 @@ module asb_flip
       .o_dec_valid   (dec_valid[b]),
       .o_dec_slot    (dec_slot[b]),
       .o_stale       (syn_stale[b]),
+      .o_held        (syn_held[b]),
       .o_busy        (syn_busy[b])
     );
 
@@ -428,6 +439,7 @@ module asb_flip
       .o_tog_mask    (tog_bits[b]),
       .o_pop         (tog_pop[b]),
       .o_stale       (tog_stale[b]),
+      .o_held        (tog_held[b]),
       .o_busy        (tog_busy[b])
     );
   end
@@ -554,6 +566,32 @@ module asb_flip
   // ---------------------------------------------------------------------------
   logic [NUM_CH-1:0][STALE_W-1:0] stale_acc_r;
   logic [NUM_CH-1:0]              rec_stale_r;
+  logic [NUM_CH-1:0][7:0]         flush_held_r;
+  logic [NUM_CH-1:0][1:0]         flush_res_r;
+
+  // An epoch change discards the live results in the two admission stages
+  // and the requests and updates held at the bank outputs. The admission
+  // counts the entries still in the records and queues.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_held_r <= '0;
+      flush_res_r  <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        logic [7:0] held;
+        logic       a_res;
+        logic       d_res;
+        held = '0;
+        for (int b = 0; b < BANKS; b++) held += 8'(tog_held[b][c]) + 8'(syn_held[b][c]);
+        a_res = a_cnt_r && a_lv_r && (chx(CHX_W'(a_rec_r.iss.ch)) == CHX_W'(c))
+                && (a_rec_r.iss.epoch == epoch_r[c]);
+        d_res = d_cnt_r && d_lv_r && (chx(CHX_W'(d_rec_r.iss.ch)) == CHX_W'(c))
+                && (d_rec_r.iss.epoch == epoch_r[c]);
+        flush_held_r[c] <= epoch_chg[c] ? held : '0;
+        flush_res_r[c]  <= epoch_chg[c] ? 2'(a_res) + 2'(d_res) : '0;
+      end
+    end
+  end
 
   // record discards are known late in the merge cycle and counted one cycle later
   always_ff @(posedge i_clk) begin
@@ -571,7 +609,8 @@ module asb_flip
         logic [5:0]         rej;
         logic [5:0]         fail;
         add = STALE_W'(i_res_valid && (chx(res_ch) == CHX_W'(c)) && !res_live)
-              + STALE_W'(rec_stale_r[c]);
+              + STALE_W'(rec_stale_r[c]) + flush_ops[c] + STALE_W'(flush_held_r[c])
+              + STALE_W'(flush_res_r[c]);
         for (int b = 0; b < BANKS; b++) begin
           add += STALE_W'(syn_stale[b][c]) + STALE_W'(tog_stale[b][c]);
         end

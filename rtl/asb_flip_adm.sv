@@ -39,6 +39,9 @@ module asb_flip_adm
   output logic                                  o_rej,
   output logic [NUM_CH-1:0][5:0]                o_late_reject,
 
+  // admitted entries not yet taken from their queues, at an epoch change
+  output logic [NUM_CH-1:0][STALE_W-1:0]        o_flush_ops,
+
   // records in the two stages
   output logic [NUM_CH-1:0][WIN_SLOTS-1:0]      o_pend,
   output logic [NUM_CH-1:0]                     o_busy
@@ -143,6 +146,14 @@ module asb_flip_adm
       a_nu[b]    = a_ncol[b] + NKEY_W'($countones(i_keys[b].row));
       a_turns[b] = TURN_W'((a_nu[b] + NKEY_W'(i_keys[b].tog) + NKEY_W'(1)) >> 1);
     end
+  end
+
+  // entries of the record over all banks
+  logic [OPS_W-1:0] a_ops_n;
+
+  always_comb begin
+    a_ops_n = '0;
+    for (int b = 0; b < BANKS; b++) a_ops_n += OPS_W'(a_nt[b]) + OPS_W'(a_nu[b]);
   end
 
   // record maxima by thermometer: level k is set when some bank reaches k
@@ -298,6 +309,7 @@ module asb_flip_adm
   logic [K_W:0]          d_u_c_r;
   logic [K_W:0]          d_u_cw_r;
   logic [NKEY_W-1:0]     d_nt_max_r;
+  logic [OPS_W-1:0]      d_ops_n_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -337,6 +349,7 @@ module asb_flip_adm
       d_u_c_r     <= ((K_W+1)'(a_turns_max) << a_sh) + (K_W+1)'(1);
       d_u_cw_r    <= ((K_W+1)'(a_turns_max) << a_sh) + (K_W+1)'(1) + (K_W+1)'(xu_max);
       d_nt_max_r  <= a_nt_max;
+      d_ops_n_r   <= a_ops_n;
     end
   end
 
@@ -679,6 +692,36 @@ module asb_flip_adm
   end
 
   // ---------------------------------------------------------------------------
+  // Admitted entries not yet taken, the sum of blt and blu over the banks. An
+  // epoch change reports what is left as discarded.
+  // ---------------------------------------------------------------------------
+  logic [NUM_CH-1:0][STALE_W-1:0] ops_r;
+  logic [NUM_CH-1:0][STALE_W-1:0] ops_left;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      logic [7:0] pops;
+      pops = '0;
+      for (int b = 0; b < BANKS; b++) pops += 8'(i_tog_pop[b][c]) + 8'(i_syn_pop[b][c]);
+      ops_left[c] = ops_r[c] - STALE_W'(pops);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ops_r       <= '0;
+      o_flush_ops <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        ops_r[c]       <= i_flush[c] ? '0
+                          : ops_left[c] + ((accept && d_ops_r && (d_ch_r == CHX_W'(c)))
+                                           ? STALE_W'(d_ops_n_r) : '0);
+        o_flush_ops[c] <= i_flush[c] ? ops_left[c] : '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Decision and late rejection count
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
@@ -728,6 +771,18 @@ module asb_flip_adm
 
     a_cvq : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush[c])
       i_cv_free[c] |-> (cvq_r[c] != '0));
+  end
+
+  // the running count of admitted entries is the sum of the bank backlogs
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_ops
+    logic [STALE_W-1:0] backlog;
+
+    always_comb begin
+      backlog = '0;
+      for (int b = 0; b < BANKS; b++) backlog += STALE_W'(blt_r[c][b]) + STALE_W'(blu_r[c][b]);
+    end
+
+    a_ops : assert property (@(posedge i_clk) disable iff (!i_rst_n) ops_r[c] == backlog);
   end
 
   // an admitted record never asks a horizon past the counter range

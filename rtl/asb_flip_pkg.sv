@@ -51,8 +51,9 @@ package asb_flip_pkg;
 
   localparam int BUSY_W    = 6;
   localparam int PEND_W    = 11;
-  localparam int STALE_W   = 12;
+  localparam int STALE_W   = 14;
   localparam int PUSH_W    = 7;                          // updates written in one cycle, 0..96
+  localparam int OPS_W     = 9;                          // entries of one record, 0..336
 
   // ---------------------------------------------------------------------------
   // Types

@@ -37,6 +37,7 @@ module asb_flip_syn_bank
   output logic [NUM_CH-1:0]                    o_dec_valid,
   output logic [NUM_CH-1:0][SLOT_W-1:0]        o_dec_slot,
   output logic [NUM_CH-1:0][1:0]               o_stale,
+  output logic [NUM_CH-1:0]                    o_held,
   output logic [NUM_CH-1:0]                    o_busy
 );
 
@@ -200,6 +201,7 @@ module asb_flip_syn_bank
   end
 
   assign o_upd_valid = upd_r & ~held_stale;
+  assign o_held      = upd_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

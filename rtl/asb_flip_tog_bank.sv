@@ -41,6 +41,7 @@ module asb_flip_tog_bank
   // bookkeeping: entries that left the queue, discards
   output logic [NUM_CH-1:0]                               o_pop,
   output logic [NUM_CH-1:0][1:0]                          o_stale,
+  output logic [NUM_CH-1:0]                               o_held,
   output logic [NUM_CH-1:0]                               o_busy
 );
 
@@ -108,6 +109,7 @@ module asb_flip_tog_bank
   end
 
   assign o_tog_valid = req_r & ~held_stale;
+  assign o_held      = req_r;
 
   logic [NUM_CH-1:0]               load;
   logic [NUM_CH-1:0]               sel_valid;

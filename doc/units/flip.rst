@@ -391,7 +391,13 @@ An epoch change flushes the channel's partition in the same cycle: the
 records in the admission stages, the result space and the merge engine, the
 column vectors, the queue pointers and the held requests and updates, and
 the admission backlog. Old-epoch results still in the pool are discarded at
-intake and counted in ``o_stale``. The flush itself is not counted. The
+intake and counted in ``o_stale``. The flush is counted as the
+Specification's section on epochs and generations states. The live results
+in stages A and D count one each, and so does every held toggle request and
+update. The admission keeps a running count of the admitted entries that
+have not left their queues, which equals the sum of ``blt`` and ``blu`` over
+the banks (an assertion checks this), and reports it at the change. All
+three reach ``o_stale`` together, two cycles after the change. The
 channel's busy and pending counts and its reservations restart at zero, so
 ``o_idle`` rises one or two cycles after the change when no result of the new
 epoch is in flight.
@@ -457,8 +463,9 @@ The unit tests are listed below.
                                  cycles: one RMW and one update per issue cycle
    ``test_ready_stall``          channel 0's engines never ready on half the banks:
                                  that channel stalls, channel 1 issues all its work
-   ``test_epoch_discard``        flush at an epoch change, old results counted,
-                                 new epoch exact, idle within two cycles
+   ``test_epoch_discard``        flush at an epoch change, every discarded result
+                                 and operation counted against the model, new
+                                 epoch exact, idle within two cycles
    ``test_generation_discard``   queued tail toggles discarded at a forced block
                                  event
    ``test_busy_pend_timing``     single codewords, update landing 5 cycles after

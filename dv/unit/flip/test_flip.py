@@ -84,6 +84,8 @@ class FlipTb:
         self.upd = []               # (cycle, ch, slot, cw, val)
         self.clr = []               # (cycle, ch, slot, cw)
         self.stale = [0] * NUM_CH
+        self.flush_exp = [0] * NUM_CH  # operations discarded by epoch changes, from the model
+        self.flush_at = [0] * NUM_CH
         self.stall = [0] * NUM_CH
         self.rejects = [0] * NUM_CH
         self.fails = [0] * NUM_CH
@@ -258,6 +260,7 @@ class FlipTb:
                 for (slot, cw) in upd:
                     if self.outstanding.get((c, slot), 0) > 0:
                         self.outstanding[(c, slot)] -= 1
+        self.flush_count(t)
         if self.check_state:
             self.check_busy_pend()
         clr = int(dut.o_clr_valid.value)
@@ -361,6 +364,28 @@ class FlipTb:
                 _, upd = res.operations()
                 for (slot, cw) in upd:
                     self.outstanding[(ch, slot)] = self.outstanding.get((ch, slot), 0) + 1
+
+    def flush_count(self, t):
+        """Operations that an epoch change seen in cycle t discards: each live
+        result still before its decision counts one, and each toggle and update
+        of an admitted result counts one unless it has landed."""
+        for c in range(NUM_CH):
+            old = self.prev_epoch[c]
+            if self.cur_epoch[c] == old:
+                continue
+            n = 0
+            for (tr, res, live) in self.results_in:
+                if not live or res.iss.ch != c or res.iss.epoch != old:
+                    continue
+                if tr >= t - 2:
+                    n += 1
+                elif tr not in self.rejected:
+                    tog, upd = res.operations()
+                    n += len(tog) + len(upd)
+            n -= sum(1 for r in self.rmw if r[1] == c and self.flush_at[c] <= r[0] < t)
+            n -= sum(1 for u in self.upd if u[1] == c and self.flush_at[c] <= u[0] < t)
+            self.flush_exp[c] += n
+            self.flush_at[c] = t
 
     def new_epoch(self, ch):
         self.epoch[ch] = (self.epoch[ch] + 1) % 16
@@ -651,7 +676,11 @@ async def test_epoch_discard(dut):
     late = [r for r in tb.rmw if r[0] > change + 1 and r[2] in old_slots]
     late += [u for u in tb.upd if u[0] > change + 1 and u[2] in old_slots]
     assert not late, f"{len(late)} old-epoch operations landed after the change"
-    assert sum(tb.stale) > 0
+    old_res = sum(1 for (_, r, live) in tb.results_in if r.iss.ch == ch and not live)
+    dut._log.info(f"discarded: {old_res} old results, {tb.flush_exp[ch]} by the flush")
+    assert tb.flush_exp[ch] > 0
+    assert tb.stale[ch] == old_res + tb.flush_exp[ch], \
+        f"o_stale counts {tb.stale[ch]}, the model {old_res} + {tb.flush_exp[ch]}"
     assert idle_at and idle_at[0] <= change + 2, "the channel did not read idle after the flush"
     # the new epoch's operations are all delivered
     new_tog = {}
