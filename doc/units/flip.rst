@@ -506,19 +506,21 @@ of the first decode of the newest group at the acceptance BER (501 flips in
    sizing load, one request a cycle, readout   no late rejection; last update 28 cycles and
    one bank cycle in ten                       last toggle accept 29 cycles after the last
                                                issue
-   sizing load, two-cycle read-modify-write,   no late rejection; 28 and 38 cycles
+   sizing load, two-cycle read-modify-write,   no late rejection; 28 and 39 cycles
    readout one bank cycle in ten
-   sizing load, two-cycle read-modify-write,   no late rejection; 28 and 51 cycles
+   sizing load, two-cycle read-modify-write,   no late rejection; 28 and 52 cycles
    readout four cycles in sixteen
    tail record behind 22 entries of its bank,  rejected whole, 1 codeword counted; the two
    53 ticks before the event                   records ahead land in time
-   whole G1 decode, 12 entries per record in   3 records admitted and landed in time, 8
-   bank 0, a block time before the event       rejected (88 codewords)
+   whole G1 decode, 12 entries per record in   5 records admitted and landed in time, 6
+   bank 0, a block time before the event       rejected
    the same behind 16 G4 records               all 11 rejected; no operation late
    single codewords                            update 5 cycles after the result
    update order, 1x400G and 2x200G             18 updates of bank 0 per channel in merge
                                                order, one a cycle
-   random load of ``test_random_ops``,         late rejections of 27 and 135 codewords in
-   4x100G, no event near                       channels 0 and 3 (known issue); none in the
-                                               one-channel build
+   epoch change with 11 records of channel 0   3 old results counted at intake and 684
+   queued or in the pool                       operations counted by the flush, as the model
+                                               has them
+   random load of ``test_random_ops``,         no late rejection in either build
+   4x100G, no event near
    ==========================================  =============================================
