@@ -793,4 +793,8 @@ the first. Without Chase only the inner decoder changes, and every figure of
 both tables is seven cycles shorter. The builds without histograms and with
 one channel have the figures of the default build. The first-beat figures of
 the reduced builds were measured in 1x400G, and those of the build without
-Chase also in 2x200G and 4x100G.
+Chase also in 2x200G and 4x100G. The top-level latency test checks both
+tables (``make test``). On seed 1 every last beat matched its derived figure
+in the four maps of the default build and in 1x400G of each reduced build.
+The multi-channel maps of the reduced builds run only in ``make test-long``,
+which has not been run with the last-beat check.

@@ -26,7 +26,8 @@ BUILD_NAME = os.environ.get("ASB_BUILD", "default")
 # hard-decision output BER about 9e-4, a quarter of the outer code's threshold
 SIGMA_HARD = 11.5
 
-# End-to-end latency of the default build by weight and block index, first beat
+# End-to-end latency of the default build by weight and block index, first
+# and last beat
 LATENCY_FIRST = {
     4: (1566, 1569, 1568, 1568, 1567, 1567, 1567),
     2: (3099, 3105, 3103, 3103, 3101, 3101, 3101),
