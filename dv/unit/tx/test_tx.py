@@ -244,10 +244,10 @@ class TxEnv:
             for ch in range(4):
                 if not self.live(ch):
                     assert (space >> (4 * ch)) & 15 == 0, f"space shown for inactive channel {ch}"
-            # nothing is taken before the first cycle after the core reset
+            # a beat is taken from the first cycle after the core reset on
             if tv:
                 room = ((space >> (4 * dest)) & 15) > 0
-                assert tr == int(self.cycle > 0 and (room or not self.live(dest))), \
+                assert tr == int(room or not self.live(dest)), \
                     "tready does not follow the space of TDEST"
                 if not tr:
                     self.stall_hol += 1
