@@ -586,7 +586,9 @@ simulator, with a core reset and a new configuration between them.
    ``fairness``                  every channel at sigma 24; SLOT_USED snapshots      CI
                                  every half block time of the slowest channel; the   (1x200G+2x100G),
                                  share of every window of eight of its block times   long (2x200G,
-                                 over 40 is within 3% of the weight share            4x100G)
+                                 over 40 is within 3% of the weight share; the       4x100G)
+                                 worst deviation over windows of eight block times
+                                 of the fastest channel is reported
    ``landing``                   in 1x400G channel 0, in 4x100G channel 1, first at  CI (1x400G),
                                  sigma 24, then at sigma 14.2 with saturated row     long (4x100G)
                                  groups; every delivered block of that channel is

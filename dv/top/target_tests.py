@@ -294,6 +294,27 @@ def fairness_cycles(chmap):
     return int((FAIR_WARMUP + FAIR_BLOCK_TIMES + FAIR_WINDOW) * slowest)
 
 
+def window_deviation(chmap, snaps, taken, span):
+    """Worst deviation of a channel's share of SLOT_USED from its weight share
+    over the windows of span snapshot steps."""
+    worst = 0.0
+    worst_text = ""
+    for w in range(len(snaps) - span):
+        used = {ch: (snaps[w + span][ch]["SLOT_USED"] - snaps[w][ch]["SLOT_USED"]) & 0xFFFFFFFF
+                for ch in channels(chmap)}
+        total = sum(used.values())
+        assert total > 0, f"window {w}: no pool cycle used"
+        for ch in channels(chmap):
+            target = weight(chmap, ch) / SLOTS
+            deviation = abs(used[ch] / total - target) / target
+            if deviation >= worst:
+                worst = deviation
+                worst_text = (f"window {w} (cycles {taken[w]}-{taken[w + span]}), ch{ch} "
+                              f"{used[ch]} of {total} slots, share {used[ch] / total:.4f} "
+                              f"against {target:.2f}")
+    return worst, worst_text
+
+
 @cocotb.test(timeout_time=watchdog_ns(fairness_cycles(3)), timeout_unit="ns")
 @cocotb.parametrize(chmap=[1, 2, 3])
 async def fairness(dut, chmap):
@@ -328,21 +349,11 @@ async def fairness(dut, chmap):
         snaps.append(await env.regs.counters(channels(chmap), ["SLOT_USED"]))
     assert env.rx.pending() > 0, "line ended before the last snapshot"
 
-    worst = 0.0
-    worst_text = ""
-    for w in range(count - span):
-        used = {ch: (snaps[w + span][ch]["SLOT_USED"] - snaps[w][ch]["SLOT_USED"]) & 0xFFFFFFFF
-                for ch in channels(chmap)}
-        total = sum(used.values())
-        assert total > 0, f"window {w}: no pool cycle used"
-        for ch in channels(chmap):
-            target = weight(chmap, ch) / SLOTS
-            deviation = abs(used[ch] / total - target) / target
-            if deviation >= worst:
-                worst = deviation
-                worst_text = (f"window {w} (cycles {taken[w]}-{taken[w + span]}), ch{ch} "
-                              f"{used[ch]} of {total} slots, share {used[ch] / total:.4f} "
-                              f"against {target:.2f}")
+    worst, worst_text = window_deviation(chmap, snaps, taken, span)
+    # the same over eight block times of the fastest channel, reported only
+    fastest = min(block_time_cycles(chmap, ch) for ch in channels(chmap))
+    span_fast = max(1, int(round(FAIR_WINDOW * fastest / step)))
+    worst_fast, fast_text = window_deviation(chmap, snaps, taken, span_fast)
     losses = await env.regs.counters(channels(chmap), ["ABANDON", "SLOT_LENT",
                                                         "SLOT_BORROWED"], take=False)
     record_result(f"fairness[{MAP_NAMES[chmap]}]",
@@ -350,6 +361,10 @@ async def fairness(dut, chmap):
                   f"by half a block time over {FAIR_BLOCK_TIMES} block times, worst deviation "
                   f"{100 * worst:.2f}% of the weight share at {worst_text} ({target_make()}); "
                   f"counters at the end {losses}")
+    record_result(f"fairness[{MAP_NAMES[chmap]}] fastest channel",
+                  f"{count - span_fast} windows of 8 block times of the fastest channel "
+                  f"({span_fast * step:.0f} cycles), worst deviation {100 * worst_fast:.2f}% of "
+                  f"the weight share at {fast_text} ({target_make()})")
     assert worst <= 0.03, f"share deviation {100 * worst:.2f}% above 3% ({worst_text})"
 
 
