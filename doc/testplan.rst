@@ -784,7 +784,7 @@ needs a start adjacent to the group issued in the previous cycle, which
 the scheduler unit test does not reach.
 
 12 Underrun and late rejection
-=======================
+==============================
 
 The tests of this section stand in ``dv/top/fault_tests.py`` and are named
 ``fault_tests:<test>`` in the test lists. They need a map of two channels,
@@ -846,7 +846,7 @@ blocked codeword in six is miscorrected instead of failing, which the model
 follows. The drain chain forces late rejections on seed 1. The saturated row
 groups fill the flip-path share of channel 1 but have forced none, so the
 test requires a late rejection from either stimulus and not from each.
-=======
+
 13 Coverage
 ===========
 
