@@ -61,6 +61,10 @@ UNITS = {
 # parts, and draws go to the parts
 DRAW_UNITS = [unit for unit in UNITS if unit != "flip"]
 
+# test files whose runners select and count their own cocotb tests, so a
+# cocotb test filter would fail them
+SELF_COUNTING = ("dv/unit/frm_rx/", "dv/unit/flip/")
+
 # tests outside a unit's own folder that may kill its faults
 TOP_TESTS = ("dv/top/", "dv/inv/")
 
@@ -517,10 +521,12 @@ def run(args):
         if names is not None:
             nodes[node] = None if name is None else names | {name}
     with ThreadPoolExecutor(args.jobs) as pool:
+        # the proofs are the longest jobs, so they start first
+        jobs = {row["id"]: pool.submit(run_proof, row, args.timeout) for row in selected if proof_file(row)}
         baselines = {node: pool.submit(run_baseline, index, node, names, args.timeout)
                      for index, (node, names) in enumerate(nodes.items())}
-        jobs = {row["id"]: pool.submit(run_proof if proof_file(row) else run_mutant, row, args.timeout)
-                for row in selected}
+        jobs.update({row["id"]: pool.submit(run_mutant, row, args.timeout)
+                     for row in selected if not proof_file(row)})
 
         broken = set()
         for node in nodes:
@@ -569,7 +575,9 @@ def narrow(args):
         node = first[2]
         failed = [name for name, verdict in cocotb_results(log.read_text(errors="replace")).items()
                   if verdict == "FAIL"]
-        test = node + ("@" + failed[0] if failed and "/" not in failed[0] else "")
+        # runners that count their own selection of cocotb tests keep the node
+        own_selection = any(part in node for part in SELF_COUNTING)
+        test = node + ("@" + failed[0] if failed and "/" not in failed[0] and not own_selection else "")
         if test != row["test"]:
             print("%s: %s -> %s" % (row["id"], row["test"], test))
             row["test"] = test
