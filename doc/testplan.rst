@@ -670,8 +670,10 @@ below with the proof property that each one restates.
                                                                                  reported stale plus entries held, per
                                                                                  channel, in both bank types
    ``a_fits``                          ``asb_flip_bank_sva``   ``f_fits_*``      count and use within the channel's share
-   ``a_room``                          ``asb_flip_bank_sva``   ``f_room_*``      an idle channel shows the room of its
-                                                                                 whole share
+   ``a_room``                          ``asb_flip_bank_sva``   ``f_room_*``      the reservation count equals the
+                                                                                 entries reserved less those taken from
+                                                                                 the queue, and the room shown follows
+                                                                                 from it
    ``a_live``                          ``asb_flip_bank_sva``   ``f_live``        an update or toggle request leaves with
                                                                                  a current epoch and an unrecycled slot
    ``a_rsv_room``, ``a_wr_rsv``        ``asb_flip_bank_sva``   merge model       reservations within the room shown,
@@ -729,16 +731,244 @@ RTL, never to the product, and run with the unit test of its module.
    ====  ========================================  ==============================  ==========
    S1    syndrome bank update value inverted in    ``a_own``                       fails
          bit 0 for row index 3
-   S2    syndrome bank flush leaves the use count  unit test (channel not idle)    fails
+   S2    syndrome bank flush leaves the use count  ``a_room``                      fails
    S3    core reset in the request state answers   ``a_exactly``                   fails
          as a served access
    S4    an access ended by the grace time or a    ``a_reset_err``                 fails
          core reset answers without PSLVERR
-   S5    own issue on the bus not counted as busy  not caught                      passes
+   S5    own issue on the bus not counted as busy  ``a_rule``                      fails
          by the issue rule
    ====  ========================================  ==============================  ==========
 
-The room property compares only the two room bits, so a use count that leaks
-one entry at a flush is seen only once the share is nearly full (S2). S5
-needs a start adjacent to the group issued in the previous cycle, which
-the scheduler unit test does not reach.
+The room property compares the whole reservation count with the entries
+reserved and not yet taken from the queue, so a count that leaks one entry at
+a flush fails at the next cycle (S2). The scheduler unit test shows each issue
+to its flip path stand-in one cycle after it reaches the bus, as the flip path
+sees it, and ``test_own_issue_busy`` runs single-cycle group decodes with clean
+groups between them, so that the next start is often next to the group whose
+issue is still on the bus. The model counts the starts that only that issue
+holds back, and the test requires at least 20. S5 fails it, and fails
+``test_program_4x100`` as well, through ``a_rule`` and the model. Its
+one-line form from the operator list is row M54 of the fault table.
+
+12 Fault injection
+==================
+
+12.1 Design
+-----------
+
+The fault table (``dv/mutants/mutants.csv``) holds one-line faults of the
+RTL. Every row is a deliberate test bug, applied only to a copy of ``rtl/``
+under ``build/mutants``, never to the product. A row gives the unit, the
+kind of line (control or data), the file and line, the old and the new
+text, the test that must catch the fault and its status. ``make mutants``
+applies each row to its own copy and runs its test there, after checking
+that the old text still stands on its line and that every named test passes
+on the unchanged RTL.
+
+A row's test is a pytest node, optionally followed by ``@`` and the name of
+one cocotb test of that node, which is then the only test run. The test is
+the unit's own test or a named top-level test. A fault is killed when that
+test fails in its test body. A copy that does not build, a test stopped by
+the wall clock, a test that does not run and a named cocotb test that is
+missing from the run log are no kill, and a survivor fails the run unless it
+is proved equivalent (section 12.3) or waived with a reason. At most two rows
+may be waived.
+
+12.2 Drawing
+------------
+
+``scripts/mutants.py draw`` picks lines with ``shuf`` on a fixed seed until
+each named unit has five rows, counting the rows already on its files, and
+keeps each unit's rows half in control logic. Only lines of product logic
+are drawn. Comments, declarations, lines that assign a constant and nothing
+else (reset values, defaults and table entries), assertions and the blocks
+compiled for simulation only are left out. The fault of a drawn line is the
+first operator of the list below that applies to it.
+
+.. table:: Fault operators, in the order they are tried
+
+   ====================  ================
+   Old text              New text
+   ====================  ================
+   ``==``, ``!=``        ``!=``, ``==``
+   ``&&``, ``||``        ``||``, ``&&``
+   ``<``, ``>=``         ``>=``, ``<``
+   ``+ 1``, ``- 1``      ``- 1``, ``+ 1``
+   ``1'b1``, ``1'b0``    ``1'b0``, ``1'b1``
+   ``^``, ``&``          ``|``
+   ``~``, ``!``          removed
+   ====================  ================
+
+A line is control logic when it holds a condition, a handshake or a count
+(``if``, ``case``, valid, ready, state, count, busy, pending and the like).
+The table is committed before its new rows are run. A row leaves it only when
+its copy does not build or its line is gone, and later draws only add rows.
+``scripts/mutants.py add UNIT FILE:LINE`` adds a row for a line that a new
+test was written against, with its fault taken from the same operator list.
+
+The units of the draw and their sources are listed below. asb_blk_mem has no
+testbench of its own, and its faults are run against the syndrome unit test,
+which drives its arrival, readout and toggle ports, or against a named
+top-level test. The flip path is drawn in four parts. The rows drawn before
+that split keep the unit name ``flip``.
+
+.. table:: Units of the fault table
+
+   ==============  =================================================  ===========================
+   Unit            Sources                                            Default test
+   ==============  =================================================  ===========================
+   ``demap``       ``asb_demap``                                      ``dv/unit/demap``
+   ``chase``       ``asb_chase*``                                     ``dv/unit/chase/test_chase.py``
+   ``frm_rx``      ``asb_frm_rx*``                                    ``dv/unit/frm_rx``
+   ``bch_pool``    ``asb_bch_*``                                      ``dv/unit/bch_pool``
+   ``syn``         ``asb_syn*``                                       ``dv/unit/syn``
+   ``blk_mem``     ``asb_blk_mem*``                                   ``dv/unit/syn``
+   ``flip_adm``    ``asb_flip``, ``asb_flip_adm``                     ``dv/unit/flip``
+   ``flip_tog``    ``asb_flip_tog_bank``                              ``dv/unit/flip``
+   ``flip_syn``    ``asb_flip_syn_bank``                              ``dv/unit/flip``
+   ``flip_merge``  ``asb_flip_merge``, ``asb_flip_sel``,              ``dv/unit/flip``
+                   ``asb_flip_form``
+   ``sched``       ``asb_sched*``                                     ``dv/unit/sched``
+   ``egress``      ``asb_egress*``                                    ``dv/unit/egress``
+   ``csr``         ``asb_csr*``                                       ``dv/unit/csr``
+   ``tx``          ``asb_tx*``                                        ``dv/unit/tx``
+   ==============  =================================================  ===========================
+
+``make mutants-draw`` draws the units of ``DRAW_UNITS`` up to five rows each
+(asb_blk_mem, asb_syn and the four parts of the flip path by default).
+
+12.3 Survivors
+--------------
+
+A fault that its test does not kill gets a new test written from the
+specification, or a proof that the faulty copy is equivalent to the product.
+The proofs stand in ``dv/mutants/equiv``. Each holds a miter of the product
+and a copy of the changed files with the fault applied and every module and
+package renamed, and proves by k-induction that their ports agree after a
+common reset. Where the unit document leaves an order free, the miter
+compares the values as a set. The proofs also assert that the state of the
+two copies stays related, which makes them inductive. ``make mutants`` runs
+each proof in place of the row's test, and a proof that does not pass fails
+the row.
+
+.. table:: Faults shown equivalent by proof
+
+   ====  ==================================================  ==================================================
+   Row   Fault                                               Reason
+   ====  ==================================================  ==================================================
+   M38   the padding of the scheduler's busy vector cleared  slot 7 of the vector is never read
+   M40   the cubic root table keeps the third root in place  the set of error positions is unchanged, and the
+         of the first                                        order of ``o_pos`` is free (asb_bch_pool unit
+                                                             document, section Ports)
+   M41   the pool's snapshot register also loaded without a  the lanes read the snapshot only in the cycle after
+         valid G1 or G2 issue                                a valid G1 or G2 issue loaded it
+   ====  ==================================================  ==================================================
+
+M41 is proved on a pool of one lane and two channels, because the snapshot
+logic does not depend on the number of lanes and every lane is the same
+module. At most two rows may be waived without a proof. M09 and M31 are
+waived. M09 changes the reset value of the stage-2 tick of the egress. Its
+extra tick reaches stage 5 without rows while the state of every channel is
+still at its reset value, and the output traces of product and fault were
+found identical over 6,000 cycles on 3 seeds in both builds. No proof has
+been built for it, because the fault holds only from reset, so the
+partitions of an equivalence checker cannot show it, and a miter of the
+whole egress, whose staging registers and FIFO hold about 100,000 bits, is
+beyond the proof engines. M31 was shown equal by an equivalence checker on
+the changed partition, but the run is not part of the repository.
+
+12.4 Results
+------------
+
+The results of the fault table by unit are given below, from ``make mutants``
+on the design as it stands.
+
+.. table:: Fault injection results
+
+   ============  =====  =======  =============  ======  =========
+   Unit          Rows   Control  Killed         Proved  Waived
+   ============  =====  =======  =============  ======  =========
+   ``demap``     5      2        5              0       0
+   ``chase``     5      3        5              0       0
+   ``frm_rx``    5      3        5              0       0
+   ``bch_pool``  5      3        3              2       0
+   ``syn``       3      2        2              0       1
+   ``flip``      3      2        3              0       0
+   ``sched``     6      4        5              1       0
+   ``egress``    5      3        4              0       1
+   ``csr``       5      3        5              0       0
+   ``tx``        5      3        5              0       0
+   Total         47     28       42             3       2
+   ============  =====  =======  =============  ======  =========
+
+Rows M26 and M34 lie in asb_blk_mem and were drawn as part of the syndrome
+unit before it was split. asb_blk_mem, asb_syn and the four parts of the
+flip path still need five rows each, which ``make mutants-draw`` draws. The
+transmit unit test ran on M50 until the wall clock stopped it after 18
+minutes, which is no kill, so M19 and M50 are run against
+``test_tx_out.py``. It checks the output queue against a queue model in
+every cycle of a fixed run of 4,000 cycles. Every other row names the pytest node and,
+where the runner allows it, the cocotb test that failed first on its
+fault, so that only that test runs. The runners of ``frm_rx`` and ``flip``
+count their own selection of cocotb tests and run whole.
+
+``make mutants`` took 936 s with ``JOBS=2`` on a shared 8-core machine
+under a load average of about 27, all 47 rows passing. Its jobs took 1,856 s
+in all, 550 s of them for the 14 named tests on the unchanged RTL. The
+proofs start first, because the proof of M40 is the longest job (404 s), so
+with ``JOBS=8`` the run is expected to take about seven minutes, bounded by
+that proof.
+
+13 Formal proofs
+================
+
+The proofs of ``formal/`` are run by ``make formal`` with SymbiYosys, each
+task with a limit of 600 s. Each property is also written as a concurrent
+assertion in the checkers of section 11. A bounded proof states its depth
+and the reason that the depth covers the behaviour in its proof file. The
+proofs are listed below.
+
+.. table:: Proofs
+
+   =======================  ===================================  ==================  ==============================
+   Proof                    Properties                           Engine              Scope
+   =======================  ===================================  ==================  ==============================
+   ``asb_csr`` (4 tasks)    register crossing, see the asb_csr   PDR, BMC            unbounded (``apb_reset``),
+                            unit document                                            depth 128 (the other three)
+   ``asb_egress_fifo``      order, bytes, count, hold, overflow  PDR                 unbounded
+   ``asb_flip``             busy counts, epoch seen              k-induction         unbounded, depth 10
+   ``asb_flip_syn``         tokens, share bounds, reservation    BMC                 depth 16
+                            count and room, live and own updates
+   ``asb_flip_tog``         tokens, share bounds, reservation    BMC                 depth 32
+                            count and room, live requests
+   ``asb_sched``            issue rule, owner, progress          PDR                 unbounded
+   =======================  ===================================  ==================  ==============================
+
+A share of one channel holds at most 16 entries of a bank. The syndrome bank
+takes the head entry of every channel in every cycle, so an entry waits at
+most 17 cycles to reach its update port, and a share fills at a net rate of
+one entry a cycle. The longest wait plus the queue depth is therefore 33
+cycles. Depth 16 fills a share of 8 entries (two channels at weight 2) but
+not one of 16. The toggle bank gives an entry up only when the ready input
+allows, so its 32 cycles hold the fill of a full share of 16 entries at two
+entries a cycle, the share held full, its drain and the wrap of every
+pointer, one cycle short of the same 33. Both proofs stay at these depths,
+because deeper runs do not finish within the time of ``make formal``. A run
+of the syndrome bank at depth 36 reached 14 steps in 180 s, an unbounded run
+with PDR had not finished after 20 minutes, and k-induction at depth 20
+failed its induction step without further invariants.
+
+The bank proofs with the whole reservation count gave the results below,
+each run alone on a shared machine under a load average of about 30.
+
+.. table:: Bank proof results
+
+   ==================  ==================  =========
+   Proof               Result              Time
+   ==================  ==================  =========
+   ``asb_flip_syn``    bounded, depth 16   200 s
+   ``asb_flip_tog``    bounded, depth 32   184 s
+   ==================  ==================  =========
+
+The other proofs are unchanged and were not run again to their end.
