@@ -293,7 +293,7 @@ GLS_csr_IDLE      = i_psel=0 i_penable=0 i_stat=0 i_locked=0 i_hist_valid=0 i_ma
 GLS_csr_CONTROLS  = o_pready o_pslverr o_irq o_cfg
 # The other tests time snapshots by internal signals, which a netlist lacks.
 GLS_csr_TESTS     = test_reset_values test_access_types test_unmapped test_histograms \
-                    test_apb_reset_startup test_both_resets
+                    test_both_resets
 
 GLS_demap_IDLE     = i_valid=0
 GLS_demap_CONTROLS = o_valid
