@@ -6,7 +6,8 @@ module asb_tx
   import asb_pkg::*;
   import asb_tx_pkg::*;
 #(
-  parameter int NUM_CH = MAX_CH
+  parameter int NUM_CH     = MAX_CH,
+  parameter int REM_SLICES = ROW_BITS / REM_COLS           // reduced for layout only
 ) (
   input  logic                         i_clk,
   input  logic                         i_rst_n,
@@ -90,7 +91,8 @@ module asb_tx
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_ch
     asb_tx_chan #(
-      .CH (c)
+      .CH         (c),
+      .REM_SLICES (REM_SLICES)
     ) u_chan (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),

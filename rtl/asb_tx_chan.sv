@@ -6,9 +6,10 @@ module asb_tx_chan
   import asb_pkg::*;
   import asb_tx_pkg::*;
 #(
-  parameter int CH    = 0,
-  parameter int LANES = ch_lanes(CH),
-  parameter int LINES = ch_lines(CH)
+  parameter int CH         = 0,
+  parameter int LANES      = ch_lanes(CH),
+  parameter int LINES      = ch_lines(CH),
+  parameter int REM_SLICES = ROW_BITS / REM_COLS
 ) (
   input  logic                   i_clk,
   input  logic                   i_rst_n,
@@ -121,7 +122,8 @@ module asb_tx_chan
   logic                           wr_last;
 
   asb_tx_enc #(
-    .LANES (LANES)
+    .LANES      (LANES),
+    .REM_SLICES (REM_SLICES)
   ) u_enc (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),

@@ -7,7 +7,10 @@ module asb_tx_enc
   import asb_tx_pkg::*;
 #(
   parameter int LANES      = 3,
-  parameter int SLICE_COLS = 30
+  parameter int SLICE_COLS = REM_COLS,
+  // Fewer slices than the row holds is a layout-size build only: the columns
+  // past the last slice then add nothing to the parity of the next block.
+  parameter int REM_SLICES = ROW_BITS / SLICE_COLS
 ) (
   input  logic                           i_clk,
   input  logic                           i_rst_n,
@@ -110,10 +113,10 @@ module asb_tx_enc
     end
   end
 
-  rem_t [SLICES:0][LANES-1:0]     head;
+  rem_t [REM_SLICES:0][LANES-1:0] head;
   logic [LANES-1:0][ROW_BITS-1:0] rows;
 
-  assign head[SLICES] = '0;
+  assign head[REM_SLICES] = '0;
 
   // parity column 480 + i holds the coefficient of x^(29 - i)
   always_comb begin
@@ -125,7 +128,7 @@ module asb_tx_enc
     end
   end
 
-  for (genvar s = 0; s < SLICES; s++) begin : g_slice
+  for (genvar s = 0; s < REM_SLICES; s++) begin : g_slice
     logic [LANES-1:0][SLICE_COLS-1:0] bits;
 
     always_comb begin
@@ -162,6 +165,7 @@ module asb_tx_enc
 `ifndef SYNTHESIS
   initial begin
     if (SLICES * SLICE_COLS != ROW_BITS) $error("slice width must divide the row");
+    if (REM_SLICES < 1 || REM_SLICES > SLICES) $error("remainder slices out of range");
   end
 
   a_lanes_first: assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_active)

@@ -23,6 +23,7 @@ package asb_tx_pkg;
   localparam int SPACE_W      = 4;
   localparam int SPACE_MAX    = 15;
   localparam int OUT_DEPTH    = 4;                                 // output FIFO entries
+  localparam int REM_COLS     = 30;                                // columns per remainder slice
 
   // rows encoded per engine cycle, by the largest weight the channel can take
   function automatic int ch_lanes(int ch);

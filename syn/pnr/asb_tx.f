@@ -1,8 +1,9 @@
 // =============================================================================
-// asb_tx.f : sources of asb_tx for layout, one channel
+// asb_tx.f : sources of asb_tx for layout, one channel, two slices
 // =============================================================================
 
 -GNUM_CH=1
+-GREM_SLICES=2
 
 rtl/asb_pkg.sv
 rtl/asb_tx_pkg.sv
