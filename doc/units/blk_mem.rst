@@ -277,4 +277,7 @@ It was placed and routed at both corners with the unit constraints
    Hold slack, WC / BC             +21.7 ps / +19.1 ps
    Hold buffers                    1,008
    Unrouted nets, router DRC       0, 0
+   Equivalence with the RTL        proved, macros compared at their
+                                   pins and an x of the RTL taken as
+                                   don't care (``make equiv-asb_blk_mem``)
    ==============================  ===================================
