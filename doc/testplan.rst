@@ -761,7 +761,7 @@ simulation on a shared machine, so both run in ``make test-long`` only.
    ===================  ==========================================================  ======
    ``tx_underrun``      2x200G, both clients on ``i_tx_*`` with channel 0 first     long
                         whenever ``o_tx_space`` shows room, and the transmit line
-                        looped back to the receive input at sigma 13; one run in
+                        looped back to the receive input without noise; one run in
                         which both clients keep up and one in which the client of
                         channel 1 stops for 800 cycles; every whole superframe of
                         each channel on ``o_tx_sym`` equals the model's line with
@@ -771,8 +771,8 @@ simulation on a shared machine, so both run in ``make test-long`` only.
                         keeps its counter, its event and, cycle for cycle from
                         its first marker, the line of the other run; the
                         loopback delivers every block of both channels
-                        bit-exact with the model of the received line, TUSER
-                        included, and flags the same blocks in both runs
+                        bit-exact with the model of the received line and none
+                        with TUSER
    ``late_reject``      2x200G, channel 0 at sigma 14.2 and channel 1 clean, then   long
                         carrying the drain chain, then at sigma 14.2 with a
                         saturated row group in every block; every delivered
@@ -790,7 +790,10 @@ so the rows filled before the first client beat do not count. The
 specification counts an underrun for every zero-filled row, and the
 Interface document counts the transmit cycles in which rows were
 zero-filled, so the test expects TX_UNDERRUN to grow by at least one and by
-no more than the number of zero-filled rows.
+no more than the number of zero-filled rows. The counters and INT_STATUS are
+read while the clients still run, because the buffers run dry, and count
+underruns, once the clients stop. The loop adds no noise, so a block with
+TUSER on the receive side can only come from the transmit line.
 
 The drain chain reproduces the drain case of the flip unit through the line.
 The errors are added to the staircase rows of channel 1 after encoding, so

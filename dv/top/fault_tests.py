@@ -30,7 +30,6 @@ LAGGING         = 1
 UNDERRUN_SF     = 3              # whole superframes of the slowest channel on the line
 LAG_START_SF    = 1.3            # superframes of the line before the client stops
 LAG_CYCLES      = 800
-LOOP_SIGMA      = stim.SIGMA_MODERATE
 
 # -----------------------------------------------------------------------------
 # Late rejection
@@ -98,16 +97,14 @@ class TxClients:
 
 
 class Loopback:
-    """Feeds every accepted transmit cycle back to the receive input with AWGN.
+    """Feeds every accepted transmit cycle back to the receive input.
 
-    The noise of line cycle n depends only on n, so two runs whose lines
-    agree get the same received samples.
+    The loop adds no noise, so that any flag on the receive side comes from
+    the transmit line itself.
     """
 
-    def __init__(self, env, sigma, seed):
+    def __init__(self, env):
         self.env = env
-        self.sigma = sigma
-        self.seed = seed
         self.sent = 0
         self._task = cocotb.start_soon(self._run())
 
@@ -119,9 +116,7 @@ class Loopback:
         while True:
             await ClockCycles(env.dut.i_clk, 1)
             while self.sent < len(env.tx_mon.values):
-                clean = line.unpack_cycle(env.tx_mon.values[self.sent])
-                noisy = channel.awgn(clean, self.sigma, self.seed * 100_000 + self.sent)
-                env.rx.load(line.pack_cycles(noisy[None]))
+                env.rx.load([env.tx_mon.values[self.sent]])
                 self.sent += 1
 
 
@@ -167,7 +162,7 @@ async def underrun_run(env, chmap, streams, lag):
     env.sink.clear_packets()
     env.tx_mon.enabled = True
     clients = TxClients(env.dut, streams, channels(chmap))
-    looper = Loopback(env, LOOP_SIGMA, SEED + 2100)
+    looper = Loopback(env)
     per = SLOTS // min(weight(chmap, ch) for ch in channels(chmap))
 
     # rows zero-filled before the first client beats are left out of the figures
@@ -181,16 +176,18 @@ async def underrun_run(env, chmap, streams, lag):
         await ClockCycles(env.dut.i_clk, LAG_CYCLES)
         clients.active[LAGGING] = True
 
+    # counters and events are read while the clients still run, because the
+    # buffers run dry once they stop
     total = (UNDERRUN_SF + 1) * SF_TICKS * per + 2000
     await env.run_until(lambda: len(env.tx_mon.values) >= total, 2 * total, what="underrun")
-    clients.stop()
-    looper.stop()
-    env.tx_mon.enabled = False
-
     after = await read_counters(env, channels(chmap), {"TX_UNDERRUN": COUNTERS["TX_UNDERRUN"],
                                                         "TX_DISCARD": COUNTERS["TX_DISCARD"],
                                                         "UNCORR": COUNTERS["UNCORR"]})
     status = await env.regs.read("INT_STATUS")
+    irq = int(env.dut.o_irq.value)
+    clients.stop()
+    looper.stop()
+    env.tx_mon.enabled = False
     return {
         "samples": env.tx_mon.samples(),
         "received": env.rx.sent_samples(),
@@ -203,7 +200,7 @@ async def underrun_run(env, chmap, streams, lag):
         "uncorr": {ch: after[ch]["UNCORR"] for ch in channels(chmap)},
         "status": status,
         "cleared": cleared,
-        "irq": int(env.dut.o_irq.value),
+        "irq": irq,
         "sent": dict(clients.position),
     }
 
@@ -212,8 +209,8 @@ async def underrun_run(env, chmap, streams, lag):
 async def tx_underrun(dut):
     """One client of 2x200G stops for a while: its rows are zero-filled and
     counted with an interrupt, the other channel's line is the same as in a
-    run where every client keeps up, and the loopback decodes both channels
-    as the model does, with no flag that the fill added."""
+    run where every client keeps up, and the noiseless loopback delivers
+    both channels as the model does, with no block flagged."""
     chmap = UNDERRUN_MAP
     others = [ch for ch in channels(chmap) if ch != LAGGING]
     nbytes = (UNDERRUN_SF + 2) * transmit.SF_CLIENT_BYTES
@@ -254,6 +251,9 @@ async def tx_underrun(dut):
                 errors.append(f"{variant} loopback channel {ch}: {score.matched} blocks matched")
             run.setdefault("flagged", {})[ch] = [results[ch].packets[k].index
                                                  for k, p in enumerate(got) if p.tuser]
+            if run["flagged"][ch] or run["uncorr"][ch]:
+                errors.append(f"{variant} loopback channel {ch}: blocks {run['flagged'][ch]} "
+                              f"flagged, UNCORR {run['uncorr'][ch]}")
         lof = [ch for ch in channels(chmap) if run["status"] & int_bit(ch, "LOF")]
         if lof:
             errors.append(f"{variant}: loss of frame on channels {lof}")
@@ -282,11 +282,6 @@ async def tx_underrun(dut):
                       f"{keep['cleared']:#x} after the clear and {keep['status']:#x} at the "
                       f"end, o_irq {keep['irq']}")
 
-    # the fill adds no flag on the receive side
-    for ch in channels(chmap):
-        if lag["flagged"][ch] != keep["flagged"][ch]:
-            errors.append(f"channel {ch}: blocks {lag['flagged'][ch]} flagged with the lag, "
-                          f"{keep['flagged'][ch]} without it")
 
     # zero fill, counter and interrupt of the lagging channel
     extra = sum(lag["zero_rows"][LAGGING]) - sum(keep["zero_rows"][LAGGING])
