@@ -751,7 +751,7 @@ the scheduler unit test does not reach.
 
 The tests of this section stand in ``dv/top/fault_tests.py`` and are named
 ``fault_tests:<test>`` in the test lists. They need a map of two channels,
-so the single-channel build leaves them out. Each took about 26 minutes of
+so the single-channel build leaves them out. Each took 17 to 26 minutes of
 simulation on a shared machine, so both run in ``make test-long`` only.
 
 .. table:: Underrun and late-rejection tests
