@@ -237,26 +237,29 @@ dv/unit/syn``, seed 7).
 
 The four-channel build was synthesized at full size for the slow ASAP7
 corner with the unit constraints (``make synth-units``), with the figures
-below. This run still computed the banks and indexes by multiply and shift.
-Its worst path ran from ``i_arr_row`` through that division into the bank
-decode, which the constant table replaced. The build with the table has not
-been synthesized at full size.
+below. A run before the constant table, which computed the banks and indexes
+by multiply and shift, had its worst path from ``i_arr_row`` through that
+division into the bank decode and missed the clock by 260.8 ps when the
+netlist was read back.
 
 .. table:: Full-size synthesis
 
    ==============================  ===================================
    Quantity                        asb_blk_mem
    ==============================  ===================================
-   Run time                        291 s on 3 threads
-   Cells                           846,432
+   Run time                        163 s on 3 threads
+   Cells                           846,891
    Registers                       106,420
-   Area, macros included           1,610,414 um2
+   Area, macros included           1,610,385 um2
    Macros                          768 fakeram7_64x256 (1,165,372 um2)
                                    and 120 fakeram7_256x256
                                    (330,226 um2)
-   Slack, synthesis estimate       +204 ps
-   Slack, netlist read back        -260.8 ps
+   Slack, synthesis estimate       +309 ps
+   Slack, netlist read back        +46.1 ps
    ==============================  ===================================
+
+The worst path read back runs from ``i_arr_row`` through the table and the
+data address sum into ``a_cls_daddr_r``.
 
 The layout build has one channel, three data banks and three toggle banks,
 so it keeps 18 macros (``syn/pnr/asb_blk_mem.f``). It keeps every toggle
