@@ -304,7 +304,10 @@ GLS_egress_IDLE     = i_map=0 i_rx_rst=0 i_rd_tick=0 i_rd_valid=0 i_tready=1
 GLS_egress_CONTROLS = o_tvalid o_map_busy o_drop o_uncorr_blk
 
 GLS_sched_ENV      = ASB_NUM_CH=4
-GLS_sched_IDLE     = i_map=0 i_evt=0 i_nz=0 i_busy=0 i_pend=0 i_share_ok=15
+# The block state inputs come from reset registers of the syndrome unit, and
+# the issue decision reads them from the first cycle, so they are held too.
+GLS_sched_IDLE     = i_map=0 i_evt=0 i_nz=0 i_busy=0 i_pend=0 i_share_ok=15 \
+                     i_arr_blk=0 i_sf_cnt=0 i_epoch=0 i_nblk=0
 GLS_sched_CONTROLS = o_iss_valid o_iss_lane_valid o_snap_zero o_used o_lent o_borrowed o_abandon o_hist_valid
 
 GLS_bch_pool_PRE      = $(VPY) -c "import sys; sys.path.insert(0, 'dv/unit/bch_pool'); import test_bch_pool; test_bch_pool.write_vectors()"
@@ -394,7 +397,7 @@ gls-unit-%: venv sim-check
 	secs=$$(( $$(date +%s) - start )); \
 	if $(VPY) -c "import sys; sys.path.insert(0, 'dv'); from asb_paths import check_results; \
 	  check_results('$$d/results.xml', 'gls $*')" > $$d/check.log 2>&1; then \
-	  echo "gls $*: passed in $$secs s, $$(grep -c '<testcase' $$d/results.xml) tests" | tee $$d/result.txt; \
+	  echo "gls $*: passed in $$secs s, $$(grep -o '<testcase' $$d/results.xml | wc -l) tests" | tee $$d/result.txt; \
 	else tail -n 5 $$d/check.log; \
 	  echo "gls $*: FAILED in $$secs s, simulator exit $$rc" | tee $$d/result.txt; exit 1; fi
 
