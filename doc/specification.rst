@@ -534,13 +534,15 @@ The client then finds the missing block in ``EGR_DROP``, not in the stream.
 The transmit path takes one client stream whose TDEST selects the channel.
 Null bytes are dropped and TLAST is ignored, so each channel's input is a
 byte stream. Byte ``i`` of TDATA carries client bits ``8i`` to ``8i+7``,
-low bit first, and the egress packs them the same way. Each channel has a buffer of a few beats. TREADY follows the
-space of the addressed channel, and a sideband shows the space of every
-channel. When the framer builds a row and fewer bytes are buffered than the
-row takes (60, or 56 in an overhead row), the whole row gets zero client
-bytes, the buffered bytes wait for the next row, and an underrun is counted.
-The zero bytes are scrambled like any other client bytes. A beat for a channel in transmit soft reset or
-absent from the map is accepted, discarded and counted.
+low bit first, and the egress packs them the same way. Each channel has a
+buffer of a few beats. TREADY follows the space of the addressed channel,
+and a sideband shows the space of every channel. When the framer builds a
+row and fewer bytes are buffered than the row takes (60, or 56 in an
+overhead row), the whole row gets zero client bytes and the buffered bytes
+wait for the next row. An underrun is counted once for each transmit cycle
+in which one or more rows of the channel are zero-filled. The zero bytes are
+scrambled like any other client bytes. A beat for a channel in transmit soft
+reset or absent from the map is accepted, discarded and counted.
 
 Per channel the framer inserts the overhead, the scrambler runs, and the
 staircase encoder forms the parity of each row from the column remainders
