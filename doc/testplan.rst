@@ -341,7 +341,7 @@ form fails before the first clock edge.
    crossing updates at ``asb_syn``        ``i_upd_valid`` [48] with ``i_upd_ch``    ``i_upd_valid`` [channel][48]
    toggles at ``asb_blk_mem``             ``i_tog_valid`` [48] with ``i_tog_ch``    ``i_tog_valid`` [channel][48]
    late rejection of ``asb_flip``         absent, nothing is rejected late          ``o_late_reject``
-   flip path idle of ``asb_flip``         absent, the idle checks do not run       ``o_idle``
+   flip path idle of ``asb_flip``         absent, the idle checks do not run        ``o_idle``
    tail skip of ``asb_sched``             ``o_tail_skip`` excuses a G1 visit        absent
    =====================================  ========================================  =====================================
 
@@ -364,36 +364,36 @@ cocotb tests of ``dv/inv/inv_tests.py`` under the checkers.
 
 .. table:: Invariant checker tests
 
-   ==========================  ===============================================================  =========
-   Test                        Stimulus and check                                               List
-   ==========================  ===============================================================  =========
-   ``test_syndrome_of_*``,     syndromes of encoded rows and of single errors, group            test
-   ``test_group_syndromes_*``  syndromes against codeword syndromes
-   ``test_decode_work_list``,  lane order of a group decode, groups of each role                test
+   ===========================  ===============================================================  ==========
+   Test                         Stimulus and check                                               List
+   ===========================  ===============================================================  ==========
+   ``test_syndrome_of_*``,      syndromes of encoded rows and of single errors, group            test
+   ``test_group_syndromes_*``   syndromes against codeword syndromes
+   ``test_decode_work_list``,   lane order of a group decode, groups of each role                test
    ``test_program_groups``
-   ``test_operations_in_*``    a decode whose clear is applied and whose toggles and            test
-                               updates are not: the check with them included holds
-   ``test_held_program``       a program counted finished at cycle 100 whose last visit G4 is  test
-                               clean, with a G5 result of its own issues in flight: the held
-                               program check passes when that result is rejected late and
-                               fails when it is accepted or when an update into G4 was
-                               outstanding
-   ``test_clean_awgn_1x400g``  1x400G AWGN run, landing rule enforced                          test
-   ``test_inflight_at_event``  noiseless 1x400G line with three errors in every column of      test
-                               B(3), all in the rows of toggle bank 5; the G5 decode of G(4)
-                               leaves toggles and updates queued at the next event, groups
-                               are checked with them included, and B(3) is read out with
-                               every toggle
-   ``test_epoch_change_busy``  the same burst on channel 1 of a noiseless 2x200G line, receive  test
-                               soft reset of channel 1 while more than 20 of its toggle writes
-                               are queued, checked through the restart and three more block
-                               events
-   ``test_slowdown_12_blocks``  12-block 1x400G target run at most 3 times slower with the      long
-                               checkers
-   ``test_more_scenarios``     other maps, idle cycles, resets, loss of frame and bursts       long
-   ``test_fault_caught``       deliberate test bugs of section 8.5                              test (2),
-                                                                                                long (all)
-   ==========================  ===============================================================  =========
+   ``test_operations_in_*``     a decode whose clear is applied and whose toggles and            test
+                                updates are not: the check with them included holds
+   ``test_held_program``        a program counted finished at cycle 100 whose last visit G4 is   test
+                                clean, with a G5 result of its own issues in flight: the held
+                                program check passes when that result is rejected late and
+                                fails when it is accepted or when an update into G4 was
+                                outstanding
+   ``test_clean_awgn_1x400g``   1x400G AWGN run, landing rule enforced                           test
+   ``test_inflight_at_event``   noiseless 1x400G line with three errors in every column of       test
+                                B(3), all in the rows of toggle bank 5; the G5 decode of G(4)
+                                leaves toggles and updates queued at the next event, groups
+                                are checked with them included, and B(3) is read out with
+                                every toggle
+   ``test_epoch_change_busy``   the same burst on channel 1 of a noiseless 2x200G line, receive  test
+                                soft reset of channel 1 while more than 20 of its toggle writes
+                                are queued, checked through the restart and three more block
+                                events
+   ``test_slowdown_12_blocks``  12-block 1x400G target run at most 3 times slower with the       long
+                                checkers
+   ``test_more_scenarios``      other maps, idle cycles, resets, loss of frame and bursts        long
+   ``test_fault_caught``        deliberate test bugs of section 8.5                              test (2),
+                                                                                                 long (all)
+   ===========================  ===============================================================  ==========
 
 8.5 Deliberate test bugs
 ------------------------
@@ -1038,19 +1038,19 @@ proofs are listed below.
 
 .. table:: Proofs
 
-   =======================  ===================================  ==================  ==============================
-   Proof                    Properties                           Engine              Scope
-   =======================  ===================================  ==================  ==============================
-   ``asb_csr`` (4 tasks)    register crossing, see the asb_csr   PDR, BMC            unbounded (``apb_reset``),
-                            unit document                                            depth 128 (the other three)
-   ``asb_egress_fifo``      order, bytes, count, hold, overflow  PDR                 unbounded
-   ``asb_flip``             busy counts, epoch seen              k-induction         unbounded, depth 10
-   ``asb_flip_syn``         tokens, share bounds, reservation    BMC                 depth 16
+   =======================  ====================================  ==================  ==============================
+   Proof                    Properties                            Engine              Scope
+   =======================  ====================================  ==================  ==============================
+   ``asb_csr`` (4 tasks)    register crossing, see the asb_csr    PDR, BMC            unbounded (``apb_reset``),
+                            unit document                                             depth 128 (the other three)
+   ``asb_egress_fifo``      order, bytes, count, hold, overflow   PDR                 unbounded
+   ``asb_flip``             busy counts, epoch seen               k-induction         unbounded, depth 10
+   ``asb_flip_syn``         tokens, share bounds, reservation     BMC                 depth 16
                             count and room, live and own updates
-   ``asb_flip_tog``         tokens, share bounds, reservation    BMC                 depth 32
+   ``asb_flip_tog``         tokens, share bounds, reservation     BMC                 depth 32
                             count and room, live requests
-   ``asb_sched``            issue rule, owner, progress          PDR                 unbounded
-   =======================  ===================================  ==================  ==============================
+   ``asb_sched``            issue rule, owner, progress           PDR                 unbounded
+   =======================  ====================================  ==================  ==============================
 
 A share of one channel holds at most 16 entries of a bank. The syndrome bank
 takes the head entry of every channel in every cycle, so an entry waits at
