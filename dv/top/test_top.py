@@ -206,8 +206,11 @@ def top_build(build):
     runner = fast_runner()
     jobs = min(4, os.cpu_count() or 2)
     if cover:
+        # Verilator itself finds no port of the top under --public, so the
+        # instrumented build keeps the runner's --public-flat-rw.
+        from cocotb_tools.runner import Verilator
         jobs = int(os.environ.get("ASB_COVER_JOBS", "2"))
-        runner = cover_runner(runner, jobs)
+        runner = cover_runner(Verilator(), jobs)
     args = ["--assert" if asserts else "--no-assert",
             "--x-assign", "unique", "--x-initial", "unique", "-O2",
             "-Wno-fatal", "-Wno-lint", "-Wno-style", "--threads", "1",
