@@ -30,11 +30,11 @@ The open items of the receive and transmit paths are listed below.
          939 bits in ``B(2)`` to ``B(7)`` at sigma 14.32; through    wrong. Withholding more blocks does not remove the cause.
          the whole chain from about sigma 14.2).
    K06   One uncorrectable block sets TUSER on its two neighbours    The flag of a block is the OR of its FROZEN and G1
-         as well, so ``UNCORR`` counts three for one bad block.      codewords, which span the neighbours (Specification,
-                                                                     Readout and egress).
-   K07   The inner-decoder target (within 5% of floating-point       The LLR scale must follow the noise. At the reset scale
-         Chase) is met only with the scale set from the noise.       0x20 the quantized Chase output BER is 17.6%, 33.7% and
-                                                                     48.0% above the reference at the three points.
+         as well, so ``UNCORR`` counts three for one bad block.      codewords, which span the neighbours (Specification, Readout
+                                                                     and egress).
+   K07   The inner-decoder target (within 5% of floating-point       The LLR scale must follow the noise. At the reset scale 0x20
+         Chase) is met only with the scale set from the noise.       the quantized Chase output BER is 17.6%, 33.7% and 48.0%
+                                                                     above the reference at the three points.
    K08   With the unlimited-iteration decoder beside the fixed       The unlimited decoder stops when the end state of a pass
          program, top-level runs at sigma 14.2 left 3 and 4 bit      repeats, and can settle in a miscorrected state that the
          errors in the unlimited decoder where the fixed program     fixed program avoids. The requirement that it be error-free
@@ -47,26 +47,21 @@ The open items of the receive and transmit paths are listed below.
    K10   A false marker match while all channels search holds the    The rotation is held from PRESYNC on. The odds are about
          rotation for one superframe of that channel and delays the  1e-3 per cycle at ``SYNC.THR`` 15 and negligible at 4.
          acquisition of the other channels.
-   K13   ``build_tests:core_reset`` fails on every build (expected   The cause has not been found. The other checks of the test
-         to fail): a register access of the test ends with PSLVERR   (transfers in the first cycle after the reset, outputs held
-         where the Specification, section Resets, says that it       in reset) did not run past that access.
-         completes.
-   K14   ``CORR`` leaves out the toggle rows of ``B(0)`` and         The Interface document counts every toggle row read out,
-         ``B(1)`` after a restart (``build_tests:corr_counter``,     and the Specification reads those two blocks out without
-         expected to fail: 2,117 against the model's 2,374 in       delivering them. Either the documents or the counter must
-         1x400G).                                                    change.
-   K15   The flip-path admission is conservative. At the             Its bounds charge every toggle at the memory's guaranteed
-         full-budget noise it rejects nothing in the runs of         rate of 5 cycles per 2 entries, and a record held by a full
-         ``make test``, but it was tuned on those runs: with eight   share or by the column vectors is timed from the release of
-         column vectors a channel, 40 codewords of a 12-block        the whole share. A rejected record is flagged with TUSER,
-         1x400G run were rejected.                                   never silently wrong.
-   K16   The admission stage of the flip path has not been           Synthesis of asb_flip did not finish in the time available.
-         synthesized. Its decision loop (maximum, add and maximum    The estimate of the loop is 2.0 to 2.4 ns.
-         on 12-bit values, then a 96-bank AND) is not timed.
-   K17   An epoch flush of the flip path is not counted in           Only old results that still arrive from the pool are
-         ``o_stale``.                                                counted.
+   K15   The flip-path admission is conservative. At the full-       Its bounds charge every toggle at the memory's guaranteed
+         budget noise it rejects nothing in the runs of ``make       rate of 5 cycles per 2 entries, and a record held by a full
+         test`` and in the 300-block 1x400G zero-drop run, but it    share or by the column vectors is timed from the release of
+         was tuned on the runs of ``make test``: with eight column   the whole share. A rejected record is flagged with TUSER,
+         vectors a channel, 40 codewords of a 12-block 1x400G run    never silently wrong.
+         were rejected.
    K18   A burst of 1,530 errors into the 11 rows of one toggle      The flips of the burst need more than a block time of one
          bank abandons one program (``test_inflight_at_event``).     bank. Found by the invariant checkers' directed run.
+   K53   An access in the first APB cycle after a core reset of one  The APB side sends a request again only when the reset
+         or two cycles can end with PSLVERR if the APB side sees     indication arrives in the first cycle after the request. The
+         the reset indication one cycle later than its synchronizer  decision is exact with the synchronizers of simulation and
+         does in simulation.                                         of the proofs. Found by reasoning.
+   K54   ``TX_UNDERRUN`` is checked only to lie between one and the  The counter counts the transmit cycles with zero-filled
+         number of zero-filled rows (``fault_tests:tx_underrun``:    rows, as the Interface document and now the Specification
+         527 for 923 rows).                                          say, and the test does not count those cycles itself.
    ====  ==========================================================  ============================================================
 
 3 Verification
@@ -79,56 +74,48 @@ The open items of the testbenches and checks are listed below.
    ====  ==========================================================  ============================================================
    ID    Issue                                                       Reason
    ====  ==========================================================  ============================================================
-   K20   ``make test-long`` has not been run with the landing        Not run in the time available. Before that change the
-         guarantee in place. The isolation, fairness and landing     300-block zero-drop runs passed in 1x400G, 2x200G and
-         targets are measured at 12 blocks per channel              4x100G (1x200G+2x100G not run). An earlier 300-block run
-         (``make test``).                                            that ended without a message most likely ran out of
-                                                                     memory. The model now peaks at 3.6 GB for four channels,
-                                                                     and a simulator killed by a signal fails its test.
-   K21   The 1x400G sizing program with admission has been           Not run in the time available.
-         measured at 12 blocks only (worst program 140 cycles to
-         its last issue, no late rejection, no abandoned program),
-         not at 300.
-   K23   The landing rule of the invariant checkers is enforced on   A program whose remaining groups are clean while operations
-         every run of this design, but a program that ends with      are pending at the event is accepted as finished or
-         operations still pending is accepted as finished.           abandoned.
-   K25   PREFEC, UNCORR, DEC_FAIL, TAIL_REJECT and SLOT_USED are     CORR is compared by ``corr_counter``, which fails (K14).
-         compared with the model by ``build_tests:counters``
-         (1x400G in ``make test``, the other maps in
-         ``make test-long``).
-   K26   ``build_tests:latency`` checks the first beat of every      The Specification gives no last-beat figure.
-         block against the Specification in every map of the
-         default build and in 1x400G of the reduced builds. The
-         last beat is checked for constancy only, and the
-         multi-channel maps of the reduced builds run only in
-         ``make test-long``.
-   K27   The transmit underrun path is reached only in the tx unit   The top-level transmit tests keep the client ahead of the
-         test.                                                       line.
-   K29   Line and branch coverage is measured on the unit            The instrumented top-level build did not finish compiling
-         testbenches only, and the test plan's cover points are      within the time of the per-landing checks, so
-         not counted.                                                ``make coverage`` leaves the top-level runs out
-                                                                     (``COVER_TOPS`` runs them). Two cover points of
-                                                                     ``asb_top_cover.sv`` are narrower than the test plan.
-   K30   Two faults of the fault-injection table are waived as       M09 was shown equivalent by trace comparison only, without
-         equivalent (M09, M31).                                      an eqy proof. M31 was proved by eqy on the changed partition.
-   K31   No top-level test has made the flip path reject a record    No stimulus is known that forces a late rejection at the
-         at the landing deadline, so the rule "bit-exact or          top level of this design. The flip unit tests reject
-         flagged" has not been exercised on a rejected record.       records and check that nothing lands late.
-   K32   The program length of ``sizing_1x400g`` ends at the last    The figure comes from hierarchy signals.
-         issue, not when the last operation lands.
-   K33   The fairness windows are eight block times of the slowest   The stricter reading was not measured.
-         channel of the map, not eight 400G block times.
+   K20   ``make test-long`` has not been run whole on this design.   A 100G channel of 300 blocks is 261,600 cycles, several
+         ``target_zero_drops`` passed at 300 blocks in 1x400G (no    hours at the 6 to 20 cycles a second that a shared machine
+         block dropped, LATE_REJECT 0, ABANDON 0, no residual        gave. Before the landing guarantee the 300-block zero-drop
+         error). The 2x200G, 1x200G+2x100G and 4x100G zero-drop      runs passed in 1x400G, 2x200G and 4x100G.
+         runs and the isolation runs of 1x200G+2x100G and 4x100G
+         have not been run at 300 blocks.
+   K21   The 1x400G sizing program is measured at 12 blocks only     The 300-block run was stopped for time.
+         (worst program 158 cycles from the block event to the last
+         landing of its operations, last issue at 140).
+   K25   CORR is compared with the model in 1x400G by ``make         The multi-channel maps run in ``make test-long``, which has
+         test``. The 2x200G and 1x200G+2x100G runs of                not been run whole.
+         ``corr_counter`` passed when run alone, and 4x100G has not
+         been run.
+   K26   The last beat of every block is checked against the         Time. The last-beat figures also rest on a launch-to-output
+         Specification in every map of the default build and in      offset of 33 cycles that reproduces all 21 first-beat
+         1x400G of the reduced builds. The multi-channel maps of     figures but is not a stage figure of the Specification.
+         the reduced builds check it only in ``make test-long``.
+   K29   ``make coverage-top`` (top-level line and branch coverage   The instrumented default build took 3,913 s on a loaded
+         merged with the unit runs, and the count of every cover     machine and was made with ports that cocotb could not reach.
+         point) has not run to completion, so there is no merged     The fix is in and has not been run. The underrun cover point
+         figure and no cover point has been counted. ``make          needs a top-level test in the ``make test`` lists, which it
+         coverage`` measures the unit testbenches only.              has not.
+   K30   Two faults of the fault-injection table are waived (M09,    M09 holds only from reset and was shown equal by trace
+         M31).                                                       comparison, because a miter of the whole egress is beyond
+                                                                     the proof engines. M31 was proved by an equivalence checker
+                                                                     on the changed partition, a run that is not in the
+                                                                     repository.
    K34   The flip bank proofs hold the flush input low, so the       The bound checkers restart their token counts at a flush.
          flush at an epoch change is checked only in simulation.
-   K35   The own-room property of the flip banks compares only the   Found by a deliberate test bug that only the flip unit
-         two room bits, so a reservation count that leaks at a      test's idle check caught.
-         flush shows only when the share is nearly full.
-   K36   The issue rule's term for an own issue still on the bus     A deliberate test bug that removed it passed the scheduler
-         is not exercised by the scheduler unit test.                test and its checker.
-   K37   The register-crossing bounds are proved at clock ratios     The testbench clocks are 7.3 and 2.5 ns. The core-reset
-         from 1:2 to 2:1 but simulated at about 3:1.                 proof exempts every PSLVERR answer.
-   K38   ``.ci/run`` takes 38 minutes on 8 cores, against the aim    The test step is the longest lane (2,268 s). Its last
-         of half an hour.                                            top-level tests ran one after another on one worker.
+   K37   The core-reset proof of the register crossing exempts       A request that meets a core reset ends with PSLVERR by
+         every PSLVERR answer.                                       design, and the proof does not tell those apart.
+   K38   ``.ci/run`` takes longer than the half-hour aim (see the    The test step is the longest lane. Every build runs its own
+         README).                                                    top-level list, now with the core, receive and transmit soft
+                                                                     reset tests.
+   K55   The fault table has fewer than five rows in asb_blk_mem,    Their RTL changed in this design. ``make mutants-draw``
+         asb_syn and the four parts of the flip path.                draws them, and their rows have not been drawn or run.
+   K57   The held-program check of the invariant checkers has fired  No scenario ends a program held on a clean group, so a
+         only on a state planted in the checker.                     scheduler copy that counts such a program finished was not
+                                                                     caught by ``inflight_at_event_inv``.
+   K58   The transmit unit test has no cycle bound on its wait for   A fault of the output queue ran it until the wall clock
+         accepted symbols.                                           stopped it after 18 minutes. Such faults are run against
+                                                                     ``test_tx_out.py``, which catches them in seconds.
    ====  ==========================================================  ============================================================
 
 4 Implementation
@@ -141,27 +128,44 @@ The open items of synthesis, layout and the formal proofs are listed below.
    ====  ==========================================================  ============================================================
    ID    Issue                                                       Reason
    ====  ==========================================================  ============================================================
-   K40   asb_tx as a whole, asb_flip, asb_syn and asb_blk_mem are    asb_tx has no layout-size parameter (1,108,588 cells at full
-         not laid out. Only one transmit remainder slice is laid     size). The other three were not reached in the time
-         out, and the sign-off of asb_sched did not finish.          available.
-   K41   The full design ran out of memory at 14.4 GB after 18       Units are synthesized at full size with
-         minutes of synthesis (``make synth``).                      ``make synth-units``. asb_flip was stopped after 40
-                                                                     minutes, and asb_blk_mem and asb_syn were not run.
-   K42   The top netlist was not built (K41), so the top-level       The demapper's netlist passes its unit test from X
-         test and the reset from X have not run on it.               (``make gls-unit``).
-   K44   Hold through the A input of XOR2 and XNOR2 (x1, x2) is      The fast-corner library has no A to Y arc for these cells
-         not checked at the fast corner.                             (STA-1122).
+   K16   The all-bank bound of the flip-path admission misses 2.5    The bound takes the 48-bank maximum, the channel select and
+         ns after synthesis at the slow corner (-70.2 ps with four   an add in one cycle. Before the restructure of the decision
+         channels, -28.0 ps with one, register to register). The     the loop missed by 182.6 ps.
+         decision and the per-bank horizons meet.
+   K40   asb_flip is not laid out. asb_sched was not laid out again  asb_flip does not finish synthesis (K41). The scheduler
+         with the sign-off that now finishes, so its equivalence is  layout takes about 48 minutes on a loaded machine.
+         not checked.
+   K41   asb_flip does not finish synthesis. At one channel it was   Each channel's 16-to-1 read of the 192-bit column vectors in
+         stopped after 30 minutes at about 1.3 million cells (about  the 48 toggle banks, and the per-bank selection and syndrome
+         2.35 million at full size). Its merge engine misses 2.5 ns  XOR of the merge engine. The end of a merge record is known
+         by about 0.8 ns, and the whole top has only the joined      only after the 48-bank selection.
+         netlist of the units that finish.
+   K42   The gate-level runs of ``make gls-unit`` cover the units    asb_flip has no netlist (K41).
+         listed in the README. The joined top netlist has not been
+         simulated.
+   K56   asb_syn at full size times at -19,983 ps after its netlist  Nets of 771 and 1,464 loads from the syndrome-stage tick
+         is read back, against +21 ps estimated by synthesis. The    register into the bank entries are not buffered in the read-
+         layout build of one channel and four banks meets timing.    back. Per-bank register copies of the store controls would
+                                                                     cut them.
+   K44   Hold through the A input of XOR2 and XNOR2 (x1, x2) is not  The fast-corner library has no A to Y arc for these cells
+         checked at the fast corner.                                 (STA-1122).
    K45   The equivalence check compares registers free, in mode      Synthesis merges constant and duplicate registers, and a
          ``replace``, with no clock-crossing sign-off. The           one-to-one pairing ends undecided. asb_csr has two clocks,
-         references of asb_csr and asb_egress contain an x, taken    so its job turns the control rule off.
-         as don't care.
-   K46   The ``flip_syn`` proof is bounded at depth 16 and the       Deeper runs did not finish in 600 s. The ``flip_tog`` proof
-         ``flip_tog`` proof at depth 32.                             takes about 270 s alone.
+         references of asb_csr, asb_egress, asb_syn and asb_blk_mem  so its job turns the control rule off.
+         contain an x, taken as don't care.
+   K46   The ``flip_syn`` proof is bounded at depth 16 and the       A depth-36 run reached 14 steps in 180 s, PDR had not
+         ``flip_tog`` proof at depth 32, below the longest wait      finished after 20 minutes, and k-induction at depth 20
+         plus queue depth of 33 cycles.                              failed its induction step without further invariants.
    K47   The register crossing's ``steady``, ``apb_reset_order``     They fail or do not finish unbounded with the two-round-trip
-         and ``core_reset`` proofs are bounded at depth 128, and     link. The wait of the APB side grew from 16 to 32 cycles
-         the link-opening bound of the harness is 96 base cycles.    for the same reason.
+         and ``core_reset`` proofs are bounded at depth 128, and     link. The wait of the APB side grew from 16 to 32 cycles for
+         the link-opening bound of the harness is 96 base cycles.    the same reason.
    K50   An APB access cannot complete while the core clock is       It waits with PREADY low until the clock runs or the APB
          stopped.                                                    reset is asserted (Specification, section Resets).
    K51   asb_sched meets 2.5 ns after layout with 7.7 ps of setup    Paths from the arriving block index into each program's
-         slack at the slow corner.                                   state.
+         slack at the slow corner.                                   state. A register on that index would change the schedule,
+                                                                     and picking every role's lane beside the visit scan made the
+                                                                     layout worse (-163.9 ps).
+   K59   ``o_tx_tready``, ``o_rx_tvalid``, ``o_tx_valid`` and        They are gated by the reset so that no transfer is taken at
+         ``o_pready`` depend combinationally on their reset inputs.  an edge that resets the logic behind the port. The unit
+                                                                     constraints time them, and the top has not been laid out.
    ====  ==========================================================  ============================================================

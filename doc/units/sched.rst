@@ -101,8 +101,8 @@ calendar always names it and nothing is lent.
 ``dv/unit/sched/test_sched.py`` runs the unit against a cycle model of the
 programs and the calendar, written from the specification, and compares the
 issue bus, the lanes, the statistics, the snapshot flags and the histogram
-every cycle. A stand-in for the flip path holds each issue busy for nine
-cycles, then clears most of its flags and sends random crossing updates that
+every cycle. A stand-in for the flip path sees each issue one cycle after
+it reaches the bus, as the flip path does, holds it busy for nine cycles, then clears most of its flags and sends random crossing updates that
 hold the target slot pending for up to 12 cycles and change its flags when
 they land. Concurrent assertions in the unit check the issue rule, the
 owner's priority and lending.
@@ -120,6 +120,10 @@ owner's priority and lending.
                                programs are counted
    ``test_lend_idle``          idle channels lend, only channels with work borrow
    ``test_epoch_restart``      epoch change in mid-program
+   ``test_own_issue_busy``     single-cycle group decodes with clean groups between
+                               them, so that a start is often next to the group
+                               whose issue is still on the bus; at least 20 starts
+                               are held back by that issue alone
    ``test_fairness_*``         every channel saturated for eight block times, each
                                channel's share of issue cycles within 3% of its
                                weight

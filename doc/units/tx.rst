@@ -221,11 +221,22 @@ The flops of one channel are listed below.
 The shared ingress holds about 10,200 flops and the line path (two stages
 and the output queue) about 7,600.
 
-Every stage was written for 400 MHz. The single-channel build was
-synthesized on its own for the slow ASAP7 corner at 2.5 ns: 374,834 cells of
-which 75,854 registers, with the clock met by the synthesis estimate and the
-latest path in the second compaction stage of the ingress. The four-channel
-build, the layout and the fast corner were not run.
+Every stage was written for 400 MHz. The parameter ``REM_SLICES`` (17 by
+default) sets the number of remainder slices built in each channel's
+encoder. It exists for layout only, and every shipped build keeps the
+default. The full four-channel unit was synthesized by ``make synth-units``
+into 1,104,832 cells (163,450.8 um2, 238,683 flops). Its 122,400 column
+remainder flops take 35,692 um2 (21.8% of the area), and about 55% with
+their XOR logic. The synthesis estimate meets 2.5 ns at the slow corner,
+and the netlist read back without buffers times at -243.3 ps, in the
+compaction stage of the ingress.
+
+The layout of ``make pnr-asb_tx`` is one channel with two remainder slices
+(254,993 cells, 35,464.3 um2, 159 hold buffers). Every net is routed with no
+router violation, and the worst slacks are +605.2 ps setup and +53.8 ps hold
+at the slow corner and +810.7 ps and +23.3 ps at the fast one. ``make
+equiv-asb_tx`` proves the routed netlist equal to its RTL, with an x of the
+RTL taken as don't care.
 
 The latencies are listed below.
 
