@@ -101,11 +101,12 @@ calendar always names it and nothing is lent.
 ``dv/unit/sched/test_sched.py`` runs the unit against a cycle model of the
 programs and the calendar, written from the specification, and compares the
 issue bus, the lanes, the statistics, the snapshot flags and the histogram
-every cycle. A stand-in for the flip path sees each issue one cycle after
-it reaches the bus, as the flip path does, holds it busy for nine cycles, then clears most of its flags and sends random crossing updates that
-hold the target slot pending for up to 12 cycles and change its flags when
-they land. Concurrent assertions in the unit check the issue rule, the
-owner's priority and lending.
+every cycle. A stand-in for the flip path sees each issue one cycle after it
+reaches the bus, as the flip path does, holds it busy for nine cycles, then
+clears most of its flags and sends random crossing updates that hold the
+target slot pending for up to 12 cycles and change its flags when they land.
+Concurrent assertions in the unit check the issue rule, the owner's priority
+and lending.
 
 .. table:: Unit tests
 
