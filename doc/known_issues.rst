@@ -134,25 +134,32 @@ The open items of synthesis, layout and the formal proofs are listed below.
          decision and the per-bank horizons meet.
    K40   asb_flip is not laid out. asb_sched was not laid out again  asb_flip does not finish synthesis (K41). The scheduler
          with the sign-off that now finishes, so its equivalence is  layout takes about 48 minutes on a loaded machine.
-         not checked.
+         not checked. The layouts of the other units are at the
+         reduced sizes that the README gives.
    K41   asb_flip does not finish synthesis. At one channel it was   Each channel's 16-to-1 read of the 192-bit column vectors in
          stopped after 30 minutes at about 1.3 million cells (about  the 48 toggle banks, and the per-bank selection and syndrome
          2.35 million at full size). Its merge engine misses 2.5 ns  XOR of the merge engine. The end of a merge record is known
-         by about 0.8 ns, and the whole top has only the joined      only after the 48-bank selection.
-         netlist of the units that finish.
-   K42   The gate-level runs of ``make gls-unit`` cover the units    asb_flip has no netlist (K41).
-         listed in the README. The joined top netlist has not been
+         by about 0.8 ns. ``make synth`` therefore cannot join the   only after the 48-bank selection.
+         top, and reports the units alone.
+   K42   ``make gls-unit`` has passed on the netlists of asb_chase   Time, and no joined netlist (K41). The frame aligner's
+         (2 lanes), asb_bch_pool (4 lanes) and asb_sched, and on     testbench holds the four-channel and one-channel aligners
+         asb_csr without its tests that read internal signals.       side by side.
+         asb_egress and asb_demap passed their reset check and did
+         not finish, asb_tx, asb_syn and asb_flip were not run, and
+         asb_frm_rx is refused. The joined top netlist has not been
          simulated.
-   K56   asb_syn at full size times at -19,983 ps after its netlist  Nets of 771 and 1,464 loads from the syndrome-stage tick
-         is read back, against +21 ps estimated by synthesis. The    register into the bank entries are not buffered in the read-
-         layout build of one channel and four banks meets timing.    back. Per-bank register copies of the store controls would
-                                                                     cut them.
+   K56   Read back without buffers, the full-size netlists time      The paths run through nets of high fanout that only layout
+         below 2.5 ns at the slow corner in asb_syn (-19,983 ps),    buffers (in asb_syn, 771 and 1,464 loads from the syndrome-
+         asb_sched (-405.7 ps), asb_egress (-368.8 ps), asb_tx       stage tick register into the bank entries). The full sizes
+         (-243.3 ps) and asb_bch_pool (-171.3 ps), while the         have not been laid out.
+         synthesis estimates meet. The layouts of these units at
+         their reduced sizes meet timing.
    K44   Hold through the A input of XOR2 and XNOR2 (x1, x2) is not  The fast-corner library has no A to Y arc for these cells
          checked at the fast corner.                                 (STA-1122).
    K45   The equivalence check compares registers free, in mode      Synthesis merges constant and duplicate registers, and a
          ``replace``, with no clock-crossing sign-off. The           one-to-one pairing ends undecided. asb_csr has two clocks,
-         references of asb_csr, asb_egress, asb_syn and asb_blk_mem  so its job turns the control rule off.
-         contain an x, taken as don't care.
+         references of asb_csr, asb_egress, asb_syn, asb_blk_mem     so its job turns the control rule off.
+         and asb_tx contain an x, taken as don't care.
    K46   The ``flip_syn`` proof is bounded at depth 16 and the       A depth-36 run reached 14 steps in 180 s, PDR had not
          ``flip_tog`` proof at depth 32, below the longest wait      finished after 20 minutes, and k-induction at depth 20
          plus queue depth of 33 cycles.                              failed its induction step without further invariants.

@@ -231,8 +231,9 @@ Every toggle must land before its block is read out, and every crossing
 update before the uncorrectable flag of its group is taken. The deadline of
 an operation follows from the distance ``d`` of its target slot from the
 arriving block, counted at the decision (the issue's distance plus the block
-events since the issue). The rules below give the tightest classes of the
-table in the architecture plan and are exact for every operation.
+events since the issue). The rules below restate the deadlines of the
+Specification, section Deadline and abandonment, by class and are exact for
+every operation.
 
 .. table:: Deadline of an operation
 
