@@ -796,15 +796,16 @@ one-line form from the operator list is row M54 of the fault table.
 
 The tests of this section stand in ``dv/top/fault_tests.py`` and are named
 ``fault_tests:<test>`` in the test lists. They need a map of two channels,
-so the single-channel build leaves them out. Each took 17 to 26 minutes of
-simulation on a shared machine, so both run in ``make test-long`` only.
+so the single-channel build leaves them out. ``tx_underrun`` runs in the
+default build of ``make test`` (about 10 minutes), and ``late_reject``
+(about 26 minutes on a shared machine) in ``make test-long`` only.
 
 .. table:: Underrun and late-rejection tests
 
    ===================  ==========================================================  ======
    Test                 Stimulus and check                                          List
    ===================  ==========================================================  ======
-   ``tx_underrun``      2x200G, both clients on ``i_tx_*`` with channel 0 first     long
+   ``tx_underrun``      2x200G, both clients on ``i_tx_*`` with channel 0 first     CI
                         whenever ``o_tx_space`` shows room, and the transmit line
                         looped back to the receive input without noise; one run in
                         which both clients keep up and one in which the client of

@@ -66,7 +66,6 @@ LONG_TESTS = [
     "target_tests:fairness/chmap=1",
     "target_tests:fairness/chmap=3",
     "target_tests:landing/chmap=3",
-    "fault_tests:tx_underrun",
     "fault_tests:late_reject",
 ]
 SINGLE_CI_TESTS = ["smoke_1x400g"]
@@ -98,7 +97,8 @@ BUILD_TESTS = {
                                             "build_tests:latency/chmap=2",
                                             "build_tests:latency/chmap=3",
                                             "build_tests:counters/chmap=0",
-                                            "build_tests:corr_counter/chmap=0"],
+                                            "build_tests:corr_counter/chmap=0",
+                                            "fault_tests:tx_underrun"],
     "no_chase": ["smoke_1x400g", "build_tests:awgn_hard_1x400g"] + BUILD_CI_TESTS
                 + ["build_tests:counters/chmap=0"],
     "no_hist": ["smoke_1x400g"] + BUILD_CI_TESTS,
