@@ -93,9 +93,9 @@ The open items of the testbenches and checks are listed below.
          the reduced builds check it only in ``make test-long``.
    K29   ``make coverage-top`` (top-level line and branch coverage   The instrumented default build took 3,913 s on a loaded
          merged with the unit runs, and the count of every cover     machine and was made with ports that cocotb could not reach.
-         point) has not run to completion, so there is no merged     The fix is in and has not been run. The underrun cover point
-         figure and no cover point has been counted. ``make          needs a top-level test in the ``make test`` lists, which it
-         coverage`` measures the unit testbenches only.              has not.
+         point) has not run to completion, so there is no merged     The fix is in and has not been run.
+         figure and no cover point has been counted. ``make
+         coverage`` measures the unit testbenches only.
    K30   Two faults of the fault-injection table are waived (M09,    M09 holds only from reset and was shown equal by trace
          M31).                                                       comparison, because a miter of the whole egress is beyond
                                                                      the proof engines. M31 was proved by an equivalence checker

@@ -129,7 +129,7 @@ settings. `make test-long` has not been run whole on this design.
 | Three passes within the block time      | 1x400G, sigma 14.2: worst program 158 cycles from the block event to   | `make test`   |
 |                                         | the last landing of its operations (last issue at 140, block time 218  |               |
 |                                         | to 219), no abandoned program                                          |               |
-| Transmit underrun                       | 2x200G, client of channel 1 stopped for 800 cycles: 923 rows zero-     | `make test-long`, run alone |
+| Transmit underrun                       | 2x200G, client of channel 1 stopped for 800 cycles: 923 rows zero-     | `make test`   |
 |                                         | filled, TX_UNDERRUN up by 527 with its interrupt, channel 0's line     |               |
 |                                         | identical cycle for cycle to the run without the stop                  |               |
 
