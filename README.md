@@ -82,7 +82,8 @@ their versions and the steps each runs are given in `tools/README.rst`.
 | `gls-unit`    | each unit's netlist at its layout size in its own unit test, from X   |
 | `mutants-draw`| draws the fault rows of the units that have fewer than five           |
 
-CI_TIME_LINE
+`.ci/run` took 38 minutes (2,268 s) on a clean clone of an earlier design
+on 8 cores, against the half-hour aim (K38 of the known issues).
 
 ## Documents
 
