@@ -105,8 +105,8 @@ The open items of the testbenches and checks are listed below.
          flush at an epoch change is checked only in simulation.
    K37   The core-reset proof of the register crossing exempts       A request that meets a core reset ends with PSLVERR by
          every PSLVERR answer.                                       design, and the proof does not tell those apart.
-   K38   ``.ci/run`` takes longer than the half-hour aim (see the    The test step is the longest lane. Every build runs its own
-         README).                                                    top-level list, now with the core, receive and transmit soft
+   K38   ``.ci/run`` takes 48 minutes on 8 cores, against the half-  The test step is the longest lane. Every build runs its own
+         hour aim.                                                   top-level list, now with the core, receive and transmit soft
                                                                      reset tests.
    K55   The fault table has fewer than five rows in asb_blk_mem,    Their RTL changed in this design. ``make mutants-draw``
          asb_syn and the four parts of the flip path.                draws them, and their rows have not been drawn or run.

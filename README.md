@@ -82,8 +82,11 @@ their versions and the steps each runs are given in `tools/README.rst`.
 | `gls-unit`    | each unit's netlist at its layout size in its own unit test, from X   |
 | `mutants-draw`| draws the fault rows of the units that have fewer than five           |
 
-`.ci/run` took 38 minutes (2,268 s) on a clean clone of an earlier design
-on 8 cores, against the half-hour aim (K38 of the known issues).
+`.ci/run` took 48 minutes (2,876 s) on a clean clone on 8 cores, against
+the half-hour aim (K38 of the known issues), with another test run sharing
+the machine for its first ten minutes. The test step took all of it, and
+the other five steps ran one after another beside it in 33 minutes
+(coverage 1,134 s, lint 246 s, mutants 334 s, formal 238 s, elab 26 s).
 
 ## Documents
 
@@ -192,7 +195,7 @@ The checks of `make ci` gave the figures below.
 |-----------------------------------------|------------------------------------------------------------------------|-----------------|
 | Fault injection, 47 one-line faults     | 42 killed by their tests, 3 proved equivalent, 2 waived                | `make mutants`  |
 | Formal proofs                           | 4 proved unbounded or by induction, 5 bounded (depths 16 to 128)       | `make formal`   |
-| Line and branch coverage of the unit    | 99.8% of lines and 98.5% of branches, every unit at 96.3% or more of   | `make coverage` |
+| Line and branch coverage of the unit    | 99.5% of lines and 98.7% of branches, every unit at 96.8% or more of   | `make coverage` |
 | testbenches                             | both                                                                   |                 |
 
 `make coverage-top` has not run to completion, so no merged figure or cover
