@@ -9,6 +9,7 @@ ASB_COVERAGE=1 asks for an instrumented build.
 """
 
 import fcntl
+import hashlib
 import os
 import xml.etree.ElementTree as ET
 from contextlib import contextmanager
@@ -54,6 +55,53 @@ def build_lock(folder: Path):
     folder.parent.mkdir(parents=True, exist_ok=True)
     with open(folder.parent / f".{folder.name}.lock", "w") as handle:
         fcntl.flock(handle, fcntl.LOCK_EX)
+        try:
+            yield folder
+        finally:
+            fcntl.flock(handle, fcntl.LOCK_UN)
+
+
+# -----------------------------------------------------------------------------
+# Shared builds
+# -----------------------------------------------------------------------------
+# One build of a variant serves every worker. Its folder holds a stamp of the
+# sources and options it was made from. A test holds the folder's lock shared
+# while it runs, and a rebuild takes it exclusive, so that no model is rewritten
+# under a running test. Two workers that find the stamp stale both let go of
+# their shared lock before asking for the exclusive one, so neither waits on
+# the other, and the second finds the stamp current.
+BUILD_STAMP = ".build_stamp"
+
+
+def build_stamp(options, sources) -> str:
+    digest = hashlib.sha256(repr(options).encode())
+    for source in sources:
+        digest.update(str(source).encode())
+        digest.update(Path(source).read_bytes())
+    return digest.hexdigest()
+
+
+def _stamp_current(folder: Path, stamp: str, product: str) -> bool:
+    path = folder / BUILD_STAMP
+    return (folder / product).is_file() and path.is_file() and path.read_text() == stamp
+
+
+@contextmanager
+def shared_build(folder: Path, stamp: str, product: str, make):
+    """The build in folder, made by make() unless its stamp is current, held
+    shared until the block ends."""
+    folder = Path(folder)
+    folder.parent.mkdir(parents=True, exist_ok=True)
+    with open(folder.parent / f".{folder.name}.lock", "a") as handle:
+        fcntl.flock(handle, fcntl.LOCK_SH)
+        if not _stamp_current(folder, stamp, product):
+            fcntl.flock(handle, fcntl.LOCK_UN)
+            fcntl.flock(handle, fcntl.LOCK_EX)
+            if not _stamp_current(folder, stamp, product):
+                (folder / BUILD_STAMP).unlink(missing_ok=True)
+                make()
+                (folder / BUILD_STAMP).write_text(stamp)
+            fcntl.flock(handle, fcntl.LOCK_SH)
         try:
             yield folder
         finally:

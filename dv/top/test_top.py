@@ -4,9 +4,11 @@
 
 import os
 import re
+import shutil
 import sys
 import time
 import xml.etree.ElementTree as ET
+from contextlib import contextmanager
 from pathlib import Path
 
 import pytest
@@ -150,15 +152,29 @@ def case_param(build, name):
 # -----------------------------------------------------------------------------
 # Build
 # -----------------------------------------------------------------------------
+def top_runner():
+    """Verilator runner that can run a model built by another worker.
+
+    The runner infers the language of the top from the sources of its own
+    build, so a test that finds the build current names it.
+    """
+    from cocotb_tools.runner import Verilator
+
+    class TopRunner(Verilator):
+        def test(self, *args, **kwargs):
+            kwargs.setdefault("hdl_toplevel_lang", "verilog")
+            return super().test(*args, **kwargs)
+
+    return TopRunner
+
+
 def fast_runner():
-    """Verilator runner with --public in place of --public-flat-rw.
+    """Runner with --public in place of --public-flat-rw.
 
     The tests reach only the ports of asb_top, and making every signal writable
     slows the simulator about sixfold.
     """
-    from cocotb_tools.runner import Verilator
-
-    class PortsOnly(Verilator):
+    class PortsOnly(top_runner()):
         def _build_command(self):
             cmds = super()._build_command()
             return [["--public" if a == "--public-flat-rw" else a for a in c] for c in cmds]
@@ -184,7 +200,8 @@ def cover_runner(runner, jobs):
 _BUILT = {}
 
 
-def top_build(build):
+def top_setup(build):
+    """Runner, folder and build options of a variant, and the stamp they give."""
     if build in _BUILT:
         return _BUILT[build]
     srcs, params = filelist.sources(build)
@@ -194,26 +211,18 @@ def top_build(build):
     # ASB_ASSERT=0 builds without assertions, only to look past a failing one
     asserts = os.environ.get("ASB_ASSERT", "1") != "0"
     cover = asb_paths.coverage_args()
-    if cover:
-        # The instrumented build is long, so every test of the variant shares
-        # it. The build is taken under its lock and left alone afterwards.
-        # The C++ is compiled file by file, ASB_COVER_JOBS at a time, and
-        # without optimisation, which takes about half the time of -O1.
-        # Grouped into as many units as jobs, its 400 MB did not finish.
-        build_dir = BUILD / build / "shared"
-        cover = cover + [str(COVER_SCOPE), "--output-groups", "0", "-CFLAGS", "-O0"]
-    else:
-        # one build per worker, so that no build is rewritten under a running test
-        worker = os.environ.get("PYTEST_XDIST_WORKER", "main")
-        build_dir = BUILD / (build if asserts else build + "_noassert") / worker
+    build_dir = BUILD / (build if asserts else build + "_noassert") / "shared"
     runner = fast_runner()
     jobs = min(4, os.cpu_count() or 2)
     if cover:
-        # Verilator itself finds no port of the top under --public, so the
-        # instrumented build keeps the runner's --public-flat-rw.
-        from cocotb_tools.runner import Verilator
+        # The C++ of the instrumented build is compiled file by file,
+        # ASB_COVER_JOBS at a time, and without optimisation, which takes about
+        # half the time of -O1. Grouped into as many units as jobs, its 400 MB
+        # did not finish. Verilator itself finds no port of the top under
+        # --public, so this build keeps the runner's --public-flat-rw.
+        cover = cover + [str(COVER_SCOPE), "--output-groups", "0", "-CFLAGS", "-O0"]
         jobs = int(os.environ.get("ASB_COVER_JOBS", "2"))
-        runner = cover_runner(Verilator(), jobs)
+        runner = cover_runner(top_runner()(), jobs)
     args = ["--assert" if asserts else "--no-assert",
             "--x-assign", "unique", "--x-initial", "unique", "-O2",
             "-Wno-fatal", "-Wno-lint", "-Wno-style", "--threads", "1",
@@ -228,19 +237,35 @@ def top_build(build):
         # make test runs the bound checkers, so the instrumented build takes
         # only the cover points and stays smaller
         binds = [COVER_POINTS]
-    with asb_paths.build_lock(build_dir):
-        runner.build(
-            sources=[str(s) for s in srcs + binds],
-            hdl_toplevel="asb_top",
-            parameters=params,
-            build_args=args,
-            build_dir=str(build_dir),
-            always=False,
-            timescale=("1ps", "1ps"),
-            log_file=str(build_dir / "build.log"),
-        )
-    _BUILT[build] = (runner, build_dir)
+    options = dict(
+        sources=[str(s) for s in srcs + binds],
+        hdl_toplevel="asb_top",
+        parameters=params,
+        build_args=args,
+        build_dir=str(build_dir),
+        always=False,
+        timescale=("1ps", "1ps"),
+        log_file=str(build_dir / "build.log"),
+    )
+    tools = [shutil.which(t) for t in ("verilator", os.environ.get("POPPY", "poppy"))]
+    tool = (type(runner).__name__, [(t, os.path.getmtime(t)) for t in tools if t])
+    inputs = srcs + binds + ([waivers] if waivers.exists() else [])
+    stamp = asb_paths.build_stamp((tool, sorted(options.items())), inputs)
+    _BUILT[build] = (runner, build_dir, options, stamp)
     return _BUILT[build]
+
+
+@contextmanager
+def top_model(build):
+    """The variant's one build, made once for every worker and held while a test runs."""
+    runner, build_dir, options, stamp = top_setup(build)
+    with asb_paths.shared_build(build_dir, stamp, "asb_top", lambda: runner.build(**options)):
+        yield runner, build_dir
+
+
+def top_build(build):
+    with top_model(build) as model:
+        return model
 
 
 def _results(xml_path):
@@ -258,7 +283,11 @@ def _results(xml_path):
 # -----------------------------------------------------------------------------
 @pytest.mark.parametrize("build,name", [case_param(b, t) for b, t in CASES])
 def test_top(build, name):
-    runner, build_dir = top_build(build)
+    with top_model(build) as (runner, build_dir):
+        run_case(runner, build_dir, build, name)
+
+
+def run_case(runner, build_dir, build, name):
     # a name "module:test" runs a test of another cocotb module of this folder
     module, _, test = name.rpartition(":")
     module = module or "top_tests"
