@@ -5,6 +5,7 @@
 import os
 import subprocess
 import sys
+from fnmatch import fnmatch
 from pathlib import Path
 
 import pytest
@@ -48,10 +49,95 @@ def pytest_runtest_makereport(item, call):
 # -----------------------------------------------------------------------------
 # Parallel runs
 # -----------------------------------------------------------------------------
-# The tests of one unit share build folders, so they stay in one worker. The
-# top-level tests lock their build and spread over the workers.
+# The tests of one unit share build folders, so they stay in one worker. So do
+# the invariant runs on the clean build, which lock it for the whole run. The
+# top-level tests share one build per variant and spread over the workers.
 def pytest_collection_modifyitems(config, items):
     for item in items:
         parts = Path(str(item.fspath)).resolve().relative_to(Path(DV)).parts
         if parts[0] == "unit":
             item.add_marker(pytest.mark.xdist_group(name=f"unit-{parts[1]}"))
+        elif parts[0] == "inv" and getattr(item, "originalname", "") != "test_fault_caught":
+            item.add_marker(pytest.mark.xdist_group(name="inv-clean"))
+
+
+# -----------------------------------------------------------------------------
+# Longest first
+# -----------------------------------------------------------------------------
+# A worker starts a test only while it holds the next one, so each worker is
+# kept one test ahead and no further. The heaviest waiting group or test goes
+# to a worker that runs something lighter. A worker busy with something heavier
+# than all that waits is given the lightest, so that no long test waits behind
+# a longer one. The seconds are those of the last timed make test on 8 cores
+# beside the other checks, and only their order matters. The first pattern
+# that matches a node id gives its weight, which is scaled for the reduced
+# builds.
+RUN_SECONDS = (
+    ("*target_tests:isolation/*",      1200),
+    ("*target_tests:fairness/*",        900),
+    ("*fault_tests:tx_underrun*",       700),
+    ("*latency/chmap=[23]*",            470),
+    ("*rx_reset_one_channel*",          380),
+    ("*test_frm_rx.py::*",              330),
+    ("*target_tests:landing/*",         300),
+    ("*target_tests:map_change/*",      300),
+    ("*awgn_4x100g*",                   270),
+    ("*target_zero_drops/*",            260),
+    ("*test_tx.py::test_tx_4ch*",       230),
+    ("*target_tests:sizing_1x400g*",    230),
+    ("*latency/chmap=*",                220),
+    ("*build_tests:rx_soft_reset*",     220),
+    ("*test_inv.py::test_clean_*",      190),
+    ("*test_syn.py::test_syn_ch4*",     190),
+    ("*smoke_1x400g*",                  190),
+    ("*test_sched.py::test_sched[[]4*", 180),
+    ("*test_flip.py::test_flip[@]*",    180),
+    ("*test_inv.py::test_epoch_*",      150),
+    ("*test_inv.py::test_inflight_*",   115),
+    ("*test_syn.py::test_syn_ch1*",      85),
+    ("*test_tx.py::test_tx_1ch*",        65),
+    ("*test_inv.py::test_fault_*",       60),
+    ("*test_egress.py::*",               40),
+    ("*test_chase_ber.py::*",            45),
+    ("*test_chase.py::test_chase[[]*",   20),
+    ("*test_flip.py::*",                 15),
+    ("*test_csr.py::test_csr[[]*",       12),
+)
+TOP_SECONDS   = 130
+OTHER_SECONDS = 5
+VARIANT_SHARE = {"no_chase": 0.7, "no_hist": 0.7, "single": 0.3}
+
+
+def run_seconds(nodeid):
+    seconds = next((s for pattern, s in RUN_SECONDS if fnmatch(nodeid, pattern)), None)
+    if "test_top.py::" not in nodeid:
+        return OTHER_SECONDS if seconds is None else seconds
+    variant = nodeid.partition("[")[2].partition("-")[0]
+    return (TOP_SECONDS if seconds is None else seconds) * VARIANT_SHARE.get(variant, 1.0)
+
+
+@pytest.hookimpl(optionalhook=True)
+def pytest_xdist_make_scheduler(config, log):
+    if config.getvalue("dist") != "loadgroup":
+        return None
+    from xdist.scheduler import LoadGroupScheduling
+
+    class LongestFirst(LoadGroupScheduling):
+        def _pending(self, node):
+            return [nodeid for scope in self.assigned_work.get(node, {}).values()
+                    for nodeid, done in scope.items() if not done]
+
+        def _assign_work_unit(self, node):
+            weights = {scope: sum(map(run_seconds, tests)) for scope, tests in self.workqueue.items()}
+            running = max(map(run_seconds, self._pending(node)), default=0)
+            heaviest = max(weights, key=weights.get)
+            pick = heaviest if running <= weights[heaviest] else min(weights, key=weights.get)
+            self.workqueue.move_to_end(pick, last=False)
+            super()._assign_work_unit(node)
+
+        def _reschedule(self, node):
+            if self.workqueue and len(self._pending(node)) > 1:
+                return
+            super()._reschedule(node)
+
+    return LongestFirst(config, log)
