@@ -27,9 +27,16 @@ export PIP_CACHE_DIR := $(CURDIR)/$(BUILD_DIR)/pip-cache
 # CI_LANES at a time, each with JOBS workers of its own. A step's output goes
 # to build/ci/STEP.log and is shown when the step ends. Two lanes keep the
 # test and coverage builds within the memory of a 24 GB machine.
-CI_STEPS := test coverage lint mutants formal elab
-CI_LANES ?= 2
-CI_RUNS  := $(addprefix ci-,$(CI_STEPS))
+#
+# The longest single runs are top-level tests and the coverage run of the
+# flip path, and the time of the checks is set by when they end. The steps of
+# many short runs (CI_NICE_STEPS) therefore run at a lower CPU priority and
+# take the cores that those leave idle.
+CI_STEPS      := test coverage lint mutants formal elab
+CI_LANES      ?= 2
+CI_NICE       ?= 10
+CI_NICE_STEPS ?= lint mutants formal elab
+CI_RUNS       := $(addprefix ci-,$(CI_STEPS))
 
 .PHONY: $(CI_RUNS)
 
@@ -43,7 +50,8 @@ ci: venv
 # Each step gets a make of its own, without the jobserver of this one.
 $(CI_RUNS): ci-%:
 	@start=$$(date +%s); \
-	 MAKEFLAGS= $(MAKE) --no-print-directory JOBS=$(JOBS) $* > $(BUILD_DIR)/ci/$*.log 2>&1; rc=$$?; \
+	 MAKEFLAGS= $(if $(filter $*,$(CI_NICE_STEPS)),nice -n $(CI_NICE)) $(MAKE) --no-print-directory JOBS=$(JOBS) $* \
+	   > $(BUILD_DIR)/ci/$*.log 2>&1; rc=$$?; \
 	 cat $(BUILD_DIR)/ci/$*.log; \
 	 echo "ci $*: exit $$rc after $$(( $$(date +%s) - start )) s"; \
 	 exit $$rc
