@@ -50,8 +50,10 @@ def pytest_runtest_makereport(item, call):
 # Parallel runs
 # -----------------------------------------------------------------------------
 # The tests of one unit share build folders, so they stay in one worker. So do
-# the invariant runs on the clean build, which lock it for the whole run. The
-# top-level tests share one build per variant and spread over the workers.
+# the invariant runs on the clean build, which lock it for the whole run, and
+# the model tests against galois, whose code takes up to a minute to set up in
+# each worker. The top-level tests share one build per variant and spread
+# over the workers.
 def pytest_collection_modifyitems(config, items):
     for item in items:
         parts = Path(str(item.fspath)).resolve().relative_to(Path(DV)).parts
@@ -59,6 +61,8 @@ def pytest_collection_modifyitems(config, items):
             item.add_marker(pytest.mark.xdist_group(name=f"unit-{parts[1]}"))
         elif parts[0] == "inv" and getattr(item, "originalname", "") != "test_fault_caught":
             item.add_marker(pytest.mark.xdist_group(name="inv-clean"))
+        elif "galois_bch" in getattr(item, "fixturenames", ()):
+            item.add_marker(pytest.mark.xdist_group(name="model-galois"))
 
 
 # -----------------------------------------------------------------------------
@@ -97,6 +101,8 @@ RUN_SECONDS = (
     ("*test_syn.py::test_syn_ch1*",      85),
     ("*test_tx.py::test_tx_1ch*",        65),
     ("*test_inv.py::test_fault_*",       60),
+    ("*test_budget.py::test_unlimited*", 80),
+    ("*test_codes.py::*",                15),
     ("*test_egress.py::*",               40),
     ("*test_chase_ber.py::*",            45),
     ("*test_chase.py::test_chase[[]*",   20),
