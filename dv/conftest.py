@@ -6,6 +6,7 @@ import os
 import subprocess
 import sys
 from fnmatch import fnmatch
+from functools import lru_cache
 from pathlib import Path
 
 import pytest
@@ -99,13 +100,13 @@ RUN_SECONDS = (
     ("*test_inv.py::test_epoch_*",      150),
     ("*test_inv.py::test_inflight_*",   115),
     ("*test_syn.py::test_syn_ch1*",      85),
+    ("*test_budget.py::test_unlimited*", 80),
     ("*test_tx.py::test_tx_1ch*",        65),
     ("*test_inv.py::test_fault_*",       60),
-    ("*test_budget.py::test_unlimited*", 80),
-    ("*test_codes.py::*",                15),
-    ("*test_egress.py::*",               40),
     ("*test_chase_ber.py::*",            45),
+    ("*test_egress.py::*",               40),
     ("*test_chase.py::test_chase[[]*",   20),
+    ("*test_codes.py::*",                15),
     ("*test_flip.py::*",                 15),
     ("*test_csr.py::test_csr[[]*",       12),
 )
@@ -114,6 +115,7 @@ OTHER_SECONDS = 5
 VARIANT_SHARE = {"no_chase": 0.7, "no_hist": 0.7, "single": 0.3}
 
 
+@lru_cache(maxsize=None)
 def run_seconds(nodeid):
     seconds = next((s for pattern, s in RUN_SECONDS if fnmatch(nodeid, pattern)), None)
     if "test_top.py::" not in nodeid:
