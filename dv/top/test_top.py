@@ -5,6 +5,7 @@
 import os
 import re
 import shutil
+import subprocess
 import sys
 import time
 import xml.etree.ElementTree as ET
@@ -200,6 +201,15 @@ def cover_runner(runner, jobs):
 _BUILT = {}
 
 
+def simulator_version():
+    """The version line of the simulator on the path, empty where it gives none."""
+    try:
+        done = subprocess.run(["verilator", "--version"], capture_output=True, text=True, timeout=60)
+    except (OSError, subprocess.TimeoutExpired):
+        return ""
+    return done.stdout.strip()
+
+
 def top_setup(build):
     """Runner, folder and build options of a variant, and the stamp they give."""
     if build in _BUILT:
@@ -247,8 +257,7 @@ def top_setup(build):
         timescale=("1ps", "1ps"),
         log_file=str(build_dir / "build.log"),
     )
-    tools = [shutil.which(t) for t in ("verilator", os.environ.get("POPPY", "poppy"))]
-    tool = (type(runner).__name__, [(t, os.path.getmtime(t)) for t in tools if t])
+    tool = (type(runner).__name__, shutil.which("verilator"), simulator_version())
     inputs = srcs + binds + ([waivers] if waivers.exists() else [])
     stamp = asb_paths.build_stamp((tool, sorted(options.items())), inputs)
     _BUILT[build] = (runner, build_dir, options, stamp)
