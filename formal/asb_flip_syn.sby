@@ -1,15 +1,13 @@
-# Bounded at depth 16, the depth that finishes within the time of make
-# formal. It does not cover the longest wait of an entry plus the queue depth
-# (17 + 16 cycles). Each channel takes its head entry in every cycle, so a
-# share fills at a net rate of one entry a cycle, and 16 cycles fill a share
-# of 8 entries, not one of 16. Depth 36 and an unbounded run were stopped
-# unfinished.
+# Proved unbounded by k-induction. The harness asserts the invariants that
+# make the step inductive: the reserved entries not yet written, the pointers
+# of each share, and the stamp and channel held by every queued entry and by
+# the output register.
 [options]
-mode bmc
-depth 16
+mode prove
+depth 4
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL asb_pkg.sv asb_flip_pkg.sv asb_flip_syn_bank.sv asb_flip_syn_fv.sv --top asb_flip_syn_fv

@@ -165,6 +165,65 @@ module asb_flip_syn_fv
   end
 
   // ---------------------------------------------------------------------------
+  // Invariants that make the proof inductive
+  // ---------------------------------------------------------------------------
+  // Reserved entries not yet written, the pointers of each share, and the
+  // stamp and channel carried by every queued entry and by the output
+  // register.
+  logic [NUM_CH-1:0] pend_ok;
+  logic [NUM_CH-1:0] ptr_ok;
+  logic [NUM_CH-1:0] out_ok;
+  logic              ent_ok;
+  logic              wr_ok;
+
+  assign wr_ok = (int'(wr_ch_r) < NUM_CH) && (wr_n_r <= 2'd2);
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_inv
+    logic [TOK_W-1:0]  pend;
+    logic [QCNT_W-1:0] size;
+    logic [QCNT_W:0]   tail_sum;
+    logic [QCNT_W-1:0] tail_exp;
+
+    assign size       = QCNT_W'(part_size(map_r, c, NUM_CH, SQ_DEPTH));
+    assign pend       = (wr_ch_r == ch_t'(c)) ? TOK_W'(wr_n_r) : '0;
+    assign pend_ok[c] = (TOK_W'(u_dut.used_r[c]) == TOK_W'(u_dut.cnt_r[c]) + pend)
+                        && (rsv_r[c] == in_r[c] + pend);
+
+    assign tail_sum  = (QCNT_W+1)'(u_dut.head_r[c]) + (QCNT_W+1)'(u_dut.cnt_r[c]);
+    assign tail_exp  = (tail_sum >= (QCNT_W+1)'(size)) ? QCNT_W'(tail_sum - (QCNT_W+1)'(size))
+                                                         : QCNT_W'(tail_sum);
+    assign ptr_ok[c] = (size == '0) ? ((u_dut.head_r[c] == '0) && (u_dut.tail_r[c] == '0)
+                                       && (u_dut.cnt_r[c] == '0))
+                                    : ((QCNT_W'(u_dut.head_r[c]) < size) && (QCNT_W'(u_dut.tail_r[c]) < size)
+                                       && (QCNT_W'(u_dut.tail_r[c]) == tail_exp));
+
+    assign out_ok[c] = !u_dut.upd_r[c]
+                       || ((upd_val[c][STAMP_W-1:0] == u_dut.upd_stamp_r[c]) && (upd_val[c][STAMP_W] == 1'(c)));
+  end
+
+  // an occupied entry holds its own stamp in its value and its channel above it
+  always_comb begin
+    ent_ok = 1'b1;
+    for (int c = 0; c < NUM_CH; c++) begin
+      int size;
+      int base;
+      size = part_size(map_r, c, NUM_CH, SQ_DEPTH);
+      base = part_base(map_r, c, NUM_CH, SQ_DEPTH);
+      for (int k = 0; k < SQ_DEPTH; k++) begin
+        int rel;
+        rel = (k - base >= int'(u_dut.head_r[c])) ? (k - base - int'(u_dut.head_r[c]))
+                                                  : (k - base - int'(u_dut.head_r[c]) + size);
+        if ((k >= base) && (k < base + size) && (rel < int'(u_dut.cnt_r[c]))) begin
+          if ((u_dut.ent_r[k].val[STAMP_W-1:0] != u_dut.ent_r[k].stamp)
+              || (u_dut.ent_r[k].val[STAMP_W] != 1'(c))) begin
+            ent_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Proof properties, one expression each
   // ---------------------------------------------------------------------------
   f_tokens_0 : assert property (@(posedge i_clk) !rst_n || balance[0]);
@@ -175,6 +234,11 @@ module asb_flip_syn_fv
   f_room_1   : assert property (@(posedge i_clk) !rst_n || own_room[1]);
   f_live     : assert property (@(posedge i_clk) !rst_n || (upd_live == '1));
   f_own      : assert property (@(posedge i_clk) !rst_n || (upd_own == '1));
+  f_wr       : assert property (@(posedge i_clk) !rst_n || wr_ok);
+  f_pend     : assert property (@(posedge i_clk) !rst_n || (pend_ok == '1));
+  f_ptr      : assert property (@(posedge i_clk) !rst_n || (ptr_ok == '1));
+  f_out      : assert property (@(posedge i_clk) !rst_n || (out_ok == '1));
+  f_ent      : assert property (@(posedge i_clk) !rst_n || ent_ok);
 
   // ---------------------------------------------------------------------------
   // Concurrent forms for simulation
@@ -187,6 +251,11 @@ module asb_flip_syn_fv
   end
   a_live : assert property (@(posedge i_clk) disable iff (!rst_n) upd_live == '1);
   a_own  : assert property (@(posedge i_clk) disable iff (!rst_n) upd_own == '1);
+  a_wr   : assert property (@(posedge i_clk) disable iff (!rst_n) wr_ok);
+  a_pend : assert property (@(posedge i_clk) disable iff (!rst_n) pend_ok == '1);
+  a_ptr  : assert property (@(posedge i_clk) disable iff (!rst_n) ptr_ok == '1);
+  a_out  : assert property (@(posedge i_clk) disable iff (!rst_n) out_ok == '1);
+  a_ent  : assert property (@(posedge i_clk) disable iff (!rst_n) ent_ok);
 `endif
 
 endmodule
