@@ -979,12 +979,16 @@ module. At most two rows may be waived without a proof. M09 and M31 are
 waived. M09 changes the reset value of the stage-2 tick of the egress. Its
 extra tick reaches stage 5 without rows while the state of every channel is
 still at its reset value, and the output traces of product and fault were
-found identical over 6,000 cycles on 3 seeds in both builds. No proof has
-been built for it, because the fault holds only from reset, so the
-partitions of an equivalence checker cannot show it, and a miter of the
-whole egress, whose staging registers and FIFO hold about 100,000 bits, is
-beyond the proof engines. M31 was shown equal by an equivalence checker on
-the changed partition, but the run is not part of the repository.
+found identical over 6,000 cycles on 3 seeds in both builds. The fault holds
+only from reset, so the partitions of an equivalence checker cannot show it,
+and a miter must hold two whole copies of the egress. A miter with the
+output FIFO cut away at its input registers was tried, but the frontend of
+the proof flow did not finish reading asb_egress. With four channels its
+process lowering was still running after 500 s. With one channel and the
+row, placement and count modules black-boxed, one copy took four minutes to
+read, and the optimization before the proof did not finish in 400 s. No
+proof was therefore run to its end. M31 was shown equal by an equivalence
+checker on the changed partition, but the run is not part of the repository.
 
 13.4 Results
 ------------
@@ -1046,7 +1050,7 @@ proofs are listed below.
                             unit document                                             depth 128 (the other three)
    ``asb_egress_fifo``      order, bytes, count, hold, overflow   PDR                 unbounded
    ``asb_flip``             busy counts, epoch seen               k-induction         unbounded, depth 10
-   ``asb_flip_syn``         tokens, share bounds, reservation     BMC                 depth 16
+   ``asb_flip_syn``         tokens, share bounds, reservation     k-induction         unbounded, depth 4
                             count and room, live and own updates
    ``asb_flip_tog``         tokens, share bounds, reservation     BMC                 depth 32
                             count and room, live requests
@@ -1055,31 +1059,46 @@ proofs are listed below.
 
 A share of one channel holds at most 16 entries of a bank. The syndrome bank
 takes the head entry of every channel in every cycle, so an entry waits at
-most 17 cycles to reach its update port, and a share fills at a net rate of
-one entry a cycle. The longest wait plus the queue depth is therefore 33
-cycles. Depth 16 fills a share of 8 entries (two channels at weight 2) but
-not one of 16. The toggle bank gives an entry up only when the ready input
-allows, so its 32 cycles hold the fill of a full share of 16 entries at two
-entries a cycle, the share held full, its drain and the wrap of every
-pointer, one cycle short of the same 33. Both proofs stay at these depths,
-because deeper runs do not finish within the time of ``make formal``. A run
-of the syndrome bank at depth 36 reached 14 steps in 180 s, an unbounded run
-with PDR had not finished after 20 minutes, and k-induction at depth 20
-failed its induction step without further invariants.
+most 17 cycles to reach its update port, and the longest wait plus the queue
+depth is 33 cycles. The syndrome bank proof is unbounded. Its harness also
+asserts the invariants below, which make the induction step hold. They are
+lemmas of the harness rather than properties of the unit and have no bound
+checker.
 
-The bank proofs with the whole reservation count gave the results below,
-each run alone on a shared machine under a load average of about 30.
+- The entries reserved and not yet written are the difference between the
+  reservation count and the write count, and between the use count and the
+  entry count of each share.
+- The read pointer of each share lies inside the share, and its write
+  pointer is the read pointer plus the entry count, wrapped at the share
+  size.
+- Every queued entry and the output register hold the entry's stamp in the
+  low bits of the value and its channel above them.
 
-.. table:: Bank proof results
+The toggle bank gives an entry up only when the ready input allows, so its
+32 cycles hold the fill of a full share of 16 entries at two entries a cycle,
+the share held full, its drain and the wrap of every pointer, one cycle short
+of the same 33. It stays at this depth, because deeper runs do not finish
+within the time of ``make formal``.
 
-   ==================  ==================  =========
-   Proof               Result              Time
-   ==================  ==================  =========
-   ``asb_flip_syn``    bounded, depth 16   200 s
-   ``asb_flip_tog``    bounded, depth 32   184 s
-   ==================  ==================  =========
+The results below are from one ``make formal`` run with ``FORMAL_JOBS=1``,
+which took 1,370 s, on a shared 8-core machine under a load average of
+about 35.
 
-The other proofs are unchanged and were not run again to their end.
+.. table:: Proof results
+
+   =============================  ===============================  ======
+   Proof                          Result                           Time
+   =============================  ===============================  ======
+   ``asb_csr:steady``             bounded, depth 128               168 s
+   ``asb_csr:apb_reset``          proved, unbounded                69 s
+   ``asb_csr:apb_reset_order``    bounded, depth 128               361 s
+   ``asb_csr:core_reset``         bounded, depth 128               414 s
+   ``asb_egress_fifo``            proved, unbounded                71 s
+   ``asb_flip``                   proved, k-induction at depth 10  80 s
+   ``asb_flip_syn``               proved, k-induction at depth 4   12 s
+   ``asb_flip_tog``               bounded, depth 32                160 s
+   ``asb_sched``                  proved, unbounded                35 s
+   =============================  ===============================  ======
 
 15 Coverage
 ===========
