@@ -1005,19 +1005,30 @@ on the design as it stands.
    ``chase``     5      3        5              0       0
    ``frm_rx``    5      3        5              0       0
    ``bch_pool``  5      3        3              2       0
-   ``syn``       3      2        2              0       1
+   ``syn``       7      5        6              0       1
+   ``blk_mem``   3      1        3              0       0
    ``flip``      3      2        3              0       0
    ``sched``     6      4        5              1       0
    ``egress``    5      3        4              0       1
    ``csr``       5      3        5              0       0
    ``tx``        5      3        5              0       0
-   Total         47     28       42             3       2
+   Total         54     32       49             3       2
    ============  =====  =======  =============  ======  =========
 
 Rows M26 and M34 lie in asb_blk_mem and were drawn as part of the syndrome
-unit before it was split. asb_blk_mem, asb_syn and the four parts of the
-flip path still need five rows each, which ``make mutants-draw`` draws. The
-transmit unit test ran on M50 until the wall clock stopped it after 18
+unit before it was split, so the files of asb_blk_mem and of asb_syn hold
+five rows each. The four parts of the flip path have no rows of their own
+yet, and ``make mutants-draw`` draws them.
+
+M56 moves slots 0 to 3 of a toggle bank into the array of 33 rows and slots
+4 to 6 into the array of 44 rows. The macros under both arrays have 64 rows,
+so the moved rows were stored and read back unchanged, and the syndrome unit
+test passed on the fault. The unit test now binds a check to every toggle
+instance that each access stays within the rows of its array as the
+asb_blk_mem unit document gives them (section Organisation), and that check
+kills M56.
+
+The transmit unit test ran on M50 until the wall clock stopped it after 18
 minutes, which is no kill, so M19 and M50 are run against
 ``test_tx_out.py``. It checks the output queue against a queue model in
 every cycle of a fixed run of 4,000 cycles. Every other row names the pytest node and,
@@ -1025,10 +1036,10 @@ where the runner allows it, the cocotb test that failed first on its
 fault, so that only that test runs. The runners of ``frm_rx`` and ``flip``
 count their own selection of cocotb tests and run whole.
 
-``make mutants`` took 936 s with ``JOBS=2`` on a shared 8-core machine
-under a load average of about 27, all 47 rows passing. Its jobs took 1,856 s
-in all, 550 s of them for the 14 named tests on the unchanged RTL. The
-proofs start first, because the proof of M40 is the longest job (404 s), so
+``make mutants`` took 2,190 s with ``JOBS=1`` on a shared 8-core machine
+under a load average of about 35, all 54 rows passing. Its jobs took 2,178 s
+in all, 661 s of them for the 14 named tests on the unchanged RTL. The
+proofs start first, because the proof of M40 is the longest job (389 s), so
 with ``JOBS=8`` the run is expected to take about seven minutes, bounded by
 that proof.
 
