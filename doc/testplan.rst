@@ -979,12 +979,16 @@ module. At most two rows may be waived without a proof. M09 and M31 are
 waived. M09 changes the reset value of the stage-2 tick of the egress. Its
 extra tick reaches stage 5 without rows while the state of every channel is
 still at its reset value, and the output traces of product and fault were
-found identical over 6,000 cycles on 3 seeds in both builds. No proof has
-been built for it, because the fault holds only from reset, so the
-partitions of an equivalence checker cannot show it, and a miter of the
-whole egress, whose staging registers and FIFO hold about 100,000 bits, is
-beyond the proof engines. M31 was shown equal by an equivalence checker on
-the changed partition, but the run is not part of the repository.
+found identical over 6,000 cycles on 3 seeds in both builds. The fault holds
+only from reset, so the partitions of an equivalence checker cannot show it,
+and a miter must hold two whole copies of the egress. A miter with the
+output FIFO cut away at its input registers was tried, but the frontend of
+the proof flow did not finish reading asb_egress. With four channels its
+process lowering was still running after 500 s. With one channel and the
+row, placement and count modules black-boxed, one copy took four minutes to
+read, and the optimization before the proof did not finish in 400 s. No
+proof was therefore run to its end. M31 was shown equal by an equivalence
+checker on the changed partition, but the run is not part of the repository.
 
 13.4 Results
 ------------
@@ -1001,19 +1005,30 @@ on the design as it stands.
    ``chase``     5      3        5              0       0
    ``frm_rx``    5      3        5              0       0
    ``bch_pool``  5      3        3              2       0
-   ``syn``       3      2        2              0       1
+   ``syn``       7      5        6              0       1
+   ``blk_mem``   3      1        3              0       0
    ``flip``      3      2        3              0       0
    ``sched``     6      4        5              1       0
    ``egress``    5      3        4              0       1
    ``csr``       5      3        5              0       0
    ``tx``        5      3        5              0       0
-   Total         47     28       42             3       2
+   Total         54     32       49             3       2
    ============  =====  =======  =============  ======  =========
 
 Rows M26 and M34 lie in asb_blk_mem and were drawn as part of the syndrome
-unit before it was split. asb_blk_mem, asb_syn and the four parts of the
-flip path still need five rows each, which ``make mutants-draw`` draws. The
-transmit unit test ran on M50 until the wall clock stopped it after 18
+unit before it was split, so the files of asb_blk_mem and of asb_syn hold
+five rows each. The four parts of the flip path have no rows of their own
+yet, and ``make mutants-draw`` draws them.
+
+M56 moves slots 0 to 3 of a toggle bank into the array of 33 rows and slots
+4 to 6 into the array of 44 rows. The macros under both arrays have 64 rows,
+so the moved rows were stored and read back unchanged, and the syndrome unit
+test passed on the fault. The unit test now binds a check to every toggle
+instance that each access stays within the rows of its array as the
+asb_blk_mem unit document gives them (section Organisation), and that check
+kills M56.
+
+The transmit unit test ran on M50 until the wall clock stopped it after 18
 minutes, which is no kill, so M19 and M50 are run against
 ``test_tx_out.py``. It checks the output queue against a queue model in
 every cycle of a fixed run of 4,000 cycles. Every other row names the pytest node and,
@@ -1021,10 +1036,10 @@ where the runner allows it, the cocotb test that failed first on its
 fault, so that only that test runs. The runners of ``frm_rx`` and ``flip``
 count their own selection of cocotb tests and run whole.
 
-``make mutants`` took 936 s with ``JOBS=2`` on a shared 8-core machine
-under a load average of about 27, all 47 rows passing. Its jobs took 1,856 s
-in all, 550 s of them for the 14 named tests on the unchanged RTL. The
-proofs start first, because the proof of M40 is the longest job (404 s), so
+``make mutants`` took 2,190 s with ``JOBS=1`` on a shared 8-core machine
+under a load average of about 35, all 54 rows passing. Its jobs took 2,178 s
+in all, 661 s of them for the 14 named tests on the unchanged RTL. The
+proofs start first, because the proof of M40 is the longest job (389 s), so
 with ``JOBS=8`` the run is expected to take about seven minutes, bounded by
 that proof.
 
@@ -1046,7 +1061,7 @@ proofs are listed below.
                             unit document                                             depth 128 (the other three)
    ``asb_egress_fifo``      order, bytes, count, hold, overflow   PDR                 unbounded
    ``asb_flip``             busy counts, epoch seen               k-induction         unbounded, depth 10
-   ``asb_flip_syn``         tokens, share bounds, reservation     BMC                 depth 16
+   ``asb_flip_syn``         tokens, share bounds, reservation     k-induction         unbounded, depth 4
                             count and room, live and own updates
    ``asb_flip_tog``         tokens, share bounds, reservation     BMC                 depth 32
                             count and room, live requests
@@ -1055,31 +1070,46 @@ proofs are listed below.
 
 A share of one channel holds at most 16 entries of a bank. The syndrome bank
 takes the head entry of every channel in every cycle, so an entry waits at
-most 17 cycles to reach its update port, and a share fills at a net rate of
-one entry a cycle. The longest wait plus the queue depth is therefore 33
-cycles. Depth 16 fills a share of 8 entries (two channels at weight 2) but
-not one of 16. The toggle bank gives an entry up only when the ready input
-allows, so its 32 cycles hold the fill of a full share of 16 entries at two
-entries a cycle, the share held full, its drain and the wrap of every
-pointer, one cycle short of the same 33. Both proofs stay at these depths,
-because deeper runs do not finish within the time of ``make formal``. A run
-of the syndrome bank at depth 36 reached 14 steps in 180 s, an unbounded run
-with PDR had not finished after 20 minutes, and k-induction at depth 20
-failed its induction step without further invariants.
+most 17 cycles to reach its update port, and the longest wait plus the queue
+depth is 33 cycles. The syndrome bank proof is unbounded. Its harness also
+asserts the invariants below, which make the induction step hold. They are
+lemmas of the harness rather than properties of the unit and have no bound
+checker.
 
-The bank proofs with the whole reservation count gave the results below,
-each run alone on a shared machine under a load average of about 30.
+- The entries reserved and not yet written are the difference between the
+  reservation count and the write count, and between the use count and the
+  entry count of each share.
+- The read pointer of each share lies inside the share, and its write
+  pointer is the read pointer plus the entry count, wrapped at the share
+  size.
+- Every queued entry and the output register hold the entry's stamp in the
+  low bits of the value and its channel above them.
 
-.. table:: Bank proof results
+The toggle bank gives an entry up only when the ready input allows, so its
+32 cycles hold the fill of a full share of 16 entries at two entries a cycle,
+the share held full, its drain and the wrap of every pointer, one cycle short
+of the same 33. It stays at this depth, because deeper runs do not finish
+within the time of ``make formal``.
 
-   ==================  ==================  =========
-   Proof               Result              Time
-   ==================  ==================  =========
-   ``asb_flip_syn``    bounded, depth 16   200 s
-   ``asb_flip_tog``    bounded, depth 32   184 s
-   ==================  ==================  =========
+The results below are from one ``make formal`` run with ``FORMAL_JOBS=1``,
+which took 1,370 s, on a shared 8-core machine under a load average of
+about 35.
 
-The other proofs are unchanged and were not run again to their end.
+.. table:: Proof results
+
+   =============================  ===============================  ======
+   Proof                          Result                           Time
+   =============================  ===============================  ======
+   ``asb_csr:steady``             bounded, depth 128               168 s
+   ``asb_csr:apb_reset``          proved, unbounded                69 s
+   ``asb_csr:apb_reset_order``    bounded, depth 128               361 s
+   ``asb_csr:core_reset``         bounded, depth 128               414 s
+   ``asb_egress_fifo``            proved, unbounded                71 s
+   ``asb_flip``                   proved, k-induction at depth 10  80 s
+   ``asb_flip_syn``               proved, k-induction at depth 4   12 s
+   ``asb_flip_tog``               bounded, depth 32                160 s
+   ``asb_sched``                  proved, unbounded                35 s
+   =============================  ===============================  ======
 
 15 Coverage
 ===========
