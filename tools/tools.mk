@@ -138,6 +138,31 @@ synth-table:
 	    -e 's/.* met with ([0-9.]+) ps .*/estimate_ps \1/' -e 's/.* missed by ([0-9.]+) ps.*/estimate_ps -\1/'; \
 	done | awk -f tools/synth_table.awk
 
+# One module of a unit alone, at the unit constraints and with the module's
+# parameters, timed between registers. It serves a module whose inputs are all
+# registered in its unit, where the port delays of the unit would not apply.
+MODULE        ?=
+MODULE_UNIT   ?= asb_flip
+MODULE_PARAMS ?=
+MODULE_REGS   ?=
+MODULE_DIR     = $(SYNTH_DIR)/module/$(MODULE)$(subst =,,$(subst -G,_,$(MODULE_PARAMS)))
+
+.PHONY: synth-module
+
+synth-module: tools-check
+	@test -n "$(MODULE)" || { echo "synth-module: set MODULE"; exit 1; }
+	@d=$(MODULE_DIR); mkdir -p $$d; rm -f $$d/netlist.v $$d/timing; start=$$(date +%s); \
+	{ grep -v '^-G' syn/pnr/$(MODULE_UNIT).f; for g in $(MODULE_PARAMS); do echo $$g; done; } > $$d/sources.f; \
+	rc=0; $(GATESYN) --top $(MODULE) $(SYNTH_OPTS) --sdc syn/asb_unit.sdc --stat $$d/synth.stat \
+	  -o $$d/partial.v -f $$d/sources.f > $$d/synth.log 2>&1 || rc=$$?; \
+	echo "synthesis $(MODULE) $(MODULE_PARAMS): exit $$rc after $$(( $$(date +%s) - start )) s on $(THREADS) threads"; \
+	grep -h 'FLOW-04[0-2]' $$d/synth.log || tail -n 5 $$d/synth.log; \
+	[ $$rc = 0 ] || exit 1; mv $$d/partial.v $$d/netlist.v; \
+	$(GATESYN) tools/synth_module.tcl $(MODULE) $$d/netlist.v syn/asb_unit.sdc $$d/timing.partial \
+	  "$(MODULE_REGS)" $(SYNTH_LIBS) > $$d/timing.log 2>&1 || { tail -n 20 $$d/timing.log; exit 1; }; \
+	mv $$d/timing.partial $$d/timing; \
+	sed -n '/^summary/,/^reg_ws_ps/p' $$d/timing; grep -A1 '^registers' $$d/timing
+
 # Area, the worst setup slack and the ten worst endpoints of one netlist
 synth-report:
 	@$(GATESYN) tools/synth_report.tcl $(SYNTH_TOP) $(SYNTH_NETLIST) $(SYNTH_SDC) $(SYNTH_REPORT) \
