@@ -392,6 +392,25 @@ module asb_flip_adm
   logic [NUM_CH-1:0][TIME_W-1:0] ht_max;
   logic [NUM_CH-1:0][TIME_W-1:0] hu_max;
 
+  // The largest bank horizon is registered and so arrives one cycle late. A
+  // record admitted in that cycle is charged by its own bound terms, kept
+  // beside it, which are never below the horizons it set.
+  logic [NUM_CH-1:0][TIME_W-1:0] ht_peak_r;
+  logic [NUM_CH-1:0][TIME_W-1:0] hu_peak_r;
+  logic [NUM_CH-1:0]             took_r;
+  logic [TIME_W:0]               took_g_cmp_r;
+  logic [TIME_W:0]               took_g_term_r;
+  logic [TIME_W:0]               took_g_m1_r;
+  logic [TIME_W:0]               took_u_cmp_r;
+  logic [TIME_W:0]               took_u_term_r;
+  logic [TIME_W:0]               took_u_m1_r;
+  logic [NUM_CH-1:0][TIME_W:0]   ht_bound;
+  logic [NUM_CH-1:0][TIME_W:0]   hu_bound;
+  logic [TIME_W:0]               g_cmp;
+  logic [TIME_W:0]               g_term;
+  logic [TIME_W:0]               u_cmp;
+  logic [TIME_W:0]               u_term;
+
   // Tournament over the banks padded to 64, three rounds of four. Each round
   // takes its six compares side by side and picks one-hot, which is about
   // half the depth of a tree of pairs.
@@ -435,6 +454,21 @@ module asb_flip_adm
     for (int c = 0; c < NUM_CH; c++) begin
       ht_max[c] = bank_max(ht_r[c]);
       hu_max[c] = bank_max(hu_r[c]);
+    end
+  end
+
+  // bound on the largest bank horizon of this cycle
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (took_r[c]) begin
+        ht_bound[c] = ((TIME_W+1)'(ht_peak_r[c]) > took_g_cmp_r)
+                      ? (TIME_W+1)'(ht_peak_r[c]) + took_g_m1_r : took_g_term_r;
+        hu_bound[c] = ((TIME_W+1)'(hu_peak_r[c]) > took_u_cmp_r)
+                      ? (TIME_W+1)'(hu_peak_r[c]) + took_u_m1_r : took_u_term_r;
+      end else begin
+        ht_bound[c] = (TIME_W+1)'(dec_sat(ht_peak_r[c]));
+        hu_bound[c] = (TIME_W+1)'(dec_sat(hu_peak_r[c]));
+      end
     end
   end
 
@@ -603,22 +637,23 @@ module asb_flip_adm
     mh_new = first_plus(may_wait, pick_w, pick_n, cand, (TIME_W+1)'(d_m_k_r) - 1'b1,
                         (TIME_W+1)'(d_m_k_r) + (TIME_W+1)'(d_m_x_r) - 1'b1);
 
-    // The bounds over all banks take the bank maximum where it exceeds the
-    // record's own term. The test is a compare of the maximum against the
-    // first turn plus a constant of stage A, beside the add, so that the
-    // maximum tree is followed by one compare and a select.
-    gh_new = ((TIME_W+1)'(ht_max[chx(d_ch_r)])
-              > first_plus(may_wait, pick_w, pick_n, cand, (TIME_W+1)'(d_g_c_r),
-                           (TIME_W+1)'(d_g_cw_r)))
-             ? (TIME_W+1)'(ht_max[chx(d_ch_r)]) + d_g_m1_r
-             : first_plus(may_wait, pick_w, pick_n, cand, (TIME_W+1)'(d_g_k_r),
-                          (TIME_W+1)'(d_g_k_r) + (TIME_W+1)'(d_g_x_r));
-    uh_new = ((TIME_W+1)'(hu_max[chx(d_ch_r)])
-              > first_plus(may_wait, pick_w, pick_n, cand, (TIME_W+1)'(d_u_c_r),
-                           (TIME_W+1)'(d_u_cw_r)))
-             ? (TIME_W+1)'(hu_max[chx(d_ch_r)]) + d_u_m1_r
-             : first_plus(may_wait, pick_w, pick_n, cand, (TIME_W+1)'(d_u_k_r),
-                          (TIME_W+1)'(d_u_k_r) + (TIME_W+1)'(d_u_x_r));
+    // The bounds over all banks take the bank bound where it exceeds the
+    // record's own term. The test is a compare of the bound against the
+    // first turn plus a constant of stage A, beside the add.
+    g_cmp  = first_plus(may_wait, pick_w, pick_n, cand, (TIME_W+1)'(d_g_c_r),
+                        (TIME_W+1)'(d_g_cw_r));
+    g_term = first_plus(may_wait, pick_w, pick_n, cand, (TIME_W+1)'(d_g_k_r),
+                        (TIME_W+1)'(d_g_k_r) + (TIME_W+1)'(d_g_x_r));
+    u_cmp  = first_plus(may_wait, pick_w, pick_n, cand, (TIME_W+1)'(d_u_c_r),
+                        (TIME_W+1)'(d_u_cw_r));
+    u_term = first_plus(may_wait, pick_w, pick_n, cand, (TIME_W+1)'(d_u_k_r),
+                        (TIME_W+1)'(d_u_k_r) + (TIME_W+1)'(d_u_x_r));
+    gh_new = '0;
+    uh_new = '0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      gh_new |= {(TIME_W+1){d_sel_r[c]}} & ((ht_bound[c] > g_cmp) ? ht_bound[c] + d_g_m1_r : g_term);
+      uh_new |= {(TIME_W+1){d_sel_r[c]}} & ((hu_bound[c] > u_cmp) ? hu_bound[c] + d_u_m1_r : u_term);
+    end
   end
 
   function automatic logic [TIME_W-1:0] clip(logic [TIME_W:0] t);
@@ -659,6 +694,9 @@ module asb_flip_adm
       gh_r  <= '0;
       uh_r  <= '0;
       cvq_r <= '0;
+      ht_peak_r <= '0;
+      hu_peak_r <= '0;
+      took_r    <= '0;
     end else begin
       for (int c = 0; c < NUM_CH; c++) begin
         logic take;
@@ -670,10 +708,13 @@ module asb_flip_adm
           blu_r[c][b] <= blu_r[c][b] + (take ? BL_W'(d_chk_r[b].nu) : '0) - BL_W'(i_syn_pop[b][c]);
         end
         mh_r[c]  <= take ? clip(mh_new) : dec_sat(mh_r[c]);
-        gh_r[c]  <= take ? clip(gh_new) : tog_empty[c] ? tmin(dec_sat(ht_max[c]), GH_EMPTY)
-                                                      : dec_sat(ht_max[c]);
-        uh_r[c]  <= take ? clip(uh_new) : syn_empty[c] ? tmin(dec_sat(hu_max[c]), UH_EMPTY)
-                                                      : dec_sat(hu_max[c]);
+        gh_r[c]  <= take ? clip(gh_new) : tog_empty[c] ? tmin(dec_sat(clip(ht_bound[c])), GH_EMPTY)
+                                                      : dec_sat(clip(ht_bound[c]));
+        uh_r[c]  <= take ? clip(uh_new) : syn_empty[c] ? tmin(dec_sat(clip(hu_bound[c])), UH_EMPTY)
+                                                      : dec_sat(clip(hu_bound[c]));
+        ht_peak_r[c] <= ht_max[c];
+        hu_peak_r[c] <= hu_max[c];
+        took_r[c]    <= take;
         cvq_r[c] <= cvq_r[c] + (CV_W+1)'(take && d_has_col_r) - (CV_W+1)'(i_cv_free[c]);
 
         // epoch change: the channel's backlog is gone with its partition
@@ -686,8 +727,23 @@ module asb_flip_adm
           gh_r[c]  <= '0;
           uh_r[c]  <= '0;
           cvq_r[c] <= '0;
+          ht_peak_r[c] <= '0;
+          hu_peak_r[c] <= '0;
+          took_r[c]    <= 1'b0;
         end
       end
+    end
+  end
+
+  // bound terms of the record admitted in this cycle
+  always_ff @(posedge i_clk) begin
+    if (accept && d_ops_r) begin
+      took_g_cmp_r  <= g_cmp;
+      took_g_term_r <= g_term;
+      took_g_m1_r   <= d_g_m1_r;
+      took_u_cmp_r  <= u_cmp;
+      took_u_term_r <= u_term;
+      took_u_m1_r   <= d_u_m1_r;
     end
   end
 
@@ -783,6 +839,14 @@ module asb_flip_adm
     end
 
     a_ops : assert property (@(posedge i_clk) disable iff (!i_rst_n) ops_r[c] == backlog);
+  end
+
+  // while entries are queued, the all-bank bounds are never below a bank horizon
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_bound
+    a_gh_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !tog_empty[c] |-> (gh_r[c] >= ht_max[c]));
+    a_uh_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !syn_empty[c] |-> (uh_r[c] >= hu_max[c]));
   end
 
   // an admitted record never asks a horizon past the counter range

@@ -319,9 +319,15 @@ channel's turn period ``P = 4 / w``) is timed as follows.
   ``P + 5 + ceil(5 (nt - St) / 2)`` for toggles and ``P + 1 + (nu - Su)`` for
   updates.
 * ``G`` and ``U`` are rebuilt every cycle from the largest bank horizon of the
-  channel, through a six-level tree, and not summed over records. A sum of
-  each record's largest bank would charge a group decode as if all of its
-  entries sat in one bank.
+  channel and not summed over records, because a sum of each record's
+  largest bank would charge a group decode as if all of its entries sat in
+  one bank. The largest horizon is registered, so it is one cycle old when
+  it is used. Where the channel admitted a record in that cycle, the
+  record's own bound on the banks it changed stands in for them, which is
+  the larger of the old maximum plus its largest toggle cost less one and
+  its first turn plus its largest bank term. A record admitted in the cycle
+  after another is therefore charged for at most one record more than the
+  banks hold.
 
 The record is admitted when every bound is within its deadline. The horizons
 then take the new bounds. A record is never charged for results still in
@@ -354,36 +360,48 @@ waits, and a select by the waits.
 
 The new horizons are the maximum of the bank's own term and the record's
 term. The cycle that passes is taken off the record's counts in stage A and
-off ``F`` before the add, so that nothing follows the maximum. ``G`` and ``U``
-compare the largest bank horizon against ``F`` plus a constant of stage A,
-beside the add, and the largest horizon comes from a tournament of three
-rounds of four, each round with its six compares side by side. The inputs of
+off ``F`` before the add, so that nothing follows the maximum. The inputs of
 ``F`` are selected by a one-hot copy of the channel, and the waits are formed
 for every channel and then picked, which keeps the wide bank multiplexers
-off that path. No stage is added, so the loop latency of section 3 stands.
+off that path.
 
-The slowest register-to-register paths of ``asb_flip_adm`` are given below,
-before and after this structure. Each figure comes from the module
-synthesized alone with the libraries, cells and constraints of
-``make synth-units``, timed at the slow corner with the paths restricted to
-start and end at registers, because every input of the module is registered
-in ``asb_flip``.
+``G`` and ``U`` are bounded over two cycles (section 7.3). The largest bank
+horizon comes from a tournament of three rounds of four, each round with its
+six compares side by side, and ends in a register. In the next cycle a bound
+on the largest horizon is formed from that register and from the bound
+terms of a record admitted in the cycle between, which are registered too.
+It is a compare, an add beside it and a select. The new ``G`` compares this
+bound against ``F`` plus a constant of stage A, beside the add of the
+record's toggle cost, and selects. The bound is formed for every channel
+and picked by the one-hot channel. No stage is added, so the loop latency
+of section 3 stands. An assertion checks that ``G`` and ``U`` are never
+below a bank horizon while the channel has admitted entries queued.
+
+The slowest register-to-register paths of ``asb_flip_adm`` are given below
+for the bound in one cycle and over two. Each figure comes from the module
+synthesized alone with ``make synth-module MODULE=asb_flip_adm`` (with
+``MODULE_PARAMS=-GNUM_CH=1`` for one channel), which uses the libraries,
+cells and constraints of ``make synth-units`` and times the netlist at the
+slow corner with the paths restricted to start and end at registers,
+because every input of the module is registered in ``asb_flip``. The
+figures of the bound in one cycle were taken the same way from the
+structure before.
 
 .. table:: Admission timing after synthesis (slow corner, 2.5 ns)
 
    ==========  ===============================  ===============================  ================
-   Build       Before                           After                            Cells after
+   Build       Bound in one cycle               Bound over two cycles            Cells
    ==========  ===============================  ===============================  ================
-   4 channels  -182.6 ps, ``ht`` from the       -70.2 ps, ``G`` from ``ht``      164,228
-               channel number                   through the bank maximum         (142,639 before)
-   1 channel   -185.8 ps, ``ht`` from ``blt``   -28.0 ps, ``G`` from ``ht``      85,860
-                                                through the bank maximum         (67,392 before)
+   4 channels  -70.2 ps, ``G`` from ``ht``      +100.3 ps, ``blt`` from the      164,847
+               through the bank maximum         channel select (``G`` +132.2     (164,228 before)
+                                                ps)
+   1 channel   -28.0 ps, ``G`` from ``ht``      +151.1 ps, ``hu`` from the       87,750
+               through the bank maximum         channel select (``G`` +162.0     (85,860 before)
+                                                ps)
    ==========  ===============================  ===============================  ================
 
-The decision and the bank horizons meet the clock in both builds. The
-remaining path is the bound ``G`` (and ``U`` beside it): the tournament over
-the registered horizons of the channel, the channel select and the add of
-the record's toggle cost that follows it. It still misses 2.5 ns.
+Every path between registers of the module meets 2.5 ns in both builds, and
+the largest horizon reaches its register with more than 200 ps to spare.
 
 8 Epochs and stale operations
 =============================
