@@ -97,10 +97,8 @@ module asb_flip_merge
   // ---------------------------------------------------------------------------
   logic [NUM_CH-1:0][RS_W-1:0] rs_head_r;
   logic [NUM_CH-1:0][RS_W-1:0] rs_tail_r;
-  logic [NUM_CH-1:0][RS_W:0]   rs_cnt_r;                // rs_end_r not yet taken off
-  logic [NUM_CH-1:0]           rs_end_r;
-  logic [NUM_CH-1:0]           rs_any_r;                // one record or more
-  logic [NUM_CH-1:0]           rs_more_r;               // two records or more
+  logic [NUM_CH-1:0][RS_W:0]   rs_cnt_r;                // a record ending in end_r still counted
+  logic [NUM_CH-1:0][2:0]      rs_ge_r;                 // rs_cnt_r at least 1, 2, 3
 
   logic [RS_DEPTH-1:0]                 st_valid_r;
   logic [RS_DEPTH-1:0][SLOT_W-1:0]     st_slot_r;
@@ -145,8 +143,11 @@ module asb_flip_merge
   // engine serves a channel in its own turns only and never lends them.
   // ---------------------------------------------------------------------------
   logic             cur_valid_r;
+  logic             cur_same_r;                       // the next owner is this one
   logic [CHX_W-1:0] cur_ch_r;
   rec_t             cur_r;
+  logic             end_r;                            // the record of cur_ch_r has ended
+  logic             end_stale_r;
   logic             cur_ok;
   logic             nxt_ok;
   logic             arr_ok;
@@ -157,12 +158,29 @@ module asb_flip_merge
 
   assign m = chx(CHX_W'(slot_owner(i_map, i_cal)));
 
+  // The end of a record is registered and applied one cycle late. Until then
+  // its channel's head, flags and merge state are read through these selects.
+  logic [NUM_CH-1:0]           end_c;
+  logic [NUM_CH-1:0][RS_W-1:0] head_eff;
+  logic [NUM_CH-1:0]           any_eff;
+  logic [NUM_CH-1:0]           more_eff;
+
   always_comb begin
-    cur_ok = cur_valid_r && (cur_ch_r == m) && !i_flush[chx(m)];
-    nxt_ok = nxt_valid_r && !cur_ok && (nxt_ch_r == m) && rs_any_r[chx(m)]
-             && (rs_head_r[chx(m)] == nxt_rel_r) && !i_flush[chx(m)];
-    arr_ok = i_rec_valid && !cur_ok && !nxt_ok && (chx(arr_ch) == m) && !rs_any_r[chx(m)]
-             && !i_flush[chx(m)];
+    for (int c = 0; c < NUM_CH; c++) begin
+      end_c[c]    = end_r && (chx(cur_ch_r) == CHX_W'(c));
+      head_eff[c] = end_c[c] ? rs_inc(rs_head_r[c], rs_size[c]) : rs_head_r[c];
+      any_eff[c]  = end_c[c] ? rs_ge_r[c][1] : rs_ge_r[c][0];
+      more_eff[c] = end_c[c] ? rs_ge_r[c][2] : rs_ge_r[c][1];
+    end
+  end
+
+  // A prefetched record is always the owner's head, so its match is checked
+  // by assertion only. An epoch change leaves the selection alone: the old
+  // record is then not live, and nothing of it is kept past the cycle.
+  always_comb begin
+    cur_ok = cur_valid_r && cur_same_r && !end_r;
+    nxt_ok = nxt_valid_r && !cur_ok;
+    arr_ok = i_rec_valid && !cur_ok && !nxt_ok && (chx(arr_ch) == m) && !any_eff[chx(m)];
     work_valid = cur_ok || nxt_ok || arr_ok;
     work_new   = !cur_ok;
     if (cur_ok) begin
@@ -217,6 +235,8 @@ module asb_flip_merge
   assign o_cv = cv_data_r;
 
   logic              live;
+  logic              init_eff;
+  logic              cv_asg_eff;
   logic [FLIPS-1:0]  pf;
   logic [POOL_LANES-1:0] pt;
   logic              cv_need;
@@ -225,13 +245,15 @@ module asb_flip_merge
   logic [CV_W-1:0]   cv_use;
 
   always_comb begin
-    live    = work_valid && (work.iss.epoch == i_epoch[chx(m)]);
-    pf      = init_r[chx(m)] ? pflip_r[chx(m)] : work.fv;
-    pt      = init_r[chx(m)] ? ptog_r[chx(m)] : work.tv;
-    cv_need = work.has_col && !cv_asg_r[chx(m)];
-    cv_ok   = !work.has_col || cv_asg_r[chx(m)] || (cv_cnt_r[chx(m)] < cv_size[chx(m)]);
-    cv_alloc = live && cv_need && cv_ok;
-    cv_use  = cv_asg_r[chx(m)] ? cv_idx_r[chx(m)] : (cv_base[chx(m)] + cv_tail_r[chx(m)]);
+    live       = work_valid && (work.iss.epoch == i_epoch[chx(m)]);
+    init_eff   = init_r[chx(m)] && !end_c[chx(m)];
+    cv_asg_eff = cv_asg_r[chx(m)] && !end_c[chx(m)];
+    pf         = init_eff ? pflip_r[chx(m)] : work.fv;
+    pt         = init_eff ? ptog_r[chx(m)] : work.tv;
+    cv_need    = work.has_col && !cv_asg_eff;
+    cv_ok      = !work.has_col || cv_asg_eff || (cv_cnt_r[chx(m)] < cv_size[chx(m)]);
+    cv_alloc   = live && cv_need && cv_ok;
+    cv_use     = cv_asg_eff ? cv_idx_r[chx(m)] : (cv_base[chx(m)] + cv_tail_r[chx(m)]);
   end
 
   // ---------------------------------------------------------------------------
@@ -293,11 +315,11 @@ module asb_flip_merge
   always_comb begin
     pick = chx(CHX_W'(slot_owner(i_map, i_cal + 2'd1)));
     if (work_valid && (m == pick)) begin
-      rd_en    = rs_more_r[chx(pick)];
-      pick_rel = rs_inc(rs_head_r[chx(pick)], rs_size[chx(pick)]);
+      rd_en    = more_eff[chx(pick)];
+      pick_rel = rs_inc(head_eff[chx(pick)], rs_size[chx(pick)]);
     end else begin
-      rd_en    = rs_any_r[chx(pick)];
-      pick_rel = rs_head_r[chx(pick)];
+      rd_en    = any_eff[chx(pick)];
+      pick_rel = head_eff[chx(pick)];
     end
     rd_en  = rd_en && !i_flush[chx(pick)];
     rd_idx = rs_base[chx(pick)] + pick_rel;
@@ -308,18 +330,19 @@ module asb_flip_merge
   // ---------------------------------------------------------------------------
   logic [RS_W-1:0] head_idx;
 
-  assign head_idx = rs_base[chx(m)] + rs_head_r[chx(m)];
+  assign head_idx = rs_base[chx(cur_ch_r)] + rs_head_r[chx(cur_ch_r)];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rs_head_r   <= '0;
       rs_tail_r   <= '0;
       rs_cnt_r    <= '0;
-      rs_end_r    <= '0;
-      rs_any_r    <= '0;
-      rs_more_r   <= '0;
+      rs_ge_r     <= '0;
       st_valid_r  <= '0;
       cur_valid_r <= 1'b0;
+      cur_same_r  <= 1'b0;
+      end_r       <= 1'b0;
+      end_stale_r <= 1'b0;
       nxt_valid_r <= 1'b0;
       init_r      <= '0;
       cv_asg_r    <= '0;
@@ -329,42 +352,44 @@ module asb_flip_merge
       cv_done_r   <= '0;
       cv_bcnt_r   <= '0;
     end else begin
+      // end of the record merged in the previous cycle
+      if (end_r) begin
+        rs_head_r[chx(cur_ch_r)] <= rs_inc(rs_head_r[chx(cur_ch_r)], rs_size[chx(cur_ch_r)]);
+        st_valid_r[head_idx]     <= 1'b0;
+        cv_asg_r[chx(cur_ch_r)]  <= 1'b0;
+        init_r[chx(cur_ch_r)]    <= 1'b0;
+      end
+
       // arrivals
       if (i_rec_valid && !i_flush[chx(arr_ch)]) begin
         rs_tail_r[chx(arr_ch)] <= rs_inc(rs_tail_r[chx(arr_ch)], rs_size[chx(arr_ch)]);
         st_valid_r[arr_idx]    <= 1'b1;
       end
-      // The end of a merge is known last in the cycle. It is taken off the
-      // count one cycle late and only selects between flags formed ahead.
+
+      // record counts, the ended record taken off one cycle late
       for (int c = 0; c < NUM_CH; c++) begin
         logic [RS_W:0] cnt_arr;
-        logic          end_c;
-        cnt_arr = rs_cnt_r[c] - (RS_W+1)'(rs_end_r[c])
+        cnt_arr = rs_cnt_r[c] - (RS_W+1)'(end_c[c])
                   + (RS_W+1)'(i_rec_valid && (chx(arr_ch) == CHX_W'(c)) && !i_flush[c]);
-        end_c   = done && (chx(m) == CHX_W'(c));
-        rs_cnt_r[c]  <= cnt_arr;
-        rs_end_r[c]  <= end_c;
-        rs_any_r[c]  <= end_c ? (cnt_arr > (RS_W+1)'(1)) : (cnt_arr != '0);
-        rs_more_r[c] <= end_c ? (cnt_arr > (RS_W+1)'(2)) : (cnt_arr > (RS_W+1)'(1));
+        rs_cnt_r[c] <= cnt_arr;
+        rs_ge_r[c]  <= {cnt_arr > (RS_W+1)'(2), cnt_arr > (RS_W+1)'(1), cnt_arr != '0};
       end
 
       // merge progress of the work record
       if (work_valid) begin
         pflip_r[chx(m)] <= pf_nxt;
         ptog_r[chx(m)]  <= pt_nxt;
-        init_r[chx(m)]  <= !done;
+        init_r[chx(m)]  <= 1'b1;
         if (cv_alloc) begin
           cv_asg_r[chx(m)]  <= 1'b1;
           cv_idx_r[chx(m)]  <= cv_use;
           cv_tail_r[chx(m)] <= cv_inc(cv_tail_r[chx(m)], cv_size[chx(m)]);
         end
-        if (done) begin
-          rs_head_r[chx(m)]    <= rs_inc(rs_head_r[chx(m)], rs_size[chx(m)]);
-          st_valid_r[head_idx] <= 1'b0;
-          cv_asg_r[chx(m)]     <= 1'b0;
-        end
       end
-      cur_valid_r <= work_valid && !done;
+      cur_valid_r <= work_valid && !i_flush[chx(m)];
+      cur_same_r  <= (m == pick);
+      end_r       <= done && !i_flush[chx(m)];
+      end_stale_r <= done && !live;
 
       // prefetch
       nxt_valid_r <= rd_en;
@@ -402,9 +427,7 @@ module asb_flip_merge
           rs_head_r[c] <= '0;
           rs_tail_r[c] <= '0;
           rs_cnt_r[c]  <= '0;
-          rs_end_r[c]  <= 1'b0;
-          rs_any_r[c]  <= 1'b0;
-          rs_more_r[c] <= 1'b0;
+          rs_ge_r[c]   <= '0;
           init_r[c]    <= 1'b0;
           cv_asg_r[c]  <= 1'b0;
           cv_head_r[c] <= '0;
@@ -419,8 +442,6 @@ module asb_flip_merge
               cv_bcnt_r[v] <= '0;
             end
           end
-          if (cur_ch_r == CHX_W'(c)) cur_valid_r <= 1'b0;
-          if (nxt_ch_r == CHX_W'(c)) nxt_valid_r <= 1'b0;
         end
       end
     end
@@ -453,8 +474,12 @@ module asb_flip_merge
     if (cv_alloc) cv_data_r[cv_use] <= work.lane_hi;
   end
 
-  assign o_rec_free  = NUM_CH'(done) << chx(m);
-  assign o_rec_stale = NUM_CH'(done && !live) << chx(m);
+  // A record whose channel changes epoch in this cycle is gone with the flush.
+  logic end_live;
+
+  assign end_live    = end_r && !i_flush[chx(cur_ch_r)];
+  assign o_rec_free  = NUM_CH'(end_live) << chx(cur_ch_r);
+  assign o_rec_stale = NUM_CH'(end_live && end_stale_r) << chx(cur_ch_r);
 
   // ---------------------------------------------------------------------------
   // Entry formation, one cycle after selection
@@ -464,7 +489,7 @@ module asb_flip_merge
     if (!i_rst_n) begin
       e3_valid_r <= 1'b0;
     end else begin
-      e3_valid_r <= work_valid;
+      e3_valid_r <= work_valid && !i_flush[chx(m)];
     end
   end
 
@@ -482,7 +507,7 @@ module asb_flip_merge
       e3_hi_r     <= work.lane_hi;
       e3_cv_r     <= cv_use;
       e3_last_r   <= done;
-      e3_had_cv_r <= cv_asg_r[chx(m)] || cv_alloc;
+      e3_had_cv_r <= cv_asg_eff || cv_alloc;
       e3_tog_r    <= sel_tog;
       e3_push_r   <= sel_push;
       e3_key_r    <= sel_key;
@@ -583,14 +608,14 @@ module asb_flip_merge
   logic [NUM_CH-1:0][RS_W:0] rs_held;
 
   always_comb begin
-    for (int c = 0; c < NUM_CH; c++) rs_held[c] = rs_cnt_r[c] - (RS_W+1)'(rs_end_r[c]);
+    for (int c = 0; c < NUM_CH; c++) rs_held[c] = rs_cnt_r[c] - (RS_W+1)'(end_c[c]);
   end
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chk
     a_rs_cnt : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rs_held[c] <= rs_size[c]);
     a_rs_flags : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (rs_any_r[c] == (rs_held[c] != '0)) && (rs_more_r[c] == (rs_held[c] > (RS_W+1)'(1))));
+      (any_eff[c] == (rs_held[c] != '0)) && (more_eff[c] == (rs_held[c] > (RS_W+1)'(1))));
     a_cv_cnt : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cv_cnt_r[c] <= cv_size[c]);
   end
@@ -602,9 +627,14 @@ module asb_flip_merge
   a_drained : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     work_valid && live |-> ((&sel_drained) == (pf_nxt == '0)));
 
-  // a prefetched record belongs to the channel whose share it was read from
+  // a prefetched record belongs to the owner and is the head of its share
   a_nxt_ch : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    nxt_ok |-> (nxt_rec.iss.ch == ch_t'(chx(nxt_ch_r))));
+    nxt_ok |-> (nxt_rec.iss.ch == ch_t'(chx(nxt_ch_r))) && (nxt_ch_r == m)
+               && any_eff[chx(m)] && (nxt_rel_r == head_eff[chx(m)]));
+
+  // a continued record is the owner's own
+  a_cur_ch : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cur_ok |-> (cur_ch_r == m));
 
   // At a block event no record waiting to merge may still carry operations
   // into the exiting block or the old FROZEN and G1 groups.

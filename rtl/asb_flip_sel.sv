@@ -60,6 +60,7 @@ module asb_flip_sel
   logic       col2;
   logic       push1;
   logic       push2;
+  logic       room2;
   logic [1:0] t_used;
 
   always_comb begin
@@ -69,9 +70,10 @@ module asb_flip_sel
     push1      = i_live && v1 && i_syn_room[0]
                  && (!col1 || (i_cv_ok && (o_push_tog ? i_tog_room[1] : i_tog_room[0])));
     t_used     = 2'(o_push_tog) + 2'(push1 && col1);
-    push2      = i_live && v2 && (push1 ? i_syn_room[1] : i_syn_room[0])
+    room2      = i_live && v1 && (push1 ? i_syn_room[1] : i_syn_room[0])
                  && (!col2 || (i_cv_ok && ((t_used == 2'd0) ? i_tog_room[0]
                                           : ((t_used == 2'd1) && i_tog_room[1]))));
+    push2      = v2 && room2;
   end
 
   // Every pending flip of the bank leaves in this cycle. The merge ends a
@@ -81,7 +83,9 @@ module asb_flip_sel
 
   assign o_push    = {push2, push1};
   assign o_key     = {key2, key1};
-  assign o_clr     = (push1 ? m1 : '0) | (push2 ? m2 : '0);
+  // The clears skip the compare of the two keys. With one key, m2 equals m1
+  // and room2 never holds without push1, so the result is the same.
+  assign o_clr     = (push1 ? m1 : '0) | (room2 ? m2 : '0);
   assign o_tog_rsv = 2'(o_push_tog) + 2'(push1 && col1) + 2'(push2 && col2);
   assign o_syn_rsv = 2'(push1) + 2'(push2);
 

@@ -151,9 +151,56 @@ engine reads the next turn's record one cycle ahead, so a record that arrives
 in a cycle that is not an own turn is merged from the third cycle after its
 arrival on.
 
+The end of a record is known only after the selection of all 48 banks, so it
+is registered, and the channel's head pointer, record flags and merge state
+are updated one cycle later. In that cycle the engine reads them through
+selects between values formed ahead, so a channel of weight 4 starts its
+next record in the cycle after the last turn of the one before and no turn
+is lost. The work record is chosen from registered flags and the arrival
+alone. A prefetched record is the owner's head by construction, which an
+assertion checks, and an epoch change takes no part in the choice, because
+a record of the old epoch is not live and nothing of it is kept. The clears
+of a bank skip the compare of its two keys. With a single key both masks
+are equal, and the second write never has room without the first.
+
 The update value of a key is the XOR of ``P(c)`` (row half) or ``P(510 + c)``
 (column half) over the lanes of its mask. ``P`` is a constant table built at
 elaboration from the field arithmetic of ``asb_pkg``.
+
+The slowest register-to-register paths of ``asb_flip_merge`` are given
+below. Each figure comes from ``make synth-module MODULE=asb_flip_merge``
+(with ``MODULE_PARAMS=-GNUM_CH=1`` for one channel) under the conditions of
+section 7.4. The merge also has paths through its ports (the queue room in,
+the reservations out), which only the synthesis of the whole unit times.
+The figures with the end applied in its own cycle were taken the same way
+from the structure before. In that synthesis the input to release path
+missed by far, so synthesis relaxed its effort on every path, and those
+figures are less comparable.
+
+.. table:: Merge loop timing after synthesis (slow corner, 2.5 ns)
+
+   ==========  ================================  ================================  ================
+   Build       End applied in its own cycle      End applied one cycle late        Cells
+   ==========  ================================  ================================  ================
+   4 channels  -462.6 ps, ``pflip`` from         -333.1 ps, record end from the    739,779
+               ``rs_head`` through the           work select through the           (718,391 before)
+               selection, ``rs_head`` -332.7     selection, ``pflip`` -170.2 ps,
+               ps                                ``rs_head`` +1,474.4 ps
+   1 channel   -794.6 ps, record flags from      -395.5 ps, record end from        693,928
+               ``rs_head`` through the           ``end_r``, ``pflip`` -147.7 ps,   (686,215 before)
+               selection, ``pflip`` -537.9 ps    ``rs_head`` +2,063.2 ps
+   ==========  ================================  ================================  ================
+
+The head pointer and the record flags now meet with more than 1.4 ns to
+spare, so the end of a record has left the loop. The record end itself and
+the cleared flip vector still miss 2.5 ns, because they follow the compare
+of every pending flip against the two keys that the 48-bank selection
+picks. In the four-channel read-backs of both structures the worst path
+between registers ends at the read address of the result-space macros
+(-4,134.3 ps before, -4,075.0 ps after), where one adder output drives 32
+macro pins of 174 fF without buffers. The table leaves those paths out. Synthesis
+estimates the module with buffers at -301 ps with four channels and -113 ps
+with one, on paths through the ports.
 
 5 Entries
 =========
@@ -188,11 +235,11 @@ The result space, the column vectors and each queue are divided among the
 channels by weight, four units of depth per unit of weight. A reservation is
 taken in the result space at issue and held until the record is merged, or
 released as soon as the result has nothing to merge or the record is
-rejected. The release of a merged record is registered and takes effect one
-cycle after the merge ends, because the end of a merge is known only late in
-its cycle. ``o_share_ok`` is set while the channel's reservations plus two
-stay within its share, which covers the issue already on the bus and the one
-being decided. A full share shows as ``o_stall`` in every such cycle. The
+rejected. The release of a merged record takes effect two cycles after its
+last merge turn, because the end of a merge is registered in the engine
+(section 4) and the release is registered again. ``o_share_ok`` is set while
+the channel's reservations plus two stay within its share, which covers the
+issue already on the bus and the one being decided. A full share shows as ``o_stall`` in every such cycle. The
 shares are given below.
 
 .. table:: Shares per channel
