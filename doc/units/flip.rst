@@ -151,9 +151,56 @@ engine reads the next turn's record one cycle ahead, so a record that arrives
 in a cycle that is not an own turn is merged from the third cycle after its
 arrival on.
 
+The end of a record is known only after the selection of all 48 banks, so it
+is registered, and the channel's head pointer, record flags and merge state
+are updated one cycle later. In that cycle the engine reads them through
+selects between values formed ahead, so a channel of weight 4 starts its
+next record in the cycle after the last turn of the one before and no turn
+is lost. The work record is chosen from registered flags and the arrival
+alone. A prefetched record is the owner's head by construction, which an
+assertion checks, and an epoch change takes no part in the choice, because
+a record of the old epoch is not live and nothing of it is kept. The clears
+of a bank skip the compare of its two keys. With a single key both masks
+are equal, and the second write never has room without the first.
+
 The update value of a key is the XOR of ``P(c)`` (row half) or ``P(510 + c)``
 (column half) over the lanes of its mask. ``P`` is a constant table built at
 elaboration from the field arithmetic of ``asb_pkg``.
+
+The slowest register-to-register paths of ``asb_flip_merge`` are given
+below. Each figure comes from ``make synth-module MODULE=asb_flip_merge``
+(with ``MODULE_PARAMS=-GNUM_CH=1`` for one channel) under the conditions of
+section 7.4. The merge also has paths through its ports (the queue room in,
+the reservations out), which only the synthesis of the whole unit times.
+The figures with the end applied in its own cycle were taken the same way
+from the structure before. In that synthesis the input to release path
+missed by far, so synthesis relaxed its effort on every path, and those
+figures are less comparable.
+
+.. table:: Merge loop timing after synthesis (slow corner, 2.5 ns)
+
+   ==========  ================================  ================================  ================
+   Build       End applied in its own cycle      End applied one cycle late        Cells
+   ==========  ================================  ================================  ================
+   4 channels  -462.6 ps, ``pflip`` from         -333.1 ps, record end from the    739,779
+               ``rs_head`` through the           work select through the           (718,391 before)
+               selection, ``rs_head`` -332.7     selection, ``pflip`` -170.2 ps,
+               ps                                ``rs_head`` +1,474.4 ps
+   1 channel   -794.6 ps, record flags from      -395.5 ps, record end from        693,928
+               ``rs_head`` through the           ``end_r``, ``pflip`` -147.7 ps,   (686,215 before)
+               selection, ``pflip`` -537.9 ps    ``rs_head`` +2,063.2 ps
+   ==========  ================================  ================================  ================
+
+The head pointer and the record flags now meet with more than 1.4 ns to
+spare, so the end of a record has left the loop. The record end itself and
+the cleared flip vector still miss 2.5 ns, because they follow the compare
+of every pending flip against the two keys that the 48-bank selection
+picks. In the four-channel read-backs of both structures the worst path
+between registers ends at the read address of the result-space macros
+(-4,134.3 ps before, -4,075.0 ps after), where one adder output drives 32
+macro pins of 174 fF without buffers. The table leaves those paths out. Synthesis
+estimates the module with buffers at -301 ps with four channels and -113 ps
+with one, on paths through the ports.
 
 5 Entries
 =========
@@ -188,11 +235,11 @@ The result space, the column vectors and each queue are divided among the
 channels by weight, four units of depth per unit of weight. A reservation is
 taken in the result space at issue and held until the record is merged, or
 released as soon as the result has nothing to merge or the record is
-rejected. The release of a merged record is registered and takes effect one
-cycle after the merge ends, because the end of a merge is known only late in
-its cycle. ``o_share_ok`` is set while the channel's reservations plus two
-stay within its share, which covers the issue already on the bus and the one
-being decided. A full share shows as ``o_stall`` in every such cycle. The
+rejected. The release of a merged record takes effect two cycles after its
+last merge turn, because the end of a merge is registered in the engine
+(section 4) and the release is registered again. ``o_share_ok`` is set while
+the channel's reservations plus two stay within its share, which covers the
+issue already on the bus and the one being decided. A full share shows as ``o_stall`` in every such cycle. The
 shares are given below.
 
 .. table:: Shares per channel
@@ -319,9 +366,15 @@ channel's turn period ``P = 4 / w``) is timed as follows.
   ``P + 5 + ceil(5 (nt - St) / 2)`` for toggles and ``P + 1 + (nu - Su)`` for
   updates.
 * ``G`` and ``U`` are rebuilt every cycle from the largest bank horizon of the
-  channel, through a six-level tree, and not summed over records. A sum of
-  each record's largest bank would charge a group decode as if all of its
-  entries sat in one bank.
+  channel and not summed over records, because a sum of each record's
+  largest bank would charge a group decode as if all of its entries sat in
+  one bank. The largest horizon is registered, so it is one cycle old when
+  it is used. Where the channel admitted a record in that cycle, the
+  record's own bound on the banks it changed stands in for them, which is
+  the larger of the old maximum plus its largest toggle cost less one and
+  its first turn plus its largest bank term. A record admitted in the cycle
+  after another is therefore charged for at most one record more than the
+  banks hold.
 
 The record is admitted when every bound is within its deadline. The horizons
 then take the new bounds. A record is never charged for results still in
@@ -354,36 +407,48 @@ waits, and a select by the waits.
 
 The new horizons are the maximum of the bank's own term and the record's
 term. The cycle that passes is taken off the record's counts in stage A and
-off ``F`` before the add, so that nothing follows the maximum. ``G`` and ``U``
-compare the largest bank horizon against ``F`` plus a constant of stage A,
-beside the add, and the largest horizon comes from a tournament of three
-rounds of four, each round with its six compares side by side. The inputs of
+off ``F`` before the add, so that nothing follows the maximum. The inputs of
 ``F`` are selected by a one-hot copy of the channel, and the waits are formed
 for every channel and then picked, which keeps the wide bank multiplexers
-off that path. No stage is added, so the loop latency of section 3 stands.
+off that path.
 
-The slowest register-to-register paths of ``asb_flip_adm`` are given below,
-before and after this structure. Each figure comes from the module
-synthesized alone with the libraries, cells and constraints of
-``make synth-units``, timed at the slow corner with the paths restricted to
-start and end at registers, because every input of the module is registered
-in ``asb_flip``.
+``G`` and ``U`` are bounded over two cycles (section 7.3). The largest bank
+horizon comes from a tournament of three rounds of four, each round with its
+six compares side by side, and ends in a register. In the next cycle a bound
+on the largest horizon is formed from that register and from the bound
+terms of a record admitted in the cycle between, which are registered too.
+It is a compare, an add beside it and a select. The new ``G`` compares this
+bound against ``F`` plus a constant of stage A, beside the add of the
+record's toggle cost, and selects. The bound is formed for every channel
+and picked by the one-hot channel. No stage is added, so the loop latency
+of section 3 stands. An assertion checks that ``G`` and ``U`` are never
+below a bank horizon while the channel has admitted entries queued.
+
+The slowest register-to-register paths of ``asb_flip_adm`` are given below
+for the bound in one cycle and over two. Each figure comes from the module
+synthesized alone with ``make synth-module MODULE=asb_flip_adm`` (with
+``MODULE_PARAMS=-GNUM_CH=1`` for one channel), which uses the libraries,
+cells and constraints of ``make synth-units`` and times the netlist at the
+slow corner with the paths restricted to start and end at registers,
+because every input of the module is registered in ``asb_flip``. The
+figures of the bound in one cycle were taken the same way from the
+structure before.
 
 .. table:: Admission timing after synthesis (slow corner, 2.5 ns)
 
    ==========  ===============================  ===============================  ================
-   Build       Before                           After                            Cells after
+   Build       Bound in one cycle               Bound over two cycles            Cells
    ==========  ===============================  ===============================  ================
-   4 channels  -182.6 ps, ``ht`` from the       -70.2 ps, ``G`` from ``ht``      164,228
-               channel number                   through the bank maximum         (142,639 before)
-   1 channel   -185.8 ps, ``ht`` from ``blt``   -28.0 ps, ``G`` from ``ht``      85,860
-                                                through the bank maximum         (67,392 before)
+   4 channels  -70.2 ps, ``G`` from ``ht``      +100.3 ps, ``blt`` from the      164,847
+               through the bank maximum         channel select (``G`` +132.2     (164,228 before)
+                                                ps)
+   1 channel   -28.0 ps, ``G`` from ``ht``      +151.1 ps, ``hu`` from the       87,750
+               through the bank maximum         channel select (``G`` +162.0     (85,860 before)
+                                                ps)
    ==========  ===============================  ===============================  ================
 
-The decision and the bank horizons meet the clock in both builds. The
-remaining path is the bound ``G`` (and ``U`` beside it): the tournament over
-the registered horizons of the channel, the channel select and the add of
-the record's toggle cost that follows it. It still misses 2.5 ns.
+Every path between registers of the module meets 2.5 ns in both builds, and
+the largest horizon reaches its register with more than 200 ps to spare.
 
 8 Epochs and stale operations
 =============================
