@@ -3,6 +3,16 @@
 // top_scope.vlt : scope and structure of the instrumented top-level build
 // =============================================================================
 
+// The tests drive the ports of the top, and the invariant checkers read
+// signals throughout the design.
+public_flat_rw -module "asb_top" -var "*"
+public_flat_rd -module "*" -var "*"
+
+// Modules are kept apart, so that every instance of a bank or lane shares
+// the code of its module. Inlined into the top, the default build came to
+// 4.6 million lines of C++.
+no_inline -module "*"
+
 // Macro models are not counted anywhere.
 coverage_off -file "*/sim/fakeram7_64x256.sv"
 coverage_off -file "*/sim/fakeram7_256x256.sv"

@@ -23,6 +23,7 @@ import filelist  # noqa: E402
 BUILD = asb_paths.build_dir("top")
 COVER_SCOPE = ROOT / "dv" / "linecov" / "top_scope.vlt"
 COVER_POINTS = ROOT / "dv" / "linecov" / "asb_top_cover.sv"
+COVER_OPT_FAST = os.environ.get("ASB_COVER_OPT", "-O1")
 SEED = int(os.environ.get("ASB_SEED", "1"))
 # initial register state: 2 random (the default), 0 zeros, 1 ones
 RAND_RESET = os.environ.get("ASB_RAND_RESET", "2")
@@ -167,14 +168,19 @@ def fast_runner():
 
 
 def cover_runner(runner, jobs):
-    """The same runner with its C++ make limited to jobs processes."""
+    """The same runner with its C++ make limited to jobs processes.
+
+    The runner's --public-flat-rw is dropped. The scope file makes only the
+    signals of asb_top writable and every other signal readable.
+    """
     build_command = runner._build_command
 
     def limited():
-        cmds = build_command()
+        cmds = [[a for a in cmd if a != "--public-flat-rw"] for cmd in build_command()]
         for cmd in cmds:
             if cmd[0] == "make" and "-j" in cmd:
                 cmd[cmd.index("-j") + 1] = str(jobs)
+                cmd.append(f"OPT_FAST={COVER_OPT_FAST}")
         return cmds
 
     runner._build_command = limited
@@ -197,11 +203,16 @@ def top_build(build):
     if cover:
         # The instrumented build is long, so every test of the variant shares
         # it. The build is taken under its lock and left alone afterwards.
-        # The C++ is compiled file by file, ASB_COVER_JOBS at a time, and
-        # without optimisation, which takes about half the time of -O1.
-        # Grouped into as many units as jobs, its 400 MB did not finish.
+        # The C++ is compiled file by file, ASB_COVER_JOBS at a time.
+        # Grouped into as many units as jobs, it did not finish. The
+        # construction and coverage tables are compiled without
+        # optimisation, and the evaluation code, which every cycle of every
+        # test runs, at COVER_OPT_FAST.
+        # The assertions of the RTL are left out with SYNTHESIS, as in the
+        # netlist, to keep the verilation smaller. Their lines are excluded
+        # from the figures, and make test runs them.
         build_dir = BUILD / build / "shared"
-        cover = cover + [str(COVER_SCOPE), "--output-groups", "0", "-CFLAGS", "-O0"]
+        cover = cover + [str(COVER_SCOPE), "--output-groups", "0", "-DSYNTHESIS"]
     else:
         # one build per worker, so that no build is rewritten under a running test
         worker = os.environ.get("PYTEST_XDIST_WORKER", "main")
@@ -209,8 +220,8 @@ def top_build(build):
     runner = fast_runner()
     jobs = min(4, os.cpu_count() or 2)
     if cover:
-        # Verilator itself finds no port of the top under --public, so the
-        # instrumented build keeps the runner's --public-flat-rw.
+        # Verilator itself finds no port of the top and no signal below it
+        # under --public, so the scope file makes them public.
         from cocotb_tools.runner import Verilator
         jobs = int(os.environ.get("ASB_COVER_JOBS", "2"))
         runner = cover_runner(Verilator(), jobs)
