@@ -1115,11 +1115,22 @@ write the uncovered lines and branch arms of every file to
 ---------------------------------
 
 Each build variant is verilated once, and every top-level test of the
-variant reuses that build. The variants are built one after another because
-verilating one takes about 4 GB. The generated C++ of the default build is
-about 400 MB and is compiled file by file without optimisation, ``JOBS``
-files at a time. Grouped into a few large files it did not finish, and a
-file compiles in a little over half the time it takes at ``-O1``.
+variant reuses that build. The variants are built one after another. Three
+settings keep the build small:
+
+* Only the signals of ``asb_top`` are writable, because the tests drive its
+  ports alone. Every other signal is readable.
+* No module is inlined, so every bank, lane and channel instance shares the
+  code of its module. Inlined into the top, the default build came to 4.6
+  million lines of C++, which compile at about five files a minute on a
+  loaded machine.
+* ``SYNTHESIS`` is defined, which leaves out the assertion regions of the
+  RTL as in the netlist. Those regions are excluded from the figures, and
+  ``make test`` runs them.
+
+The generated C++ is compiled file by file, ``JOBS`` files at a time, with
+the construction and coverage tables unoptimised and the evaluation code at
+``-O1``.
 
 The leaves instantiated per lane, bank or channel (the pool lanes, Chase
 lanes, marker comparators, syndrome banks, toggle memory banks, flip path
@@ -1127,8 +1138,11 @@ banks and transmit remainder slices) are not instrumented in this build, so
 their merged figures are those of their unit testbenches. The macro models
 are never counted. The build carries the cover properties of
 ``dv/linecov/asb_top_cover.sv`` but not the bound checkers of ``dv/sva``,
-which ``make test`` runs. The invariant checkers of section 8 run as in
-``make test``.
+which ``make test`` runs. The invariant checkers of section 8 are turned
+off (``ASB_INV=0``), because cocotb does not see the generate blocks of
+this build as arrays and the checkers index them (``g_ch[c]``). The top-level
+tests still check every output against the model. ``sizing_1x400g``
+asserts that the checkers are on, so it cannot pass in this run.
 
 15.3 Exclusions
 ---------------

@@ -52,8 +52,11 @@ coverage-top: venv
 # -----------------------------------------------------------------------------
 # Old data is removed first because the report merges every file it finds.
 # The builds themselves are kept, so a second run only rebuilds what changed.
+# The invariant checkers index generate blocks (g_ch[c]), which cocotb does
+# not see as arrays in the instrumented build, so ASB_INV=0 turns them off
+# there. make test runs them.
 COVER_ENV = ASB_COVERAGE=1 ASB_BUILD_TAG=$(COVER_TAG) ASB_TOP_BLOCKS=$(TOP_BLOCKS) \
-            ASB_COVER_JOBS=$(JOBS)
+            ASB_COVER_JOBS=$(JOBS) ASB_INV=0
 
 $(COVER_UNIT_RUNS): coverage-%: venv
 	@mkdir -p $(COVER_DIR)/$*
