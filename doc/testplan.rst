@@ -1167,3 +1167,68 @@ and a lane goes back to a lower or equal codeword, which a decode in
 progress never does. A pass without any decode is not seen, so the count can
 be low but never high. ``rotation`` counts a symbol offset other than 0 once
 any channel has left HUNT, because the offset is held from then on.
+
+15.5 Measured figures
+---------------------
+
+``make coverage-top`` has not yet run to its end. The figures below were
+measured by ``make coverage-report COVER_UNITS="demap chase frm_rx bch_pool
+syn egress csr sched tx" COVER_TOPS=single`` on the unit runs of
+``make coverage`` and the nine top-level tests of the single build. The flip
+path's unit run was stopped after 37 minutes on a loaded machine, so its
+figures come from the top-level runs alone.
+
+.. table:: Merged coverage, single build and unit runs
+
+   ==========  ===================  ===================  ===============
+   Unit        Lines                Branches             Unit runs alone
+   ==========  ===================  ===================  ===============
+   asb_demap   47 / 47 (100%)       14 / 14 (100%)       100% / 100%
+   asb_chase   154 / 154 (100%)     32 / 32 (100%)       100% / 100%
+   asb_frm_rx  231 / 233 (99.1%)    78 / 79 (98.7%)      99.1% / 98.7%
+   asb_syn     442 / 452 (97.8%)    143 / 144 (99.3%)    97.8% / 99.3%
+   asb_bch     143 / 143 (100%)     42 / 42 (100%)       100% / 100%
+   asb_flip    878 / 885 (99.2%)    226 / 243 (93.0%)    not run
+   asb_sched   167 / 167 (100%)     77 / 77 (100%)       100% / 100%
+   asb_egress  346 / 348 (99.4%)    115 / 116 (99.1%)    99.4% / 99.1%
+   asb_tx      430 / 430 (100%)     161 / 162 (99.4%)    100% / 99.4%
+   asb_csr     232 / 234 (99.1%)    126 / 127 (99.2%)    99.1% / 99.2%
+   asb_top     24 / 24 (100%)       3 / 4 (75.0%)        no unit run
+   shared      31 / 31 (100%)       12 / 12 (100%)       100% / 100%
+   Total       3125 / 3148 (99.3%)  1029 / 1052 (97.8%)  99.3% / 99.4%
+   ==========  ===================  ===================  ===============
+
+The missed branch of ``asb_top`` selects the programmed channel map, which
+only a build with the scheduler takes. The cover points counted in the same
+run are listed below. The three framing points are reached by
+``marker_corruption`` and the isolation tests, which the single build does
+not run.
+
+.. table:: Cover point counts, single build
+
+   ==================  ======
+   Cover point         Cycles
+   ==================  ======
+   ``tail_flip``       4
+   ``tail_flip_last``  2
+   ``double_flip``     1557
+   ``reject_g1``       27
+   ``reject_g2``       24
+   ``three_errors``    933
+   ``frozen_update``   4
+   ``fin_update``      1686
+   ``exit_uncorrect``  576
+   lock retry          0
+   tolerated miss      0
+   loss of frame       0
+   soft reset          1
+   rotation            3003
+   idle cycles         417
+   underrun            2519
+   ==================  ======
+
+The unit runs took 179 s (demap), 689 s (chase), 588 s (frm_rx), 463 s
+(bch_pool), 335 s (egress), 512 s (csr), 2,106 s (syn), 469 s (sched) and
+1,070 s (tx) with ``JOBS=2``. The instrumented single build took 581 s with
+``JOBS=3`` (98 s of it verilating), and the report 4 s. The default build
+verilated in 1,043 s, and its compile was stopped unfinished.
