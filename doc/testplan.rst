@@ -1175,7 +1175,7 @@ any channel has left HUNT, because the offset is held from then on.
 measured by ``make coverage-report COVER_UNITS="demap chase frm_rx bch_pool
 syn egress csr sched tx" COVER_TOPS=single`` on the unit runs of
 ``make coverage`` and the nine top-level tests of the single build. The flip
-path's unit run was stopped after 37 minutes on a loaded machine, so its
+path's unit run was stopped unfinished by the time limit of the run, so its
 figures come from the top-level runs alone.
 
 .. table:: Merged coverage, single build and unit runs
