@@ -49,3 +49,21 @@ report_cell_usage                        >> $report
 report_wns -max                          >> $report
 report_checks -path_count 10 -format end >> $report
 report_checks -path_count 10             >> $report
+
+# -----------------------------------------------------------------------------
+# The same without the reset ports, whose tree layout builds: the ten worst
+# endpoints of paths from registers and from the other inputs
+# -----------------------------------------------------------------------------
+set resets [get_ports -quiet {i_rst_n i_presetn rst_n}]
+set starts [all_registers -clock_pins]
+set inputs [all_inputs -no_clocks]
+if {[llength $resets] != 0} { set inputs [delete_from_list $inputs $resets] }
+set out [open $report a]
+puts $out "paths_without_resets"
+close $out
+report_checks -from $starts -path_count 10 -format end >> $report
+report_checks -from $starts                              >> $report
+if {[llength $inputs] != 0} {
+  report_checks -from $inputs -path_count 10 -format end >> $report
+  report_checks -from $inputs                            >> $report
+}

@@ -302,6 +302,10 @@ GLS_egress_ENV      = ASB_NUM_CH=4
 GLS_egress_TB       = -F rtl/asb_sim_models.f
 GLS_egress_IDLE     = i_map=0 i_rx_rst=0 i_rd_tick=0 i_rd_valid=0 i_tready=1
 GLS_egress_CONTROLS = o_tvalid o_map_busy o_drop o_uncorr_blk
+# The netlist runs about two cycles a second, and the whole module (some
+# 17,000 cycles) would take over two hours, so one superframe of every block
+# phase and a core reset under traffic are run.
+GLS_egress_TESTS    = test_reset_quiet test_block_phases_1x400 test_core_reset
 
 GLS_sched_ENV      = ASB_NUM_CH=4
 # The block state inputs come from reset registers of the syndrome unit, and
@@ -328,12 +332,18 @@ GLS_tx_CLOCKS   = clk=2500
 GLS_tx_RESETS   = rst_n
 GLS_tx_IDLE     = map=0 tx_rst=0 s_axis_tvalid=0 sym_ready=1
 GLS_tx_CONTROLS = s_axis_tready sym_valid space underrun discard
+# The whole module would take some hours on this netlist, so the run keeps
+# the test that checks the staircase parity over a superframe and a half.
+GLS_tx_TESTS    = map_1x400g
 
 GLS_syn_TOP      = tb_syn
 GLS_syn_TB       = rtl/asb_pkg.sv rtl/asb_syn_pkg.sv rtl/lib/asb_ram_sp.sv rtl/lib/asb_ram_1r1w.sv \
                    rtl/asb_blk_mem_tog.sv rtl/asb_blk_mem.sv -F rtl/asb_sim_models.f dv/unit/syn/tb_syn.sv
 GLS_syn_IDLE     = i_valid=0 i_rx_rst=0 i_iss_valid=0 i_clr_valid=0 i_upd_valid=0 i_tog_valid=0 i_mem_direct=0
 GLS_syn_CONTROLS = o_arr_tick o_arr_row_valid o_arr_wr o_arr_rd o_evt o_srd_valid o_rd_tick o_rd_valid o_tog_ready
+# The test's model keeps all 48 banks, which the layout size leaves out, and
+# it needs about 6,000 cycles, so only the reset check runs on the netlist.
+GLS_syn_TESTS    = reset_from_x
 
 GLS_flip_ENV      = ASB_NUM_CH=1
 GLS_flip_IDLE     = i_map=0 i_evt_ticks=0 i_iss_valid=0 i_res_valid=0 i_tog_ready=1
