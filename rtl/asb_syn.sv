@@ -67,11 +67,12 @@ module asb_syn
   // ---------------------------------------------------------------------------
   syn_tick_t                                   em_tick;
   logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0]      em_rows;
-  logic [MAX_ROWS_TICK-1:0][SYN_W-1:0]         em_pos;
+  acc_ctl_t [BANKS-1:0]                        em_acc;
   logic [NUM_CH-1:0][WIN_SLOTS-1:0]            nzany;
 
   asb_syn_emit #(
-    .NUM_CH (NUM_CH)
+    .NUM_CH      (NUM_CH),
+    .BUILT_BANKS (BUILT_BANKS)
   ) u_emit (
     .i_clk    (i_clk),
     .i_rst_n  (i_rst_n),
@@ -82,7 +83,7 @@ module asb_syn
     .i_nzany  (nzany),
     .o_tick   (em_tick),
     .o_rows   (em_rows),
-    .o_pos    (em_pos)
+    .o_acc    (em_acc)
   );
 
   always_comb begin
@@ -100,58 +101,25 @@ module asb_syn
   // ---------------------------------------------------------------------------
   // Arrival syndromes
   // ---------------------------------------------------------------------------
-  logic                                        acc_valid;
-  ch_t                                         acc_ch;
-  logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0]      acc_rows;
-  logic [MAX_ROWS_TICK-1:0][SYN_W-1:0]         acc_pos;
   /* verilator lint_off UNUSEDSIGNAL */
   syn_tick_t                                   sy_tick;                 // rows and tag are spent by now
   /* verilator lint_on UNUSEDSIGNAL */
   logic [MAX_ROWS_TICK-1:0][SYN_W-1:0]         sy_syn;
 
   asb_syn_calc u_calc (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_tick      (em_tick),
-    .i_rows      (em_rows),
-    .i_pos       (em_pos),
-    .o_acc_valid (acc_valid),
-    .o_acc_ch    (acc_ch),
-    .o_acc_rows  (acc_rows),
-    .o_acc_pos   (acc_pos),
-    .o_tick      (sy_tick),
-    .o_syn       (sy_syn)
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_tick  (em_tick),
+    .i_rows  (em_rows),
+    .o_tick  (sy_tick),
+    .o_syn   (sy_syn)
   );
 
-  // row syndromes to their banks, at most one per bank
-  logic [BANKS-1:0]                            arr_valid;
-  logic [BANKS-1:0][CW_HI_W-1:0]               arr_hi;
-  logic [BANKS-1:0][SYN_W-1:0]                 arr_val;
-  logic                                        load_valid;
-  logic [SLOT_W-1:0]                           load_slot;
+  // restart wipes of the syndrome stage, checked against the bank copies
   logic [NUM_CH-1:0]                           wipe;
-  logic [NUM_CH-1:0]                           acc_clr;
 
   always_comb begin
-    arr_valid = '0;
-    arr_hi    = '0;
-    arr_val   = '0;
-    for (int b = 0; b < BANKS; b++) begin
-      for (int k = 0; k < MAX_ROWS_TICK; k++) begin
-        if (sy_tick.valid && sy_tick.wr && sy_tick.row_valid[k] && (sy_tick.bank[k] == CW_BANK_W'(b))) begin
-          arr_valid[b] = 1'b1;
-          arr_hi[b]    = sy_tick.hi[k];
-          arr_val[b]   = sy_syn[k];
-        end
-      end
-    end
-
-    load_valid = sy_tick.valid && sy_tick.evt;
-    load_slot  = slot_add(sy_tick.slot, SLOT_W'(1));
-    for (int c = 0; c < NUM_CH; c++) begin
-      wipe[c]    = sy_tick.valid && sy_tick.wipe && (sy_tick.ch == ch_t'(c));
-      acc_clr[c] = wipe[c] || (load_valid && (sy_tick.ch == ch_t'(c)));
-    end
+    for (int c = 0; c < NUM_CH; c++) wipe[c] = sy_tick.valid && sy_tick.wipe && (sy_tick.ch == ch_t'(c));
   end
 
   // ---------------------------------------------------------------------------
@@ -163,20 +131,11 @@ module asb_syn
   ) u_store (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
-    .i_arr_valid      (arr_valid),
-    .i_arr_ch         (sy_tick.ch),
-    .i_arr_slot       (sy_tick.slot),
-    .i_arr_hi         (arr_hi),
-    .i_arr_val        (arr_val),
-    .i_load_valid     (load_valid),
-    .i_load_ch        (sy_tick.ch),
-    .i_load_slot      (load_slot),
+    .i_tick           (em_tick),
+    .i_syn            (sy_syn),
     .i_wipe           (wipe),
-    .i_acc_valid      (acc_valid),
-    .i_acc_ch         (acc_ch),
-    .i_acc_rows       (acc_rows),
-    .i_acc_pos        (acc_pos),
-    .i_acc_clr        (acc_clr),
+    .i_acc            (em_acc),
+    .i_acc_rows       (em_rows),
     .i_iss_valid      (i_iss_valid),
     .i_iss            (i_iss),
     .i_iss_lane_valid (i_iss_lane_valid),

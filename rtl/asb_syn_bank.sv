@@ -21,6 +21,7 @@ module asb_syn_bank
   // accumulator terms: P(r) of each emitted row whose column is set
   input  logic                                     i_acc_add,
   input  logic                                     i_acc_clr,
+  input  logic [MAX_ROWS_TICK-1:0]                 i_acc_row_en,
   input  logic [ENTRIES-1:0][MAX_ROWS_TICK-1:0]    i_acc_bits,
   input  logic [MAX_ROWS_TICK-1:0][SYN_W-1:0]      i_acc_pos,
 
@@ -83,7 +84,7 @@ module asb_syn_bank
     for (int e = 0; e < ENTRIES; e++) begin
       acc_term[e] = '0;
       for (int k = 0; k < MAX_ROWS_TICK; k++) begin
-        acc_term[e] ^= i_acc_pos[k] & {SYN_W{i_acc_add && i_acc_bits[e][k]}};
+        acc_term[e] ^= i_acc_pos[k] & {SYN_W{i_acc_add && i_acc_row_en[k] && i_acc_bits[e][k]}};
       end
     end
   end

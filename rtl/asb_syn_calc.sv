@@ -1,5 +1,5 @@
 // =============================================================================
-// asb_syn_calc.sv : row syndromes and column accumulator terms
+// asb_syn_calc.sv : row syndromes of the emitted rows
 // =============================================================================
 
 module asb_syn_calc
@@ -12,35 +12,11 @@ module asb_syn_calc
   // emitted rows
   input  syn_tick_t                                i_tick,
   input  logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0]   i_rows,
-  input  logic [MAX_ROWS_TICK-1:0][SYN_W-1:0]      i_pos,
-
-  // accumulator terms of the same cycle: rows of set columns and their P(r)
-  output logic                                     o_acc_valid,
-  output ch_t                                      o_acc_ch,
-  output logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0]   o_acc_rows,
-  output logic [MAX_ROWS_TICK-1:0][SYN_W-1:0]      o_acc_pos,
 
   // row syndromes, one cycle later
   output syn_tick_t                                o_tick,
   output logic [MAX_ROWS_TICK-1:0][SYN_W-1:0]      o_syn
 );
-
-  logic [MAX_ROWS_TICK-1:0] row_en;
-
-  always_comb begin
-    for (int k = 0; k < MAX_ROWS_TICK; k++) row_en[k] = i_tick.valid && i_tick.row_valid[k] && i_tick.wr;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Column terms, summed per codeword inside the store banks
-  // ---------------------------------------------------------------------------
-  assign o_acc_valid = i_tick.valid && (|row_en);
-  assign o_acc_ch    = i_tick.ch;
-  assign o_acc_pos   = i_pos;
-
-  always_comb begin
-    for (int k = 0; k < MAX_ROWS_TICK; k++) o_acc_rows[k] = i_rows[k] & {ROW_BITS{row_en[k]}};
-  end
 
   // ---------------------------------------------------------------------------
   // Row syndromes, partial sums then final sum

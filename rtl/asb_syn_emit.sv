@@ -6,7 +6,8 @@ module asb_syn_emit
   import asb_pkg::*;
   import asb_syn_pkg::*;
 #(
-  parameter int NUM_CH = MAX_CH
+  parameter int NUM_CH      = MAX_CH,
+  parameter int BUILT_BANKS = BANKS
 ) (
   input  logic                                     i_clk,
   input  logic                                     i_rst_n,
@@ -23,7 +24,7 @@ module asb_syn_emit
   // emitted rows, one tick per cycle
   output syn_tick_t                                o_tick,
   output logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0]   o_rows,
-  output logic [MAX_ROWS_TICK-1:0][SYN_W-1:0]      o_pos
+  output acc_ctl_t [BANKS-1:0]                     o_acc
 );
 
   localparam int INFO_ROWS = GRP_ROWS * ROW_INFO;        // 3360
@@ -336,18 +337,45 @@ module asb_syn_emit
   // ---------------------------------------------------------------------------
   syn_tick_t                                 t3_r;
   logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0]    rows3_r;
-  logic [MAX_ROWS_TICK-1:0][SYN_W-1:0]       pos3_r;
 
   always_ff @(posedge i_clk) begin
     t3_r    <= t2_r;
     rows3_r <= lane_rows;
-    pos3_r  <= lane_pos;
     if (!i_rst_n) t3_r.valid <= 1'b0;
   end
 
   assign o_tick = t3_r;
   assign o_rows = rows3_r;
-  assign o_pos  = pos3_r;
+
+  // Each store bank gets its own register copy of the accumulator controls
+  // and of P(r), kept apart in synthesis. One register would drive every
+  // entry of the 192 banks.
+  acc_ctl_t                                  acc_nxt;
+
+  always_comb begin
+    acc_nxt.ch  = t2_r.ch;
+    acc_nxt.pos = lane_pos;
+    for (int k = 0; k < MAX_ROWS_TICK; k++) acc_nxt.row_en[k] = t2_r.valid && t2_r.row_valid[k] && t2_r.wr;
+    acc_nxt.add = |acc_nxt.row_en;
+  end
+
+  for (genvar b = 0; b < BUILT_BANKS; b++) begin : g_acc_copy
+    (* keep *) acc_ctl_t acc_r;
+
+    always_ff @(posedge i_clk) begin
+      acc_r <= acc_nxt;
+      if (!i_rst_n) begin
+        acc_r.add    <= 1'b0;
+        acc_r.row_en <= '0;
+      end
+    end
+
+    assign o_acc[b] = acc_r;
+  end
+
+  for (genvar b = BUILT_BANKS; b < BANKS; b++) begin : g_no_acc_copy
+    assign o_acc[b] = '0;
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -52,6 +52,29 @@ package asb_syn_pkg;
   } syn_tick_t;
 
   // ---------------------------------------------------------------------------
+  // Per-bank copies of the store controls
+  // ---------------------------------------------------------------------------
+  // accumulator terms of a tick, one copy per bank
+  typedef struct packed {
+    logic                                   add;         // a row of the tick is written
+    ch_t                                    ch;
+    logic [MAX_ROWS_TICK-1:0]               row_en;
+    logic [MAX_ROWS_TICK-1:0][SYN_W-1:0]    pos;         // P(r) of each lane
+  } acc_ctl_t;
+
+  // store operations of a tick in the syndrome stage, one copy per bank
+  typedef struct packed {
+    logic                                   wipe;
+    logic                                   load;
+    ch_t                                    ch;
+    logic [SLOT_W-1:0]                      slot;        // arriving block slot
+    logic [SLOT_W-1:0]                      load_slot;   // FROZEN slot
+    logic                                   arr;         // a written row falls in this bank
+    logic [MAX_ROWS_TICK-1:0]               arr_lane;
+    logic [CW_HI_W-1:0]                     arr_hi;
+  } bank_ctl_t;
+
+  // ---------------------------------------------------------------------------
   // Small constant divisions by multiply and shift, exact below 512
   // ---------------------------------------------------------------------------
   function automatic logic [CW_HI_W-1:0] div48(logic [ROW_W-1:0] r);

@@ -12,25 +12,16 @@ module asb_syn_store
   input  logic                                            i_clk,
   input  logic                                            i_rst_n,
 
-  // arrival row syndromes into the finishing group, one per bank
-  input  logic [BANKS-1:0]                                i_arr_valid,
-  input  ch_t                                             i_arr_ch,
-  input  logic [SLOT_W-1:0]                               i_arr_slot,
-  input  logic [BANKS-1:0][CW_HI_W-1:0]                   i_arr_hi,
-  input  logic [BANKS-1:0][SYN_W-1:0]                     i_arr_val,
+  // tick in the emission stage, and its row syndromes one cycle later
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  syn_tick_t                                       i_tick,      // rows, tag and state unused
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic [MAX_ROWS_TICK-1:0][SYN_W-1:0]             i_syn,
+  input  logic [NUM_CH-1:0]                               i_wipe,      // assertions only
 
-  // block event and restart
-  input  logic                                            i_load_valid,
-  input  ch_t                                             i_load_ch,
-  input  logic [SLOT_W-1:0]                               i_load_slot,
-  input  logic [NUM_CH-1:0]                               i_wipe,
-
-  // accumulator
-  input  logic                                            i_acc_valid,
-  input  ch_t                                             i_acc_ch,
+  // accumulator terms of the emitted rows, controls per bank
+  input  acc_ctl_t [BANKS-1:0]                            i_acc,
   input  logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0]          i_acc_rows,
-  input  logic [MAX_ROWS_TICK-1:0][SYN_W-1:0]             i_acc_pos,
-  input  logic [NUM_CH-1:0]                               i_acc_clr,
 
   // issue read
   input  logic                                            i_iss_valid,
@@ -66,6 +57,65 @@ module asb_syn_store
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Store operations of the syndrome stage, one register copy per bank
+  // ---------------------------------------------------------------------------
+  // The operations of a tick are decoded for each bank in the emission stage
+  // and registered in that bank's own copy, kept apart in synthesis. One tick
+  // register would drive every entry of the 192 banks.
+  logic [MAX_ROWS_TICK-1:0]            lane_wr;
+  logic [SLOT_W-1:0]                   load_slot;
+  bank_ctl_t [BUILT_BANKS-1:0]         ctl;
+  logic [BUILT_BANKS-1:0][SYN_W-1:0]   arr_val;
+
+  always_comb begin
+    for (int k = 0; k < MAX_ROWS_TICK; k++) lane_wr[k] = i_tick.valid && i_tick.wr && i_tick.row_valid[k];
+    load_slot = slot_add(i_tick.slot, SLOT_W'(1));
+  end
+
+  for (genvar b = 0; b < BUILT_BANKS; b++) begin : g_ctl
+    bank_ctl_t ctl_nxt;
+
+    always_comb begin
+      ctl_nxt.wipe      = i_tick.valid && i_tick.wipe;
+      ctl_nxt.load      = i_tick.valid && i_tick.evt;
+      ctl_nxt.ch        = i_tick.ch;
+      ctl_nxt.slot      = i_tick.slot;
+      ctl_nxt.load_slot = load_slot;
+      ctl_nxt.arr       = 1'b0;
+      ctl_nxt.arr_lane  = '0;
+      ctl_nxt.arr_hi    = '0;
+      for (int k = 0; k < MAX_ROWS_TICK; k++) begin
+        if (lane_wr[k] && (i_tick.bank[k] == CW_BANK_W'(b))) begin
+          ctl_nxt.arr      = 1'b1;
+          ctl_nxt.arr_lane = MAX_ROWS_TICK'(1) << k;
+          ctl_nxt.arr_hi   = i_tick.hi[k];
+        end
+      end
+    end
+
+    (* keep *) bank_ctl_t ctl_r;
+
+    always_ff @(posedge i_clk) begin
+      ctl_r <= ctl_nxt;
+      if (!i_rst_n) begin
+        ctl_r.wipe <= 1'b0;
+        ctl_r.load <= 1'b0;
+        ctl_r.arr  <= 1'b0;
+      end
+    end
+
+    assign ctl[b] = ctl_r;
+
+    // row syndrome of the lane that falls in this bank
+    always_comb begin
+      arr_val[b] = '0;
+      for (int k = 0; k < MAX_ROWS_TICK; k++) begin
+        if (ctl[b].arr_lane[k]) arr_val[b] = i_syn[k];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // One bank instance per channel and bank, holding every group slot
   // ---------------------------------------------------------------------------
   localparam int ENT = BANK_ENTRIES;
@@ -75,23 +125,26 @@ module asb_syn_store
   logic [WIN_SLOTS-1:0][ENT-1:0]           bank_nz    [NUM_CH][BANKS];
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_ch
-    logic ch_arr;
-    logic ch_load;
-    logic ch_acc;
     logic ch_clr;
     logic ch_rd;
 
-    assign ch_arr  = (i_arr_ch == ch_t'(c));
-    assign ch_load = i_load_valid && (i_load_ch == ch_t'(c));
-    assign ch_acc  = i_acc_valid && (i_acc_ch == ch_t'(c));
-    assign ch_clr  = (i_clr_ch == ch_t'(c));
-    assign ch_rd   = (i_iss.ch == ch_t'(c));
+    assign ch_clr = (i_clr_ch == ch_t'(c));
+    assign ch_rd  = (i_iss.ch == ch_t'(c));
 
     for (genvar b = 0; b < BUILT_BANKS; b++) begin : g_bank
       localparam int NE = bank_entries(b);
 
+      logic                             own;
+      logic                             wipe;
+      logic                             load;
+      logic                             acc_add;
       logic [NE-1:0][MAX_ROWS_TICK-1:0] acc_bits;
       logic [WIN_SLOTS-1:0][NE-1:0]     nz;
+
+      assign own     = (ctl[b].ch == ch_t'(c));
+      assign wipe    = ctl[b].wipe && own;
+      assign load    = ctl[b].load && own;
+      assign acc_add = i_acc[b].add && (i_acc[b].ch == ch_t'(c));
 
       for (genvar e = 0; e < NE; e++) begin : g_acc
         for (genvar k = 0; k < MAX_ROWS_TICK; k++) begin : g_row
@@ -102,32 +155,33 @@ module asb_syn_store
       asb_syn_bank #(
         .ENTRIES (NE)
       ) u_bank (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_wipe      (i_wipe[c]),
-        .i_load      (ch_load),
-        .i_load_slot (i_load_slot),
-        .i_acc_add   (ch_acc),
-        .i_acc_clr   (i_acc_clr[c]),
-        .i_acc_bits  (acc_bits),
-        .i_acc_pos   (i_acc_pos),
-        .i_clr       (i_clr_valid[b] && ch_clr),
-        .i_clr_slot  (i_clr_slot),
-        .i_clr_hi    (i_clr_hi[b]),
-        .i_upd       (i_upd_valid[c][b]),
-        .i_upd_slot  (i_upd_slot[c][b]),
-        .i_upd_hi    (i_upd_hi[c][b]),
-        .i_upd_val   (i_upd_val[c][b]),
-        .i_arr       (i_arr_valid[b] && ch_arr),
-        .i_arr_slot  (i_arr_slot),
-        .i_arr_hi    (i_arr_hi[b]),
-        .i_arr_val   (i_arr_val[b]),
-        .i_rd        (ch_rd),
-        .i_rd_slot   (i_iss.slot),
-        .i_rd_hi     (i_iss_lane_hi[b]),
-        .o_rd_syn    (bank_rd[c][b]),
-        .o_nz        (nz),
-        .o_nzany_r   (bank_nzany[c][b])
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_wipe       (wipe),
+        .i_load       (load),
+        .i_load_slot  (ctl[b].load_slot),
+        .i_acc_add    (acc_add),
+        .i_acc_clr    (wipe || load),
+        .i_acc_row_en (i_acc[b].row_en),
+        .i_acc_bits   (acc_bits),
+        .i_acc_pos    (i_acc[b].pos),
+        .i_clr        (i_clr_valid[b] && ch_clr),
+        .i_clr_slot   (i_clr_slot),
+        .i_clr_hi     (i_clr_hi[b]),
+        .i_upd        (i_upd_valid[c][b]),
+        .i_upd_slot   (i_upd_slot[c][b]),
+        .i_upd_hi     (i_upd_hi[c][b]),
+        .i_upd_val    (i_upd_val[c][b]),
+        .i_arr        (ctl[b].arr && own),
+        .i_arr_slot   (ctl[b].slot),
+        .i_arr_hi     (ctl[b].arr_hi),
+        .i_arr_val    (arr_val[b]),
+        .i_rd         (ch_rd),
+        .i_rd_slot    (i_iss.slot),
+        .i_rd_hi      (i_iss_lane_hi[b]),
+        .o_rd_syn     (bank_rd[c][b]),
+        .o_nz         (nz),
+        .o_nzany_r    (bank_nzany[c][b])
       );
 
       for (genvar s = 0; s < WIN_SLOTS; s++) begin : g_slot
@@ -208,13 +262,19 @@ module asb_syn_store
   a_clr_ch : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (|i_clr_valid) |-> (int'(i_clr_ch) < NUM_CH) && (int'(i_clr_slot) < WIN_SLOTS));
   a_load_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_load_valid |-> (int'(i_load_slot) < WIN_SLOTS));
+    i_tick.valid && i_tick.evt |-> (int'(load_slot) < WIN_SLOTS));
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chk_ch
     for (genvar b = 0; b < BANKS; b++) begin : g_chk_bank
       a_upd_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_upd_valid[c][b] |-> (int'(i_upd_slot[c][b]) < WIN_SLOTS)
                               && (int'(i_upd_hi[c][b]) < bank_entries(b)));
+    end
+
+    // every bank copy wipes exactly the channels that the stage tick restarts
+    for (genvar b = 0; b < BUILT_BANKS; b++) begin : g_chk_copy
+      a_wipe_copy : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (ctl[b].wipe && (ctl[b].ch == ch_t'(c))) == i_wipe[c]);
     end
   end
 `endif

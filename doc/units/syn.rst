@@ -44,8 +44,10 @@ tick is presented at ``i_valid``.
    =====  ==========  ===========================================================
    S0     ``n``       input register; info bits permuted into group order
    S1     ``n + 1``   channel state, buffer write, row schedule, block event
-   S2     ``n + 2``   row select from the buffer, P(r) lookup
-   S3     ``n + 3``   ``o_arr_*`` valid; partial row syndromes; accumulator terms
+   S2     ``n + 2``   row select from the buffer, P(r) lookup, accumulator
+                      controls copied per bank
+   S3     ``n + 3``   ``o_arr_*`` valid; partial row syndromes; accumulator terms;
+                      store operations decoded and copied per bank
    S4     ``n + 4``   final row syndromes; store update at the end of the cycle
    \-     ``n + 5``   store, ``o_nz`` and channel state outputs show the tick
    =====  ==========  ===========================================================
@@ -125,9 +127,10 @@ six parities of 85 bits in S3 and summed in S4. The rows of a tick are
 consecutive, so their codewords fall in three different banks.
 
 The column terms go to the accumulator: ``P(r)`` is added to codeword ``c``
-for every set column ``c``. S3 broadcasts the three rows (masked by their
-write flag) and their three ``P(r)`` values, and each bank forms the terms of
-its own codewords. ``P(r)`` comes from a table of 510 entries.
+for every set column ``c``. S3 broadcasts the three rows, and each bank forms
+the terms of its own codewords from them. ``P(r)`` comes from a table of 510
+entries. The three ``P(r)`` values, the write flag of each row and the
+channel are registered at the end of S2 once for every bank.
 
 The tick that emits row 509 of a live chain's arriving block makes a block
 event. In S1 the uncorrectable flag of the exiting block is taken as the OR
@@ -152,6 +155,13 @@ times, where a flat build of the four-channel store ran out of memory. The
 parameter ``BUILT_BANKS`` (48 by default) sets how many banks of each channel
 are built. It serves the layout build only, in which the banks past it are
 left out, read as zero and flag nothing.
+
+The arrival syndromes, the block event load and the restart wipe of a tick
+are decoded for each bank in S3 and registered in a copy of their own per
+bank (``ctl_r`` in ``g_ctl``), so the channel compare and the slot decode of
+S4 are local to the bank. The copies of S2 and S3 carry the ``keep``
+attribute, because synthesis would otherwise merge them back into one
+register that drives the entries of all 192 banks.
 
 Crossing updates arrive on one port per channel and bank
 (``i_upd_valid[c][b]``, with ``i_upd_slot``, ``i_upd_hi`` and ``i_upd_val``
@@ -267,6 +277,8 @@ The unit checks the following in simulation.
                                 build
    ``a_load_slot``              the loaded slot exists
    ``a_upd_range``              an update names a slot and codeword of its bank
+   ``a_wipe_copy``              every bank copy wipes exactly the channel that
+                                the tick of the syndrome stage restarts
    ===========================  ====================================================
 
 9 Verification
@@ -330,21 +342,41 @@ given below.
    ==============================  ================================
    Quantity                        asb_syn
    ==============================  ================================
-   Run time                        73 s on 3 threads
-   Cells                           3,738,586
-   Registers                       525,075
-   Cell area                       520,570 um2
+   Run time                        117 s on 2 threads
+   Cells                           3,807,436
+   Registers                       530,422
+   Cell area                       520,910 um2
    Macros                          none
-   Slack, synthesis estimate       +21 ps
-   Slack, netlist read back        -19,983 ps
+   Slack, synthesis estimate       -26 ps
+   Slack, netlist read back        -5,641.8 ps
+   Same, from registers            -882.3 ps
+   Same, from the other inputs     -1,764.1 ps
    ==============================  ================================
 
-The syndrome store holds 489,600 of the registers, whose flops alone take
-142,767 um2 (27 % of the unit). The 192 bank instances, with their update,
-read and flag logic, take 500,796 um2 (96 %). The slack of the netlist read
-back is timed without buffers. Its worst path runs from the tick register of
-the syndrome stage through two unbuffered nets of 771 and 1,464 loads into
-the entries of a bank. The layout buffers such nets.
+The syndrome store holds 489,600 of the registers, and the copies of the
+store controls 114 bits per bank (96 of accumulator controls and 18 of store
+operations). The slack of the netlist read
+back is timed without buffers, so its paths are listed below by their start.
+
+.. table:: Worst paths of the netlist read back
+
+   ========================  ==========================================================
+   Start                     Path
+   ========================  ==========================================================
+   ``i_rst_n``               the synchronous reset of every store entry, 10,398 loads
+                             on the port buffer and about 300 on each slot decode of a
+                             bank
+   ``i_iss``                 the issue channel decode, 264 loads, into the read
+                             select of every bank
+   register ``ctl_r``        the row syndrome of a bank, selected by its lane and
+                             broadcast to the 77 entries of each of the four channel
+                             instances (308 loads)
+   ========================  ==========================================================
+
+The layout buffers these nets, as it does for the reset of every unit. On
+the ten worst paths from registers, the nets ahead of the row syndrome
+broadcast drive at most 60 loads. The synthesis estimate misses by 26 ps on
+the path from ``i_rx_rst`` into the channel state of S1.
 
 The layout build has one channel and four store banks (``syn/pnr/asb_syn.f``).
 It was placed and routed at both corners with the unit constraints
@@ -355,11 +387,11 @@ It was placed and routed at both corners with the unit constraints
    ==============================  ================================
    Quantity                        Value
    ==============================  ================================
-   Cells                           140,934
-   Cell area                       19,327 um2
-   Setup slack, WC / BC            +938.8 ps / +1,394.3 ps
-   Hold slack, WC / BC             +22.7 ps / +24.6 ps
-   Hold buffers                    436
+   Cells                           142,620
+   Cell area                       19,381 um2
+   Setup slack, WC / BC            +923.4 ps / +1,398.9 ps
+   Hold slack, WC / BC             +24.4 ps / +23.8 ps
+   Hold buffers                    859
    Unrouted nets, router DRC       0, 0
    Equivalence with the RTL        proved, an x of the RTL taken as
                                    don't care (``make equiv-asb_syn``)
