@@ -285,6 +285,8 @@ GLS_ENV     = TOPLEVEL_LANG=verilog PYGPI_PYTHON_BIN=$(GLS_PY) \
 gls_layout_params = $(shell grep '^-G' syn/pnr/asb_$(1).f)
 gls_params        = $(if $(filter undefined,$(origin GLS_$(1)_PARAMS)),$(call gls_layout_params,$(1)),$(GLS_$(1)_PARAMS))
 gls_top           = $(or $(GLS_$(1)_TOP),asb_$(1))
+# parameters for the simulator's top, where its wrapper lacks some of the size
+gls_sim_params    = $(if $(filter undefined,$(origin GLS_$(1)_SIM_PARAMS)),$(call gls_params,$(1)),$(GLS_$(1)_SIM_PARAMS))
 
 GLS_csr_ENV       = ASB_NUM_CH=4 ASB_SCHED_EN=1 ASB_HIST_EN=1 ASB_CHASE_EN=1 ASB_PCLK_NS=7.3
 GLS_csr_CLOCKS    = i_clk=2500 i_pclk=7300
@@ -344,6 +346,8 @@ GLS_syn_CONTROLS = o_arr_tick o_arr_row_valid o_arr_wr o_arr_rd o_evt o_srd_vali
 # The test's model keeps all 48 banks, which the layout size leaves out, and
 # it needs about 6,000 cycles, so only the reset check runs on the netlist.
 GLS_syn_TESTS    = reset_from_x
+# the harness has no BUILT_BANKS, which the netlist declares at its layout value
+GLS_syn_SIM_PARAMS = -GNUM_CH=1
 
 GLS_flip_ENV      = ASB_NUM_CH=1
 GLS_flip_IDLE     = i_map=0 i_evt_ticks=0 i_iss_valid=0 i_res_valid=0 i_tog_ready=1
@@ -401,7 +405,7 @@ gls-unit-%: venv sim-check
 	  PYTHONPATH=$(CURDIR)/dv/gls:$(CURDIR)/dv/unit/$*:$(PYTHONPATH) \
 	  timeout $(GLS_TIMEOUT) $(POPPY) sim --timescale 1ns/1ps -nospecify --threads $(THREADS) \
 	    -vpi $$($(GLS_PY) -m cocotb_tools.config --lib-name-path vpi icarus) \
-	    $(call gls_params,$*) $(GLS_CELLS) $(CURDIR)/$$d/netlist.v \
+	    $(call gls_sim_params,$*) $(GLS_CELLS) $(CURDIR)/$$d/netlist.v \
 	    $(foreach f,$(GLS_$*_TB),$(if $(filter -F,$(f)),-F,$(CURDIR)/$(f))) \
 	    --top $(call gls_top,$*) ) > $$d/sim.log 2>&1; rc=$$?; \
 	secs=$$(( $$(date +%s) - start )); \
