@@ -310,6 +310,8 @@ GLS_ENV     = TOPLEVEL_LANG=verilog PYGPI_PYTHON_BIN=$(GLS_PY) \
 gls_layout_params = $(shell grep '^-G' syn/pnr/asb_$(1).f)
 gls_params        = $(if $(filter undefined,$(origin GLS_$(1)_PARAMS)),$(call gls_layout_params,$(1)),$(GLS_$(1)_PARAMS))
 gls_top           = $(or $(GLS_$(1)_TOP),asb_$(1))
+# parameters for the simulator's top, where its wrapper lacks some of the size
+gls_sim_params    = $(if $(filter undefined,$(origin GLS_$(1)_SIM_PARAMS)),$(call gls_params,$(1)),$(GLS_$(1)_SIM_PARAMS))
 
 GLS_csr_ENV       = ASB_NUM_CH=4 ASB_SCHED_EN=1 ASB_HIST_EN=1 ASB_CHASE_EN=1 ASB_PCLK_NS=7.3
 GLS_csr_CLOCKS    = i_clk=2500 i_pclk=7300
@@ -327,6 +329,10 @@ GLS_egress_ENV      = ASB_NUM_CH=4
 GLS_egress_TB       = -F rtl/asb_sim_models.f
 GLS_egress_IDLE     = i_map=0 i_rx_rst=0 i_rd_tick=0 i_rd_valid=0 i_tready=1
 GLS_egress_CONTROLS = o_tvalid o_map_busy o_drop o_uncorr_blk
+# The netlist runs about two cycles a second, and the whole module (some
+# 17,000 cycles) would take over two hours, so one superframe of every block
+# phase and a core reset under traffic are run.
+GLS_egress_TESTS    = test_reset_quiet test_block_phases_1x400 test_core_reset
 
 GLS_sched_ENV      = ASB_NUM_CH=4
 # The block state inputs come from reset registers of the syndrome unit, and
@@ -353,12 +359,20 @@ GLS_tx_CLOCKS   = clk=2500
 GLS_tx_RESETS   = rst_n
 GLS_tx_IDLE     = map=0 tx_rst=0 s_axis_tvalid=0 sym_ready=1
 GLS_tx_CONTROLS = s_axis_tready sym_valid space underrun discard
+# The whole module would take some hours on this netlist, so the run keeps
+# the test that checks the staircase parity over a superframe and a half.
+GLS_tx_TESTS    = map_1x400g
 
 GLS_syn_TOP      = tb_syn
 GLS_syn_TB       = rtl/asb_pkg.sv rtl/asb_syn_pkg.sv rtl/lib/asb_ram_sp.sv rtl/lib/asb_ram_1r1w.sv \
                    rtl/asb_blk_mem_tog.sv rtl/asb_blk_mem.sv -F rtl/asb_sim_models.f dv/unit/syn/tb_syn.sv
 GLS_syn_IDLE     = i_valid=0 i_rx_rst=0 i_iss_valid=0 i_clr_valid=0 i_upd_valid=0 i_tog_valid=0 i_mem_direct=0
 GLS_syn_CONTROLS = o_arr_tick o_arr_row_valid o_arr_wr o_arr_rd o_evt o_srd_valid o_rd_tick o_rd_valid o_tog_ready
+# The test's model keeps all 48 banks, which the layout size leaves out, and
+# it needs about 6,000 cycles, so only the reset check runs on the netlist.
+GLS_syn_TESTS    = reset_from_x
+# the harness has no BUILT_BANKS, which the netlist declares at its layout value
+GLS_syn_SIM_PARAMS = -GNUM_CH=1
 
 GLS_flip_ENV      = ASB_NUM_CH=1
 GLS_flip_IDLE     = i_map=0 i_evt_ticks=0 i_iss_valid=0 i_res_valid=0 i_tog_ready=1
@@ -416,7 +430,7 @@ gls-unit-%: venv sim-check
 	  PYTHONPATH=$(CURDIR)/dv/gls:$(CURDIR)/dv/unit/$*:$(PYTHONPATH) \
 	  timeout $(GLS_TIMEOUT) $(POPPY) sim --timescale 1ns/1ps -nospecify --threads $(THREADS) \
 	    -vpi $$($(GLS_PY) -m cocotb_tools.config --lib-name-path vpi icarus) \
-	    $(call gls_params,$*) $(GLS_CELLS) $(CURDIR)/$$d/netlist.v \
+	    $(call gls_sim_params,$*) $(GLS_CELLS) $(CURDIR)/$$d/netlist.v \
 	    $(foreach f,$(GLS_$*_TB),$(if $(filter -F,$(f)),-F,$(CURDIR)/$(f))) \
 	    --top $(call gls_top,$*) ) > $$d/sim.log 2>&1; rc=$$?; \
 	secs=$$(( $$(date +%s) - start )); \
