@@ -142,13 +142,15 @@ async def assert_no_loss(env, chs):
     return counters
 
 
-def unlimited_figure(s, chmap, env, results, name):
+def unlimited_figure(s, chmap, env, results, name, sync=FAST_SYNC):
     """Residual errors of the fixed program and of the unlimited decoder.
 
     A run where the fixed program is error-free and the unlimited decoder is
     not is reported for the known-issues list; it does not fail the test.
     """
-    errors = stim.unlimited_check(s, chmap, env.build, results,
+    # the unlimited decoder must lock at the same marker as the run, or it
+    # decodes other blocks than the fixed program it is compared with
+    errors = stim.unlimited_check(s, chmap, env.build, results, sync=sync,
                                   max_packets=max(len(r.packets) for r in results.values()))
     text = ", ".join(f"ch{ch} fixed {f} unlimited {u}" for ch, (f, u) in errors.items())
     misses = [ch for ch, (f, u) in errors.items() if f == 0 and u]
