@@ -62,7 +62,7 @@ SYNTH_JOINED = $(SYNTH_DIR)/$(TOP).v
 
 synth_sources = $(filter rtl/%,$(shell cat syn/pnr/$(1).f))
 
-.PHONY: synth-glue synth-join synth-table
+.PHONY: synth-glue synth-join synth-table synth-module
 
 synth: tools-check
 	@failed=; for u in $(SYNTH_UNITS); do \
@@ -95,6 +95,22 @@ $(SYNTH_DIR)/%/netlist.v: syn/pnr/%.f $$(call synth_sources,$$*) syn/asb_unit.sd
 $(SYNTH_DIR)/%/timing: $(SYNTH_DIR)/%/netlist.v tools/synth_report.tcl
 	@$(MAKE) --no-print-directory synth-report SYNTH_TOP=$* SYNTH_NETLIST=$< \
 	  SYNTH_SDC=syn/asb_unit.sdc SYNTH_REPORT=$@.partial && mv $@.partial $@
+
+# One module of a unit alone at its default parameters, from the unit's
+# layout list, with the options and constraints of synth-units. Modules named
+# in SYNTH_BOXES stay black boxes. This sizes the parts of a unit.
+SYNTH_BOXES ?=
+
+synth-module: tools-check
+	@test -n "$(SYNTH_UNIT)" -a -n "$(SYNTH_MODULE)" || { echo "synth-module: set SYNTH_UNIT and SYNTH_MODULE"; exit 1; }
+	@d=$(SYNTH_DIR)/modules/$(SYNTH_MODULE); mkdir -p $$d; rm -f $$d/netlist.v; start=$$(date +%s); \
+	grep -v '^-G' syn/pnr/$(SYNTH_UNIT).f > $$d/sources.f; \
+	rc=0; $(GATESYN) --top $(SYNTH_MODULE) $(SYNTH_OPTS) $(foreach m,$(SYNTH_BOXES),--blackbox $(m)) \
+	  --sdc syn/asb_unit.sdc --stat $$d/synth.stat -o $$d/partial.v -f $$d/sources.f \
+	  > $$d/synth.log 2>&1 || rc=$$?; \
+	echo "synthesis $(SYNTH_MODULE): exit $$rc after $$(( $$(date +%s) - start )) s on $(THREADS) threads"; \
+	grep -h 'FLOW-04[06]' $$d/synth.log || tail -n 5 $$d/synth.log; \
+	[ $$rc = 0 ] && mv $$d/partial.v $$d/netlist.v
 
 # the top's own logic, every unit a black box
 synth-glue: tools-check
