@@ -62,6 +62,11 @@ SYNTH_JOINED = $(SYNTH_DIR)/$(TOP).v
 
 synth_sources = $(filter rtl/%,$(shell cat syn/pnr/$(1).f))
 
+# Modules of a unit that are built once for all their instances, with the
+# ports of the text, rather than once in each of their 48 places.
+SYNTH_KEEP_asb_flip = asb_flip_tog_bank asb_flip_syn_bank asb_flip_form
+synth_keep          = $(if $(SYNTH_KEEP_$(1)),$(foreach m,$(SYNTH_KEEP_$(1)),--keep $(m)) --keep-ports)
+
 .PHONY: synth-glue synth-join synth-table synth-module
 
 synth: tools-check
@@ -86,8 +91,8 @@ synth-units: tools-check
 $(SYNTH_DIR)/%/netlist.v: syn/pnr/%.f $$(call synth_sources,$$*) syn/asb_unit.sdc
 	@mkdir -p $(@D); rm -f $@ $(@D)/timing; start=$$(date +%s); \
 	grep -v '^-G' syn/pnr/$*.f > $(@D)/sources.f; \
-	rc=0; $(GATESYN) --top $* $(SYNTH_OPTS) --sdc syn/asb_unit.sdc --stat $(@D)/synth.stat \
-	  -o $(@D)/partial.v -f $(@D)/sources.f > $(@D)/synth.log 2>&1 || rc=$$?; \
+	rc=0; $(GATESYN) --top $* $(SYNTH_OPTS) $(call synth_keep,$*) --sdc syn/asb_unit.sdc \
+	  --stat $(@D)/synth.stat -o $(@D)/partial.v -f $(@D)/sources.f > $(@D)/synth.log 2>&1 || rc=$$?; \
 	echo "synthesis $*: exit $$rc after $$(( $$(date +%s) - start )) s on $(THREADS) threads"; \
 	grep -h 'FLOW-04[0-6]' $(@D)/synth.log || tail -n 5 $(@D)/synth.log; \
 	[ $$rc = 0 ] && mv $(@D)/partial.v $@
