@@ -356,6 +356,9 @@ GLS_syn_TB       = rtl/asb_pkg.sv rtl/asb_syn_pkg.sv rtl/lib/asb_ram_sp.sv rtl/l
 GLS_syn_IDLE     = i_valid=0 i_rx_rst=0 i_iss_valid=0 i_clr_valid=0 i_upd_valid=0 i_tog_valid=0 i_mem_direct=0
 GLS_syn_CONTROLS = o_arr_tick o_arr_row_valid o_arr_wr o_arr_rd o_evt o_srd_valid o_rd_tick o_rd_valid o_tog_ready
 
+# The layout list builds four banks and drops the flips into the others, so
+# the unit test runs on a netlist with every bank at one channel.
+GLS_flip_PARAMS   = -GNUM_CH=1
 GLS_flip_ENV      = ASB_NUM_CH=1
 GLS_flip_IDLE     = i_map=0 i_evt_ticks=0 i_iss_valid=0 i_res_valid=0 i_tog_ready=1
 GLS_flip_CONTROLS = o_clr_valid o_upd_valid o_tog_valid o_busy o_pend o_share_ok o_idle o_stall \
