@@ -390,7 +390,8 @@ $(GLS_DIR)/%/netlist.v: syn/pnr/asb_%.f $$(call synth_sources,asb_$$*) syn/asb_u
 	  cp $$full $(@D)/partial.v; echo "gls $*: netlist of make synth"; \
 	else \
 	  { grep -v '^-G' syn/pnr/asb_$*.f; for g in $(call gls_params,$*); do echo $$g; done; } > $(@D)/sources.f; \
-	  $(GATESYN) --top asb_$* $(SYNTH_OPTS) --sdc syn/asb_unit.sdc -o $(@D)/partial.v -f $(@D)/sources.f \
+	  $(GATESYN) --top asb_$* $(SYNTH_OPTS) $(call synth_keep,asb_$*) --sdc syn/asb_unit.sdc \
+	    -o $(@D)/partial.v -f $(@D)/sources.f \
 	    > $(@D)/synth.log 2>&1 || { tail -n 20 $(@D)/synth.log; exit 1; }; \
 	  echo "gls $*: synthesized at $(or $(call gls_params,$*),full size) in $$(( $$(date +%s) - start )) s"; \
 	  grep -h 'FLOW-040' $(@D)/synth.log; \
