@@ -2,6 +2,8 @@
 // asb_flip_form.sv : toggle and update entries of one bank
 // =============================================================================
 
+// Kept as a module in synthesis, so one build serves all 48 banks.
+(* keep_hierarchy *)
 module asb_flip_form
   import asb_pkg::*;
   import asb_flip_pkg::*;

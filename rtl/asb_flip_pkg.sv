@@ -213,41 +213,77 @@ package asb_flip_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Toggle mask of an entry: bit lane + 48 hi for each pair or masked lane
+  // Held toggle request: the form and, for a lane entry, the row index of the
+  // bit of every lane, else up to three {hi, lane} pairs in the low bits. An
+  // unused field is all ones, an index past the last row index, so it sets
+  // no bit. The 510-bit mask is decoded from it at the port.
   // ---------------------------------------------------------------------------
-  // Each mask bit compares its own lane and hi against the entry, so the mask
-  // is a decode of at most three pairs or one lane column, not a shift.
-  function automatic logic [ROW_BITS-1:0] tog_mask(logic lanes, logic [1:0] cnt,
-                                                   logic [POOL_LANES-1:0] payload,
-                                                   logic [POOL_LANES-1:0][CW_HI_W-1:0] cv_hi);
-    /* verilator no_inline_task */
-    logic [PAIR_W-1:0]              pair;
-    logic [BCH_T-1:0]               pair_on;
-    logic [BCH_T-1:0][BANK_W-1:0]   pair_lane;
-    logic [BCH_T-1:0][CW_HI_W-1:0]  pair_hi;
-    logic [BANK_W-1:0]              lane;
-    logic [CW_HI_W-1:0]             hi;
+  typedef struct packed {
+    logic                               lanes;
+    logic [POOL_LANES-1:0][CW_HI_W-1:0] hi;
+  } tog_req_t;
 
-    // sparse pairs
-    for (int k = 0; k < BCH_T; k++) begin
-      pair         = payload[k*PAIR_W +: PAIR_W];
-      pair_on[k]   = (2'(k) < cnt);
-      pair_lane[k] = pair[BANK_W-1:0];
-      pair_hi[k]   = pair[PAIR_W-1:BANK_W];
+  function automatic tog_req_t tog_req(logic lanes, logic [1:0] cnt,
+                                       logic [POOL_LANES-1:0] payload,
+                                       logic [POOL_LANES-1:0][CW_HI_W-1:0] cv_hi);
+    logic [POOL_LANES*CW_HI_W-1:0] bits;
+    bits = '1;
+    if (lanes) begin
+      for (int l = 0; l < POOL_LANES; l++) begin
+        if (payload[l]) bits[l*CW_HI_W +: CW_HI_W] = cv_hi[l];
+      end
+    end else begin
+      for (int k = 0; k < BCH_T; k++) begin
+        if (2'(k) < cnt) bits[k*PAIR_W +: PAIR_W] = payload[k*PAIR_W +: PAIR_W];
+      end
     end
+    tog_req.lanes = lanes;
+    tog_req.hi    = bits;
+  endfunction
 
-    // per-bit decode
-    tog_mask = '0;
+  // Each mask bit compares its own lane and hi against the request, so the
+  // mask is a decode of at most three pairs or one lane column, not a shift.
+  function automatic logic [ROW_BITS-1:0] tog_req_mask(tog_req_t req);
+    /* verilator no_inline_task */
+    logic [POOL_LANES*CW_HI_W-1:0] bits;
+    logic [BANK_W-1:0]             lane;
+    logic [CW_HI_W-1:0]            hi;
+    bits = req.hi;
+    tog_req_mask = '0;
     for (int p = 0; p < ROW_BITS; p++) begin
       lane = BANK_W'(p % POOL_LANES);
       hi   = CW_HI_W'(p / POOL_LANES);
-      if (lanes) begin
-        tog_mask[p] = payload[p % POOL_LANES] && (cv_hi[p % POOL_LANES] == hi);
+      if (req.lanes) begin
+        tog_req_mask[p] = (req.hi[p % POOL_LANES] == hi);
       end else begin
         for (int k = 0; k < BCH_T; k++) begin
-          tog_mask[p] |= pair_on[k] && (pair_lane[k] == lane) && (pair_hi[k] == hi);
+          tog_req_mask[p] |= (bits[k*PAIR_W +: PAIR_W] == {hi, lane});
         end
       end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Lowest entry and end of the entries that a channel's share can hold
+  // under any map. A channel reads its own entries from this range alone.
+  // ---------------------------------------------------------------------------
+  localparam int MAPS = 2 ** $bits(map_e);
+
+  function automatic int part_lo(int ch, int num_ch, int depth);
+    part_lo = depth;
+    for (int m = 0; m < MAPS; m++) begin
+      int base;
+      base = part_base(map_e'(m), ch, num_ch, depth);
+      if ((part_size(map_e'(m), ch, num_ch, depth) != 0) && (base < part_lo)) part_lo = base;
+    end
+  endfunction
+
+  function automatic int part_end(int ch, int num_ch, int depth);
+    part_end = 0;
+    for (int m = 0; m < MAPS; m++) begin
+      int last;
+      last = part_base(map_e'(m), ch, num_ch, depth) + part_size(map_e'(m), ch, num_ch, depth);
+      if (last > part_end) part_end = last;
     end
   endfunction
 

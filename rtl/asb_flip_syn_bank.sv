@@ -2,6 +2,8 @@
 // asb_flip_syn_bank.sv : crossing update queues of one syndrome bank
 // =============================================================================
 
+// Kept as a module in synthesis, so one build serves all 48 banks.
+(* keep_hierarchy *)
 module asb_flip_syn_bank
   import asb_pkg::*;
   import asb_flip_pkg::*;
@@ -97,13 +99,36 @@ module asb_flip_syn_bank
 
   assign wch = CHX_W'(i_wr_ch);
 
+  // A channel's entries lie in its share, so its head is read from the
+  // entries that the share can take under some map alone.
+  syn_ent_t [NUM_CH-1:0] head_ent;
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_head
+    localparam int QLO  = part_lo(c, NUM_CH, SQ_DEPTH);
+    localparam int QEND = part_end(c, NUM_CH, SQ_DEPTH);
+
+    logic [Q_W-1:0] head;
+    syn_ent_t       ent;
+
+    assign head = base[c] + head_r[c];
+
+    always_comb begin
+      ent = '0;
+      for (int e = QLO; e < QEND; e++) begin
+        if (head == Q_W'(e)) ent = ent_r[e];
+      end
+    end
+
+    assign head_ent[c] = ent;
+  end
+
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
       logic own_wr;
       own_wr       = i_wr[0] && (chx(wch) == CHX_W'(c));
       bypass[c]    = (cnt_r[c] == '0) && own_wr;
       sel_valid[c] = ((cnt_r[c] != '0) || own_wr) && !i_flush[c];
-      pop_ent[c]   = bypass[c] ? i_wr_ent[0] : ent_r[base[c] + head_r[c]];
+      pop_ent[c]   = bypass[c] ? i_wr_ent[0] : head_ent[c];
       pop_cur[c]   = (pop_ent[c].stamp.epoch == i_epoch[c]);
       pop_live[c]  = pop_cur[c] && !gen_stale(pop_ent[c].stamp.sf_cnt, pop_ent[c].stamp.arr_blk,
                                               pop_ent[c].slot, i_sf_cnt[c], i_arr_blk[c]);

@@ -2,6 +2,8 @@
 // asb_flip_tog_bank.sv : toggle queues of one toggle memory bank
 // =============================================================================
 
+// Kept as a module in synthesis, so one build serves all 48 banks.
+(* keep_hierarchy *)
 module asb_flip_tog_bank
   import asb_pkg::*;
   import asb_flip_pkg::*;
@@ -117,24 +119,46 @@ module asb_flip_tog_bank
   tog_ent_t [NUM_CH-1:0]           pop_ent /* verilator public_flat_rd */;
   logic [NUM_CH-1:0]               pop_cur;
   logic [NUM_CH-1:0]               pop_live;
-  logic [NUM_CH-1:0][ROW_BITS-1:0] mask;
+  tog_req_t [NUM_CH-1:0]           req;
+
+  // Reads of the own head entry and column vector. A channel's entries and
+  // vectors lie in its share, so only the entries that the share can take
+  // under some map are decoded.
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_pop
+    localparam int QLO  = part_lo(c, NUM_CH, TQ_DEPTH);
+    localparam int QEND = part_end(c, NUM_CH, TQ_DEPTH);
+    localparam int VLO  = part_lo(c, NUM_CH, CV_DEPTH);
+    localparam int VEND = part_end(c, NUM_CH, CV_DEPTH);
+
+    logic [Q_W-1:0]                     head;
+    tog_ent_t                           ent;
+    logic [POOL_LANES-1:0][CW_HI_W-1:0] cv_hi;
+
+    assign head = base[c] + head_r[c];
+
+    always_comb begin
+      ent   = '0;
+      cv_hi = '0;
+      for (int e = QLO; e < QEND; e++) begin
+        if (head == Q_W'(e)) ent = ent_r[e];
+      end
+      for (int v = VLO; v < VEND; v++) begin
+        if (ent.cv == CV_W'(v)) cv_hi = i_cv[v];
+      end
+    end
+
+    assign pop_ent[c] = ent;
+    assign req[c]     = tog_req(ent.lanes, ent.cnt, ent.payload, cv_hi);
+  end
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
       load[c]      = !o_tog_valid[c] || i_tog_ready[c];
       sel_valid[c] = load[c] && (cnt_r[c] != '0) && !i_flush[c];
-      pop_ent[c]   = ent_r[base[c] + head_r[c]];
       pop_cur[c]   = (pop_ent[c].stamp.epoch == i_epoch[c]);
       pop_live[c]  = pop_cur[c] && !gen_stale(pop_ent[c].stamp.sf_cnt, pop_ent[c].stamp.arr_blk,
                                               pop_ent[c].slot, i_sf_cnt[c], i_arr_blk[c]);
     end
-  end
-
-  // one expansion per channel, each in its own block to keep the unrolled
-  // bit loops apart
-  for (genvar c = 0; c < NUM_CH; c++) begin : g_mask
-    assign mask[c] = tog_mask(pop_ent[c].lanes, pop_ent[c].cnt, pop_ent[c].payload,
-                              i_cv[pop_ent[c].cv]);
   end
 
   always_comb begin
@@ -223,15 +247,23 @@ module asb_flip_tog_bank
     end
   end
 
+  // The request is held in its compact form and the mask is decoded behind
+  // the register, which keeps 193 of the 510 bits in flops.
+  tog_req_t [NUM_CH-1:0] req_bits_r;
+
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CH; c++) begin
       if (load[c]) begin
         o_tog_slot[c]  <= pop_ent[c].slot;
         o_tog_hi[c]    <= pop_ent[c].hi;
-        o_tog_mask[c]  <= mask[c];
+        req_bits_r[c]  <= req[c];
         req_stamp_r[c] <= pop_ent[c].stamp;
       end
     end
+  end
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_mask
+    assign o_tog_mask[c] = tog_req_mask(req_bits_r[c]);
   end
 
   always_comb begin
