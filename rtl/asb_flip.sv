@@ -6,7 +6,8 @@ module asb_flip
   import asb_pkg::*;
   import asb_flip_pkg::*;
 #(
-  parameter int NUM_CH = MAX_CH
+  parameter int NUM_CH      = MAX_CH,
+  parameter int BUILT_BANKS = BANKS
 ) (
   input  logic                                         i_clk,
   input  logic                                         i_rst_n,
@@ -117,9 +118,16 @@ module asb_flip
   logic                    rec_store;
   bank_keys_t [BANKS-1:0]  keys;
 
+  // A layout build drops the flips whose update or toggle falls in a bank
+  // that it leaves out.
+  function automatic logic built(int lane, logic [BANK_W-1:0] bank, logic row);
+    built = (BUILT_BANKS >= BANKS) || ((int'(bank) < BUILT_BANKS) && (!row || (lane < BUILT_BANKS)));
+  endfunction
+
   assign res_ch = CHX_W'(i_res_iss.ch);
 
   always_comb begin
+    flip_t flip;
     res_cur  = i_res_valid && (i_res_iss.epoch == i_epoch[chx(res_ch)]);
     res_live = res_cur && !gen_stale(i_res_iss.sf_cnt, i_res_iss.arr_blk, i_res_iss.slot,
                                      i_sf_cnt[chx(res_ch)], i_arr_blk[chx(res_ch)]);
@@ -130,8 +138,9 @@ module asb_flip
     rec.lane_hi = i_res_lane_hi;
     for (int l = 0; l < BANKS; l++) begin
       for (int k = 0; k < BCH_T; k++) begin
-        rec.fv[l*BCH_T + k]   = act[l] && (2'(k) < i_res_nerr[l]);
-        rec.flip[l*BCH_T + k] = flip_decode(i_res_pos[l][k]);
+        flip                  = flip_decode(i_res_pos[l][k]);
+        rec.flip[l*BCH_T + k] = flip;
+        rec.fv[l*BCH_T + k]   = act[l] && (2'(k) < i_res_nerr[l]) && built(l, flip.bank, flip.row);
         if (rec.fv[l*BCH_T + k] && rec.flip[l*BCH_T + k].row) rec.tv[l] = 1'b1;
         if (rec.fv[l*BCH_T + k] && !rec.flip[l*BCH_T + k].row) rec.has_col = 1'b1;
       end
@@ -140,19 +149,36 @@ module asb_flip
     rec_store   = |rec.fv;
   end
 
-  // a column key {0, hi} of bank b toggles row b + 48 hi and updates that
-  // codeword; a row key {1, hi} updates codeword b + 48 hi
-  for (genvar b = 0; b < BANKS; b++) begin : g_keys
+  // A column key {0, hi} of bank b toggles row b + 48 hi and updates that
+  // codeword, a row key {1, hi} updates codeword b + 48 hi. Every key bit is
+  // a flat OR over the flips, because a chain of conditional ORs per bank
+  // does not finish synthesis.
+  logic [HI_N-1:0][FLIPS-1:0]  col_at;
+  logic [HI_N-1:0][FLIPS-1:0]  row_at;
+  logic [BANKS-1:0][FLIPS-1:0] in_bank;
+
+  always_comb begin
+    for (int f = 0; f < FLIPS; f++) begin
+      for (int h = 0; h < HI_N; h++) begin
+        col_at[h][f] = rec.fv[f] && !rec.flip[f].row && (rec.flip[f].hi == CW_HI_W'(h));
+        row_at[h][f] = rec.fv[f] && rec.flip[f].row && (rec.flip[f].hi == CW_HI_W'(h));
+      end
+      for (int b = 0; b < BANKS; b++) in_bank[b][f] = (rec.flip[f].bank == BANK_W'(b));
+    end
+  end
+
+  for (genvar b = 0; b < BUILT_BANKS; b++) begin : g_keys
     always_comb begin
-      keys[b]     = '0;
       keys[b].tog = rec.tv[b];
-      for (int f = 0; f < FLIPS; f++) begin
-        if (rec.fv[f] && (rec.flip[f].bank == BANK_W'(b))) begin
-          if (rec.flip[f].row) keys[b].row |= HI_N'(1) << rec.flip[f].hi;
-          else                 keys[b].col |= HI_N'(1) << rec.flip[f].hi;
-        end
+      for (int h = 0; h < HI_N; h++) begin
+        keys[b].col[h] = |(in_bank[b] & col_at[h]);
+        keys[b].row[h] = |(in_bank[b] & row_at[h]);
       end
     end
+  end
+
+  for (genvar b = BUILT_BANKS; b < BANKS; b++) begin : g_no_keys
+    assign keys[b] = '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -183,14 +209,11 @@ module asb_flip
 
   always_ff @(posedge i_clk) begin
     if (res_cur) begin
-      logic [5:0] cw;
-      cw = '0;
-      for (int l = 0; l < BANKS; l++) cw += 6'(act[l]);
       a_ops_r  <= rec_store;
       a_rec_r  <= rec;
       a_keys_r <= keys;
       a_act_r  <= act;
-      a_cw_r   <= cw;
+      a_cw_r   <= 6'($countones(act));
     end
     if (a_valid_r) begin
       d_ops_r <= a_ops_r;
@@ -384,7 +407,7 @@ module asb_flip
     end
   end
 
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+  for (genvar b = 0; b < BUILT_BANKS; b++) begin : g_bank
     asb_flip_syn_bank #(
       .NUM_CH (NUM_CH)
     ) u_syn (
@@ -444,6 +467,33 @@ module asb_flip
     );
   end
 
+  // Banks left out of a layout build show no room, so the merge never
+  // selects a key for them and their entry logic drops out.
+  for (genvar b = BUILT_BANKS; b < BANKS; b++) begin : g_absent
+    assign syn_room[b]   = '0;
+    assign upd_valid[b]  = '0;
+    assign upd_slot[b]   = '0;
+    assign upd_hi[b]     = '0;
+    assign upd_val[b]    = '0;
+    assign syn_pop[b]    = '0;
+    assign dec_valid[b]  = '0;
+    assign dec_slot[b]   = '0;
+    assign syn_stale[b]  = '0;
+    assign syn_held[b]   = '0;
+    assign syn_busy[b]   = '0;
+    assign tog_room[b]   = '0;
+    assign cv_pop[b]     = '0;
+    assign cv_pop_idx[b] = '0;
+    assign tog_valid[b]  = '0;
+    assign tog_slot[b]   = '0;
+    assign tog_hi[b]     = '0;
+    assign tog_bits[b]   = '0;
+    assign tog_pop[b]    = '0;
+    assign tog_stale[b]  = '0;
+    assign tog_held[b]   = '0;
+    assign tog_busy[b]   = '0;
+  end
+
   // ---------------------------------------------------------------------------
   // Busy: issue cycles of a group slot whose own clears have not been applied.
   // Pending: crossing updates into a slot not yet applied. Both restart at an
@@ -463,6 +513,7 @@ module asb_flip
           logic              dec;
           logic [PEND_W-1:0] p_inc;
           logic [PEND_W-1:0] p_dec;
+          logic [BANKS-1:0]  dec_at;
 
           inc = i_iss_valid && (chx(CHX_W'(i_iss.ch)) == CHX_W'(c)) && (i_iss.slot == SLOT_W'(s))
                 && (i_iss.epoch == i_epoch[c]);
@@ -474,10 +525,10 @@ module asb_flip
             if (slot_add(wr_slot, SLOT_W'(1)) == SLOT_W'(s)) p_inc += PEND_W'(wr_row_cnt);
             if (slot_sub(wr_slot, SLOT_W'(1)) == SLOT_W'(s)) p_inc += PEND_W'(wr_col_cnt);
           end
-          p_dec = '0;
           for (int b = 0; b < BANKS; b++) begin
-            if (dec_valid[b][c] && (dec_slot[b][c] == SLOT_W'(s))) p_dec += PEND_W'(1);
+            dec_at[b] = dec_valid[b][c] && (dec_slot[b][c] == SLOT_W'(s));
           end
+          p_dec = PEND_W'($countones(dec_at));
 
           if (epoch_chg[c]) begin
             busy_r[c][s] <= BUSY_W'(inc);
@@ -578,11 +629,16 @@ module asb_flip
       flush_res_r  <= '0;
     end else begin
       for (int c = 0; c < NUM_CH; c++) begin
-        logic [7:0] held;
-        logic       a_res;
-        logic       d_res;
-        held = '0;
-        for (int b = 0; b < BANKS; b++) held += 8'(tog_held[b][c]) + 8'(syn_held[b][c]);
+        logic [7:0]       held;
+        logic [BANKS-1:0] tog_ch;
+        logic [BANKS-1:0] syn_ch;
+        logic             a_res;
+        logic             d_res;
+        for (int b = 0; b < BANKS; b++) begin
+          tog_ch[b] = tog_held[b][c];
+          syn_ch[b] = syn_held[b][c];
+        end
+        held = 8'($countones(tog_ch)) + 8'($countones(syn_ch));
         a_res = a_cnt_r && a_lv_r && (chx(CHX_W'(a_rec_r.iss.ch)) == CHX_W'(c))
                 && (a_rec_r.iss.epoch == epoch_r[c]);
         d_res = d_cnt_r && d_lv_r && (chx(CHX_W'(d_rec_r.iss.ch)) == CHX_W'(c))
@@ -604,26 +660,30 @@ module asb_flip
     end else begin
       rec_stale_r <= rec_stale;
       for (int c = 0; c < NUM_CH; c++) begin
-        logic [STALE_W-1:0] add;
-        logic [STALE_W-1:0] acc;
-        logic [5:0]         rej;
-        logic [5:0]         fail;
+        logic [STALE_W-1:0]   add;
+        logic [STALE_W-1:0]   acc;
+        logic [5:0]           rej;
+        logic [5:0]           fail;
+        logic [2*BANKS-1:0]   stale_lo;
+        logic [2*BANKS-1:0]   stale_hi;
+
+        // bank discards are 0 to 2 each, counted by their two bits
+        for (int b = 0; b < BANKS; b++) begin
+          stale_lo[2*b]   = syn_stale[b][c][0];
+          stale_lo[2*b+1] = tog_stale[b][c][0];
+          stale_hi[2*b]   = syn_stale[b][c][1];
+          stale_hi[2*b+1] = tog_stale[b][c][1];
+        end
         add = STALE_W'(i_res_valid && (chx(res_ch) == CHX_W'(c)) && !res_live)
               + STALE_W'(rec_stale_r[c]) + flush_ops[c] + STALE_W'(flush_held_r[c])
-              + STALE_W'(flush_res_r[c]);
-        for (int b = 0; b < BANKS; b++) begin
-          add += STALE_W'(syn_stale[b][c]) + STALE_W'(tog_stale[b][c]);
-        end
+              + STALE_W'(flush_res_r[c])
+              + STALE_W'($countones(stale_lo)) + (STALE_W'($countones(stale_hi)) << 1);
         acc = stale_acc_r[c] - STALE_W'(o_stale[c]) + add;
         stale_acc_r[c] <= acc;
         o_stale[c]     <= (acc > STALE_W'(63)) ? 6'd63 : acc[5:0];
 
-        rej  = '0;
-        fail = '0;
-        for (int l = 0; l < BANKS; l++) begin
-          rej  += 6'(i_res_lane_valid[l] && i_res_reject[l]);
-          fail += 6'(i_res_lane_valid[l] && i_res_fail[l]);
-        end
+        rej  = 6'($countones(i_res_lane_valid & i_res_reject));
+        fail = 6'($countones(i_res_lane_valid & i_res_fail));
         o_tail_reject[c] <= (res_cur && (chx(res_ch) == CHX_W'(c))) ? rej : '0;
         o_dec_fail[c]    <= (res_cur && (chx(res_ch) == CHX_W'(c))) ? fail : '0;
       end
