@@ -1,8 +1,9 @@
 // =============================================================================
-// asb_flip.f : sources of asb_flip for layout, one channel
+// asb_flip.f : sources of asb_flip for layout, one channel and four banks
 // =============================================================================
 
 -GNUM_CH=1
+-GBUILT_BANKS=4
 
 rtl/asb_pkg.sv
 rtl/asb_flip_pkg.sv

@@ -40,6 +40,13 @@ ifeq ($(DESIGN_NAME),asb_blk_mem)
 export CORE_UTILIZATION  = 25
 endif
 
+# The flip path's layout build keeps every toggle request port of one
+# channel, about 29,000 pins, so its core is drawn for the perimeter that
+# the pins need.
+ifeq ($(DESIGN_NAME),asb_flip)
+export CORE_UTILIZATION  = 25
+endif
+
 # Wide units have more ports than every second edge track holds, so pins
 # may take every track.
 export PLACE_PINS_ARGS  ?= -min_distance 1 -min_distance_in_tracks
