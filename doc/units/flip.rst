@@ -51,6 +51,14 @@ and not yet applied. The unit is built from the modules below.
                                generation check, ``P(i)`` table
    ==========================  =========================================================
 
+The bank modules and the entry formation are kept as modules in synthesis.
+Their 48 instances have the same parameters and no constant inputs, so one
+build of each serves every bank. The parameter ``BUILT_BANKS`` (48 by
+default) sets how many syndrome and toggle banks are built. A bank left out
+of a layout build shows no room, so the merge never selects one of its keys
+and its entry logic drops out. Such a build serves layout and equivalence
+only.
+
 2 Ports
 =======
 
@@ -159,8 +167,8 @@ elaboration from the field arithmetic of ``asb_pkg``.
 =========
 
 Queue entries are kept small. A toggle entry names its row and carries its
-bits in one of the two forms below, and it is expanded to the 510-bit mask
-only when it leaves the queue.
+bits in one of the two forms below. The 510-bit mask is decoded only at the
+port, from the channel's request register.
 
 .. table:: Toggle entry payloads
 
@@ -180,6 +188,30 @@ in order per channel, once the record is merged and no lane-mask entry that
 refers to it is left in any bank. An update entry carries its slot, row index
 and 30-bit value. Every entry also carries the issue's epoch, superframe count
 and arriving block index.
+
+When an entry leaves the queue, its request register takes the form flag and
+48 fields of 4 bits (193 bits in place of the mask). A lane entry writes the
+row index from its column vector into the field of every lane of its mask.
+A sparse entry writes its pairs into the low 30 bits. Every other field is
+all ones, an index past the last row index, so it sets no mask bit. The
+register holds the request until it is taken, so a column vector can be
+freed as soon as its last entry leaves the queue.
+
+A channel's entries and column vectors always lie in its own share, so each
+channel reads its head entry and its column vector only from the indices
+that its share can hold under some map. The ranges are given below. The
+head reads of the update queues are limited in the same way.
+
+.. table:: Indices read by each channel (four-channel build)
+
+   =======  =========================================
+   Channel  Queue entries and column vectors
+   =======  =========================================
+   0        0 to 15
+   1        4 to 15
+   2        8 to 15
+   3        12 to 15
+   =======  =========================================
 
 6 Shares and service
 ====================
@@ -529,3 +561,69 @@ seed with ``ASB_FLIP_SEED`` set.
    4x100G, no event near                       to 31, and none in the one-channel build on
                                                seeds 1 to 20
    ==========================================  =============================================
+
+10 Synthesis
+============
+
+The unit is synthesized at full size (four channels, 48 banks) by
+``make synth-units SYNTH_UNITS=asb_flip``. The toggle bank, the update bank
+and the entry formation are each built once with the ports of their text and
+instantiated 48 times, and the rest is built flat. Built in each of its 48
+places, the unit did not finish synthesis. The run gave the figures below.
+
+.. table:: Full-size synthesis (``make synth-units SYNTH_UNITS=asb_flip``)
+
+   ==============================  ==============================================
+   Figure                          Value
+   ==============================  ==============================================
+   run time                        1,646 s on two threads of a shared machine
+   cells                           2,138,258
+   area                            287,351 um2, of which 7,338 um2 in 32
+                                   ``fakeregfile_64x64`` macros of the result
+                                   space
+   flops                           186,875
+   setup slack, synthesis          -704 ps, the merge loop from ``i_epoch``
+   estimate                        through the channel's flush to ``cv_asg_r``
+   setup slack, read back          -9,605 ps, from ``map_r`` through a net of
+   without buffers                 fanout 629 to the address of the result space
+   ==============================  ==============================================
+
+The read-back slack runs through nets of high fanout that layout buffers, as
+in the other units. The synthesis estimate, which counts those buffers, is
+set by the merge loop, whose selection over the 48 banks is known to miss
+2.5 ns.
+
+Each module was also synthesized alone at the parameters of the default
+build, with the libraries, cells and constraints of ``make synth-units``
+(``make synth-module SYNTH_UNIT=asb_flip SYNTH_MODULE=...``, two threads on a
+shared machine). ``asb_flip_merge`` was built with its 48 selections and 48
+entry formations as black boxes, and the ``asb_flip`` row holds the module's
+own logic with every submodule a black box. The figures are given below
+before and after the structure of sections 1 and 5. Run times vary with the
+load of the machine.
+
+.. table:: Modules synthesized alone (slow corner, 2.5 ns)
+
+   ======================  =====  =======================  =======================
+   Module                  Count  Before: cells, um2, s    After: cells, um2, s
+   ======================  =====  =======================  =======================
+   ``asb_flip_tog_bank``   48     25,540   3,504.9   15    20,322   2,692.1   11
+   ``asb_flip_syn_bank``   48     5,290    754.2     5     4,959    712.0     2
+   ``asb_flip_form``       48     6,698    870.7     4     unchanged
+   ``asb_flip_sel``        48     5,488    690.8     8     unchanged
+   ``asb_flip_merge``      1      77,559   18,148.3  92    unchanged
+   ``asb_flip_adm``        1      164,228  20,483.8  293   unchanged
+   ``asb_flip`` own logic  1      148,965  18,316.5  401   124,665  16,644.6  306
+   ======================  =====  =======================  =======================
+
+Summed over the instances, the unit comes to about 2,456,000 cells and
+336,000 um2 before and 2,165,000 cells and 294,000 um2 after. Each bank
+module alone takes seconds. The unit's own logic took longest, because its
+key bitmaps were written as a chain of conditional ORs over the 144 flips
+in every bank. They are now a flat OR of the flips that carry each key.
+
+The toggle bank is the largest part. Its request registers held the
+expanded 510-bit masks of every channel (2,040 of its 3,328 flops), and
+every channel read the whole queue and all 16 column vectors. The compact
+requests and the reads limited to the own share of section 5 take it to
+2,060 flops and 23% less area. The update bank gains the same read limit.
