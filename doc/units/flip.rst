@@ -627,3 +627,22 @@ expanded 510-bit masks of every channel (2,040 of its 3,328 flops), and
 every channel read the whole queue and all 16 column vectors. The compact
 requests and the reads limited to the own share of section 5 take it to
 2,060 flops and 23% less area. The update bank gains the same read limit.
+
+The layout build (one channel, four banks, ``make pnr-asb_flip``) gave the
+figures below. Every net was routed with no router violation, and hold is
+met at both corners. Setup misses at the slow corner on the merge loop, from
+``i_epoch`` through the channel's flush and the selection to the head
+pointer of the result space (``rs_head_r``). The merge of the routed design
+into GDS was not run to its end, because the disk of the machine was full.
+
+.. table:: Layout at one channel and four banks
+
+   ====================  =========================================
+   Figure                Value
+   ====================  =========================================
+   cells                 227,181, 26,140 um2, and 32 macros of
+                         7,491 um2
+   hold buffers          1,843
+   WC setup / hold       -39.7 ps (total -412.1 ps) / +43.8 ps
+   BC setup / hold       +502.2 ps / +12.1 ps
+   ====================  =========================================
