@@ -645,4 +645,6 @@ into GDS was not run to its end, because the disk of the machine was full.
    hold buffers          1,843
    WC setup / hold       -39.7 ps (total -412.1 ps) / +43.8 ps
    BC setup / hold       +502.2 ps / +12.1 ps
+   equivalence           routed netlist equivalent to the RTL
+                         (``make equiv-asb_flip``)
    ====================  =========================================
