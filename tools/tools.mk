@@ -62,6 +62,11 @@ SYNTH_JOINED = $(SYNTH_DIR)/$(TOP).v
 
 synth_sources = $(filter rtl/%,$(shell cat syn/pnr/$(1).f))
 
+# Modules of a unit that are built once for all their instances, with the
+# ports of the text, rather than once in each of their 48 places.
+SYNTH_KEEP_asb_flip = asb_flip_tog_bank asb_flip_syn_bank asb_flip_form
+synth_keep          = $(if $(SYNTH_KEEP_$(1)),$(foreach m,$(SYNTH_KEEP_$(1)),--keep $(m)) --keep-ports)
+
 .PHONY: synth-glue synth-join synth-table
 
 synth: tools-check
@@ -86,8 +91,8 @@ synth-units: tools-check
 $(SYNTH_DIR)/%/netlist.v: syn/pnr/%.f $$(call synth_sources,$$*) syn/asb_unit.sdc
 	@mkdir -p $(@D); rm -f $@ $(@D)/timing; start=$$(date +%s); \
 	grep -v '^-G' syn/pnr/$*.f > $(@D)/sources.f; \
-	rc=0; $(GATESYN) --top $* $(SYNTH_OPTS) --sdc syn/asb_unit.sdc --stat $(@D)/synth.stat \
-	  -o $(@D)/partial.v -f $(@D)/sources.f > $(@D)/synth.log 2>&1 || rc=$$?; \
+	rc=0; $(GATESYN) --top $* $(SYNTH_OPTS) $(call synth_keep,$*) --sdc syn/asb_unit.sdc \
+	  --stat $(@D)/synth.stat -o $(@D)/partial.v -f $(@D)/sources.f > $(@D)/synth.log 2>&1 || rc=$$?; \
 	echo "synthesis $*: exit $$rc after $$(( $$(date +%s) - start )) s on $(THREADS) threads"; \
 	grep -h 'FLOW-04[0-6]' $(@D)/synth.log || tail -n 5 $(@D)/synth.log; \
 	[ $$rc = 0 ] && mv $(@D)/partial.v $@
@@ -138,13 +143,16 @@ synth-table:
 	    -e 's/.* met with ([0-9.]+) ps .*/estimate_ps \1/' -e 's/.* missed by ([0-9.]+) ps.*/estimate_ps -\1/'; \
 	done | awk -f tools/synth_table.awk
 
-# One module of a unit alone, at the unit constraints and with the module's
-# parameters, timed between registers. It serves a module whose inputs are all
+# One module of a unit alone, from the unit's layout list, at the unit
+# constraints and with the module's parameters, timed between registers. It
+# sizes the parts of a unit and serves a module whose inputs are all
 # registered in its unit, where the port delays of the unit would not apply.
+# Modules named in MODULE_BOXES stay black boxes.
 MODULE        ?=
 MODULE_UNIT   ?= asb_flip
 MODULE_PARAMS ?=
 MODULE_REGS   ?=
+MODULE_BOXES  ?=
 MODULE_DIR     = $(SYNTH_DIR)/module/$(MODULE)$(subst =,,$(subst -G,_,$(MODULE_PARAMS)))
 
 .PHONY: synth-module
@@ -153,7 +161,8 @@ synth-module: tools-check
 	@test -n "$(MODULE)" || { echo "synth-module: set MODULE"; exit 1; }
 	@d=$(MODULE_DIR); mkdir -p $$d; rm -f $$d/netlist.v $$d/timing; start=$$(date +%s); \
 	{ grep -v '^-G' syn/pnr/$(MODULE_UNIT).f; for g in $(MODULE_PARAMS); do echo $$g; done; } > $$d/sources.f; \
-	rc=0; $(GATESYN) --top $(MODULE) $(SYNTH_OPTS) --sdc syn/asb_unit.sdc --stat $$d/synth.stat \
+	rc=0; $(GATESYN) --top $(MODULE) $(SYNTH_OPTS) $(foreach m,$(MODULE_BOXES),--blackbox $(m)) \
+	  --sdc syn/asb_unit.sdc --stat $$d/synth.stat \
 	  -o $$d/partial.v -f $$d/sources.f > $$d/synth.log 2>&1 || rc=$$?; \
 	echo "synthesis $(MODULE) $(MODULE_PARAMS): exit $$rc after $$(( $$(date +%s) - start )) s on $(THREADS) threads"; \
 	grep -h 'FLOW-04[0-2]' $$d/synth.log || tail -n 5 $$d/synth.log; \
@@ -374,6 +383,9 @@ GLS_syn_TESTS    = reset_from_x
 # the harness has no BUILT_BANKS, which the netlist declares at its layout value
 GLS_syn_SIM_PARAMS = -GNUM_CH=1
 
+# The layout list builds four banks and drops the flips into the others, so
+# the unit test runs on a netlist with every bank at one channel.
+GLS_flip_PARAMS   = -GNUM_CH=1
 GLS_flip_ENV      = ASB_NUM_CH=1
 GLS_flip_IDLE     = i_map=0 i_evt_ticks=0 i_iss_valid=0 i_res_valid=0 i_tog_ready=1
 GLS_flip_CONTROLS = o_clr_valid o_upd_valid o_tog_valid o_busy o_pend o_share_ok o_idle o_stall \
@@ -405,7 +417,8 @@ $(GLS_DIR)/%/netlist.v: syn/pnr/asb_%.f $$(call synth_sources,asb_$$*) syn/asb_u
 	  cp $$full $(@D)/partial.v; echo "gls $*: netlist of make synth"; \
 	else \
 	  { grep -v '^-G' syn/pnr/asb_$*.f; for g in $(call gls_params,$*); do echo $$g; done; } > $(@D)/sources.f; \
-	  $(GATESYN) --top asb_$* $(SYNTH_OPTS) --sdc syn/asb_unit.sdc -o $(@D)/partial.v -f $(@D)/sources.f \
+	  $(GATESYN) --top asb_$* $(SYNTH_OPTS) $(call synth_keep,asb_$*) --sdc syn/asb_unit.sdc \
+	    -o $(@D)/partial.v -f $(@D)/sources.f \
 	    > $(@D)/synth.log 2>&1 || { tail -n 20 $(@D)/synth.log; exit 1; }; \
 	  echo "gls $*: synthesized at $(or $(call gls_params,$*),full size) in $$(( $$(date +%s) - start )) s"; \
 	  grep -h 'FLOW-040' $(@D)/synth.log; \
