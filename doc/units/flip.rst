@@ -660,7 +660,7 @@ set by the merge loop, whose selection over the 48 banks is known to miss
 
 Each module was also synthesized alone at the parameters of the default
 build, with the libraries, cells and constraints of ``make synth-units``
-(``make synth-module SYNTH_UNIT=asb_flip SYNTH_MODULE=...``, two threads on a
+(``make synth-module MODULE=...`` with ``MODULE_BOXES``, two threads on a
 shared machine). ``asb_flip_merge`` was built with its 48 selections and 48
 entry formations as black boxes, and the ``asb_flip`` row holds the module's
 own logic with every submodule a black box. The figures are given below
