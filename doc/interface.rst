@@ -88,7 +88,8 @@ every cycle in which that reset input is low.
 ===========
 
 Registers are 32 bits wide at word addresses. Reserved bits read as zero
-and ignore writes. Byte strobes apply to RW fields. An access to an address
+and ignore writes. Byte strobes apply to RW fields. A write to an RO
+register has no effect and ends without error. An access to an address
 not listed ends with PSLVERR.
 
 .. table:: Register map
@@ -112,6 +113,8 @@ not listed ends with PSLVERR.
    0x024     INT_ENABLE      RW    same layout, reset 0
    0x028     SNAPSHOT        WO    write 1 to bit 0 to capture every counter
    0x02C     MAP_CLR         WO    write 1 to bit 0 to clear STATUS[8]
+   0x030     VERSION         RO    [15:0] minor release, [31:16] major release;
+                                   reads 0x00010000 (release 1.0)
    0x100     counters        RO    channel ``ch`` at ``0x100 + 0x40 ch`` (table below)
    0x200     histograms      RO    channel ``ch``, bin ``b`` at ``0x200 + 0x40 ch + 4 b``
    ========  ==============  ====  ======================================================

@@ -40,9 +40,11 @@ module asb_csr
   // ---------------------------------------------------------------------------
   // Register map
   // ---------------------------------------------------------------------------
-  localparam logic [31:0] ID_VALUE   = 32'h4153_4246;
-  localparam int          EVENTS     = 8;
-  localparam int          INT_W      = EVENTS * NUM_CH;
+  localparam logic [31:0] ID_VALUE      = 32'h4153_4246;
+  localparam logic [15:0] VERSION_MAJOR = 16'd1;
+  localparam logic [15:0] VERSION_MINOR = 16'd0;
+  localparam int          EVENTS        = 8;
+  localparam int          INT_W         = EVENTS * NUM_CH;
 
   typedef enum logic [7:0] {
     REG_ID         = 8'h00,
@@ -56,15 +58,17 @@ module asb_csr
     REG_INT_STATUS = 8'h20,
     REG_INT_ENABLE = 8'h24,
     REG_SNAPSHOT   = 8'h28,
-    REG_MAP_CLR    = 8'h2C
+    REG_MAP_CLR    = 8'h2C,
+    REG_VERSION    = 8'h30
   } reg_e;
 
   localparam logic [3:0] PAGE_GLOBAL = 4'h0;
   localparam logic [3:0] PAGE_CNT    = 4'h1;
   localparam logic [3:0] PAGE_HIST   = 4'h2;
 
-  localparam logic [31:0] BUILD_VALUE = {10'd0, 6'(POOL_LANES), 5'd0, 3'(NUM_CH), 5'd0,
-                                         HIST_EN, SCHED_EN, CHASE_EN};
+  localparam logic [31:0] BUILD_VALUE   = {10'd0, 6'(POOL_LANES), 5'd0, 3'(NUM_CH), 5'd0,
+                                           HIST_EN, SCHED_EN, CHASE_EN};
+  localparam logic [31:0] VERSION_VALUE = {VERSION_MAJOR, VERSION_MINOR};
 
   // ---------------------------------------------------------------------------
   // APB side
@@ -217,7 +221,7 @@ module asb_csr
   assign ch_sel     = cap_addr_r[7:6];
   assign word       = cap_addr_r[5:2];
   assign ch_ok      = (32'(ch_sel) < NUM_CH);
-  assign hit_global = (page == PAGE_GLOBAL) && (offset <= 8'(REG_MAP_CLR)) && (offset[1:0] == 2'b00);
+  assign hit_global = (page == PAGE_GLOBAL) && (offset <= 8'(REG_VERSION)) && (offset[1:0] == 2'b00);
   assign hit_cnt    = (page == PAGE_CNT) && ch_ok && (cap_addr_r[1:0] == 2'b00);
   assign hit_hist   = HIST_EN && (page == PAGE_HIST) && ch_ok && (cap_addr_r[1:0] == 2'b00);
   assign mapped     = hit_global || hit_cnt || hit_hist;
@@ -403,6 +407,7 @@ module asb_csr
       REG_SYNC:       global_rdata = {12'd0, unlock_r, 4'd0, lock_r, 4'd0, thr_r};
       REG_INT_STATUS: global_rdata = 32'(int_status_r);
       REG_INT_ENABLE: global_rdata = 32'(int_enable_r);
+      REG_VERSION:    global_rdata = VERSION_VALUE;
       default:        global_rdata = '0;
     endcase
   end

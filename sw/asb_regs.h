@@ -22,6 +22,7 @@
 #define ASB_INT_ENABLE          0x024u
 #define ASB_SNAPSHOT            0x028u
 #define ASB_MAP_CLR             0x02Cu
+#define ASB_VERSION             0x030u
 
 #define ASB_ID_VALUE            0x41534246u
 
@@ -65,6 +66,13 @@
 #define ASB_SYNC_UNLOCK_SHIFT   16
 #define ASB_SYNC_UNLOCK_MASK    (0xFu << ASB_SYNC_UNLOCK_SHIFT)
 #define ASB_SYNC_RESET          0x00030204u
+
+/* VERSION, release 1.0 */
+#define ASB_VERSION_MAJOR_SHIFT 16
+#define ASB_VERSION_MAJOR_MASK  (0xFFFFu << ASB_VERSION_MAJOR_SHIFT)
+#define ASB_VERSION_MINOR_SHIFT 0
+#define ASB_VERSION_MINOR_MASK  (0xFFFFu << ASB_VERSION_MINOR_SHIFT)
+#define ASB_VERSION_VALUE       0x00010000u
 
 /* SNAPSHOT and MAP_CLR */
 #define ASB_SNAPSHOT_CAPTURE    (1u << 0)

@@ -172,7 +172,7 @@ the fix that keeps ``req`` in place, and is not covered by a property.
 
 Addresses are decoded on ``paddr[11:8]`` (page), the channel in
 ``paddr[7:6]`` and the word in ``paddr[5:2]``. An address with ``paddr[1:0]``
-not zero, an address past MAP_CLR in page 0, a channel absent from the build,
+not zero, an address past VERSION in page 0, a channel absent from the build,
 a histogram address in a build without ``HIST_EN``, and any page above 2 end
 with PSLVERR and no effect.
 
@@ -192,6 +192,8 @@ with PSLVERR and no effect.
                       byte 0 strobed has no effect; reads 0 in a build without
                       ``SCHED_EN``
    STATUS             bit 9 reads ``!i_map_busy`` of the cycle of the read
+   VERSION            a constant built from ``VERSION_MAJOR`` and ``VERSION_MINOR``,
+                      which are changed together with the Interface document
    =================  ==================================================================
 
 RX_RST, TX_RST, INT_STATUS and INT_ENABLE implement only the bits of the
@@ -265,7 +267,8 @@ Every run executes every test below.
    ==========================  ===========================================================
    Test                        Checks
    ==========================  ===========================================================
-   ``test_reset_values``       every register and the configuration outputs after reset
+   ``test_reset_values``       every register, VERSION included, and the configuration
+                               outputs after reset
    ``test_access_types``       RW with reserved bits, byte strobes, RO and WO registers
    ``test_unmapped``           PSLVERR with no effect on every class of unmapped address,
                                every histogram address of a build without histograms

@@ -6,6 +6,8 @@ from cocotbext.apb import ApbMaster
 from cocotbext.apb.apb_bus import Apb4Bus
 
 ID_VALUE = 0x41534246
+# release 1.0, major in bits 31:16 and minor in bits 15:0
+VERSION_VALUE = 0x00010000
 
 REGS = {
     "ID": 0x000,
@@ -20,6 +22,7 @@ REGS = {
     "INT_ENABLE": 0x024,
     "SNAPSHOT": 0x028,
     "MAP_CLR": 0x02C,
+    "VERSION": 0x030,
 }
 
 RESET_VALUES = {"MAP": 0, "RX_RST": 0, "TX_RST": 0, "SCALE": 0x2020,

@@ -14,8 +14,8 @@ from asb_model import channel, line, receive, transmit
 from asb_model.chain import emission_schedule
 from asb_model.params import (BLK_ROWS, GRP_ROWS, GRP_TICKS, HAM_WORDS, LINE_BITS,
                               MAP_NAMES, SF_BLOCKS, SF_TICKS, SLOTS, channels, weight)
-from asb_regs import (COUNTERS, HIST_BINS, ID_VALUE, REGS, RESET_VALUES, counter_addr,
-                      hist_addr, int_bit, sync_value)
+from asb_regs import (COUNTERS, HIST_BINS, ID_VALUE, REGS, RESET_VALUES, VERSION_VALUE,
+                      counter_addr, hist_addr, int_bit, sync_value)
 from asb_scoreboard import compare_channel, required_packets
 from top_tests import (FAST_SYNC, RESET_SYNC, WATCHDOG_NS, assert_no_loss, bring_up,
                        decode_tx_line, dump_packets, expect, infer_rows, run_and_check)
@@ -259,6 +259,8 @@ async def registers_build(dut):
 
     # identity and reset values
     assert await regs.read("ID") == ID_VALUE
+    version = await regs.read("VERSION")
+    assert version == VERSION_VALUE, f"VERSION reads {version:#x}, expected {VERSION_VALUE:#x}"
     for name, value in RESET_VALUES.items():
         got = await regs.read(name)
         assert got == value, f"{name} reset value {got:#x}, expected {value:#x}"
@@ -282,7 +284,7 @@ async def registers_build(dut):
     await regs.write("SYNC", RESET_VALUES["SYNC"])
 
     # read-only and write-only registers
-    for name in ("ID", "BUILD", "STATUS"):
+    for name in ("ID", "BUILD", "STATUS", "VERSION"):
         before = await regs.read(name)
         await regs.write(name, ~before & 0xFFFFFFFF)
         assert await regs.read(name) == before, f"write changed RO register {name}"
@@ -316,7 +318,7 @@ async def registers_build(dut):
                 await regs.write(hist_addr(ch, b), 0xFFFFFFFF, error=True)
 
     # unmapped addresses
-    for addr in (0x030, 0x0FC, 0x001, 0x102, 0x300, 0x7FC, 0xFFC):
+    for addr in (0x034, 0x0FC, 0x001, 0x102, 0x300, 0x7FC, 0xFFC):
         await regs.read(addr, error=True)
         await regs.write(addr, 0, error=True)
     assert await regs.read("INT_ENABLE") == 0

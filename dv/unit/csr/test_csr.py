@@ -25,9 +25,13 @@ PCLK_NS = float(os.environ.get("ASB_PCLK_NS", "7.3"))
 ID, BUILD, MAP, STATUS = 0x000, 0x004, 0x008, 0x00C
 RX_RST, TX_RST, SCALE, SYNC = 0x010, 0x014, 0x018, 0x01C
 INT_STATUS, INT_ENABLE, SNAPSHOT, MAP_CLR = 0x020, 0x024, 0x028, 0x02C
+VERSION = 0x030
 CNT_BASE, HIST_BASE = 0x100, 0x200
 
 STATUS_REFUSED, STATUS_READY = 0x100, 0x200
+
+# release 1.0, major in bits 31:16 and minor in bits 15:0
+VERSION_VALUE = 0x00010000
 
 # APB cycles from the setup phase to PREADY of an access during a core reset:
 # the setup cycle and an access phase of at most 34 cycles
@@ -221,7 +225,7 @@ def all_registers():
     regs = {ID: 0x41534246,
             BUILD: (48 << 16) | (NUM_CH << 8) | (HIST_EN << 2) | (SCHED_EN << 1) | CHASE_EN,
             MAP: 0, STATUS: STATUS_READY, RX_RST: 0, TX_RST: 0, SCALE: 0x2020, SYNC: 0x00030204,
-            INT_STATUS: 0, INT_ENABLE: 0, SNAPSHOT: 0, MAP_CLR: 0}
+            INT_STATUS: 0, INT_ENABLE: 0, SNAPSHOT: 0, MAP_CLR: 0, VERSION: VERSION_VALUE}
     for c in range(NUM_CH):
         for off in range(0, 0x40, 4):
             regs[CNT_BASE + 0x40 * c + off] = 0
@@ -284,7 +288,7 @@ async def test_access_types(dut):
     assert cfg["thr"] == 0xB and cfg["lock"] == 6 and cfg["unlock"] == 9
 
     # read-only registers ignore writes
-    for addr in (ID, BUILD, STATUS, CNT_BASE, CNT_BASE + 0x3C):
+    for addr in (ID, BUILD, STATUS, VERSION, CNT_BASE, CNT_BASE + 0x3C):
         before = await b.read(addr)
         await b.write(addr, 0x5A5A5A5A)
         assert await b.read(addr) == before
@@ -301,7 +305,7 @@ async def test_unmapped(dut):
     PSLVERR and change nothing."""
     b = await setup(dut)
     await b.write(SCALE, 0x1111)
-    bad = [0x030, 0x034, 0x0FC, 0x0F0, 0x001, 0x00A, 0x102, 0x300, 0x400, 0xFFC, 0x800]
+    bad = [0x034, 0x038, 0x0FC, 0x0F0, 0x001, 0x00A, 0x031, 0x102, 0x300, 0x400, 0xFFC, 0x800]
     bad += [CNT_BASE + 0x40 * c for c in range(NUM_CH, 4)]
     bad += [HIST_BASE + 0x40 * c + 0x3C for c in range(NUM_CH, 4)]
     if not HIST_EN:
@@ -996,8 +1000,9 @@ def test_regs_header():
     regs = {"ASB_ID": ID, "ASB_BUILD": BUILD, "ASB_MAP": MAP, "ASB_STATUS": STATUS,
             "ASB_RX_RST": RX_RST, "ASB_TX_RST": TX_RST, "ASB_SCALE": SCALE, "ASB_SYNC": SYNC,
             "ASB_INT_STATUS": INT_STATUS, "ASB_INT_ENABLE": INT_ENABLE,
-            "ASB_SNAPSHOT": SNAPSHOT, "ASB_MAP_CLR": MAP_CLR,
-            "ASB_ID_VALUE": 0x41534246, "ASB_SCALE_RESET": 0x2020, "ASB_SYNC_RESET": 0x00030204}
+            "ASB_SNAPSHOT": SNAPSHOT, "ASB_MAP_CLR": MAP_CLR, "ASB_VERSION": VERSION,
+            "ASB_ID_VALUE": 0x41534246, "ASB_VERSION_VALUE": VERSION_VALUE,
+            "ASB_SCALE_RESET": 0x2020, "ASB_SYNC_RESET": 0x00030204}
     bits = {m.group(1): 1 << int(m.group(2))
             for m in re.finditer(r"#define\s+(ASB_\w+)\s+\(1u << (\d+)\)", text)}
     assert bits.get("ASB_STATUS_MAP_REFUSED") == STATUS_REFUSED
