@@ -337,20 +337,21 @@ expression over harness counters, and the depths are in base cycles.
    ===================  ===========================  =============================================
 
 The results of these tasks on the design as it stands are listed below.
-They were run by the recipe of ``make formal`` with ``FORMAL_TIMEOUT=2400``
-on a shared 8-core machine with a load average near 40. Under that load
-``apb_reset_order`` and ``core_reset`` ran past the default limit of 600 s,
-which ``make formal`` reports as a failure.
+They were run by the recipe of ``make formal`` with ``FORMAL_TIMEOUT=2400``,
+two tasks at a time, on a shared 8-core machine with a load average between
+30 and 37. Under that load ``steady``, ``apb_reset_order`` and
+``core_reset`` ran past the default limit of 600 s, which ``make formal``
+reports as a failure.
 
 .. table:: Crossing proof results
 
    ===================  ==========================  =========
    Task                 Result                      Time
    ===================  ==========================  =========
-   ``steady``           bounded, depth 128          418 s
-   ``apb_reset``        proved, unbounded (PDR)     142 s
-   ``apb_reset_order``  bounded, depth 128          1,873 s
-   ``core_reset``       bounded, depth 128          1,513 s
+   ``steady``           bounded, depth 128          715 s
+   ``apb_reset``        proved, unbounded (PDR)     201 s
+   ``apb_reset_order``  bounded, depth 128          1,661 s
+   ``core_reset``       bounded, depth 128          893 s
    ===================  ==========================  =========
 
 The link bound grew from 48 to 96 base cycles and the steady task makes no
