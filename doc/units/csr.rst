@@ -172,7 +172,7 @@ the fix that keeps ``req`` in place, and is not covered by a property.
 
 Addresses are decoded on ``paddr[11:8]`` (page), the channel in
 ``paddr[7:6]`` and the word in ``paddr[5:2]``. An address with ``paddr[1:0]``
-not zero, an address past MAP_CLR in page 0, a channel absent from the build,
+not zero, an address past VERSION in page 0, a channel absent from the build,
 a histogram address in a build without ``HIST_EN``, and any page above 2 end
 with PSLVERR and no effect.
 
@@ -192,6 +192,8 @@ with PSLVERR and no effect.
                       byte 0 strobed has no effect; reads 0 in a build without
                       ``SCHED_EN``
    STATUS             bit 9 reads ``!i_map_busy`` of the cycle of the read
+   VERSION            a constant built from ``VERSION_MAJOR`` and ``VERSION_MINOR``,
+                      which are changed together with the Interface document
    =================  ==================================================================
 
 RX_RST, TX_RST, INT_STATUS and INT_ENABLE implement only the bits of the
@@ -265,7 +267,8 @@ Every run executes every test below.
    ==========================  ===========================================================
    Test                        Checks
    ==========================  ===========================================================
-   ``test_reset_values``       every register and the configuration outputs after reset
+   ``test_reset_values``       every register, VERSION included, and the configuration
+                               outputs after reset
    ``test_access_types``       RW with reserved bits, byte strobes, RO and WO registers
    ``test_unmapped``           PSLVERR with no effect on every class of unmapped address,
                                every histogram address of a build without histograms
@@ -334,20 +337,21 @@ expression over harness counters, and the depths are in base cycles.
    ===================  ===========================  =============================================
 
 The results of these tasks on the design as it stands are listed below.
-They were run by the recipe of ``make formal`` with ``FORMAL_TIMEOUT=2400``
-on a shared 8-core machine with a load average near 40. Under that load
-``apb_reset_order`` and ``core_reset`` ran past the default limit of 600 s,
-which ``make formal`` reports as a failure.
+They were run by the recipe of ``make formal`` with ``FORMAL_TIMEOUT=2400``,
+two tasks at a time, on a shared 8-core machine with a load average between
+30 and 37. Under that load ``steady``, ``apb_reset_order`` and
+``core_reset`` ran past the default limit of 600 s, which ``make formal``
+reports as a failure.
 
 .. table:: Crossing proof results
 
    ===================  ==========================  =========
    Task                 Result                      Time
    ===================  ==========================  =========
-   ``steady``           bounded, depth 128          418 s
-   ``apb_reset``        proved, unbounded (PDR)     142 s
-   ``apb_reset_order``  bounded, depth 128          1,873 s
-   ``core_reset``       bounded, depth 128          1,513 s
+   ``steady``           bounded, depth 128          715 s
+   ``apb_reset``        proved, unbounded (PDR)     201 s
+   ``apb_reset_order``  bounded, depth 128          1,661 s
+   ``core_reset``       bounded, depth 128          893 s
    ===================  ==========================  =========
 
 The link bound grew from 48 to 96 base cycles and the steady task makes no
