@@ -29,13 +29,14 @@ export PIP_CACHE_DIR := $(CURDIR)/$(BUILD_DIR)/pip-cache
 # test and coverage builds within the memory of a 24 GB machine.
 #
 # The longest single runs are top-level tests and the coverage run of the
-# flip path, and the time of the checks is set by when they end. The steps of
-# many short runs (CI_NICE_STEPS) therefore run at a lower CPU priority and
-# take the cores that those leave idle.
+# flip path, and the time of the checks is set by when they end. Lint and
+# elaboration (CI_NICE_STEPS) therefore run at a lower CPU priority and take
+# the cores that those leave idle. The proofs and the fault runs keep normal
+# priority because each of their runs has a time limit.
 CI_STEPS      := test coverage lint mutants formal elab
 CI_LANES      ?= 2
 CI_NICE       ?= 10
-CI_NICE_STEPS ?= lint mutants formal elab
+CI_NICE_STEPS ?= lint elab
 CI_RUNS       := $(addprefix ci-,$(CI_STEPS))
 
 .PHONY: $(CI_RUNS)
