@@ -1005,19 +1005,21 @@ on the design as it stands.
    ``chase``     5      3        5              0       0
    ``frm_rx``    5      3        5              0       0
    ``bch_pool``  5      3        3              2       0
-   ``syn``       7      5        6              0       1
+   ``syn``       6      4        5              0       1
    ``blk_mem``   3      1        3              0       0
    ``flip``      3      2        3              0       0
    ``sched``     6      4        5              1       0
    ``egress``    5      3        4              0       1
    ``csr``       5      3        5              0       0
    ``tx``        5      3        5              0       0
-   Total         54     32       49             3       2
+   Total         53     31       48             3       2
    ============  =====  =======  =============  ======  =========
 
 Rows M26 and M34 lie in asb_blk_mem and were drawn as part of the syndrome
-unit before it was split, so the files of asb_blk_mem and of asb_syn hold
-five rows each. The four parts of the flip path have no rows of their own
+unit before it was split, so the files of asb_blk_mem hold five rows. Row
+M58 left the table because its line (the channel decode of the store's load)
+is gone since the store controls are registered per bank, and asb_syn keeps
+four rows of its own, the waived M31 among them. The four parts of the flip path have no rows of their own
 yet, and ``make mutants-draw`` draws them.
 
 M56 moves slots 0 to 3 of a toggle bank into the array of 33 rows and slots
@@ -1037,7 +1039,7 @@ fault, so that only that test runs. The runners of ``frm_rx`` and ``flip``
 count their own selection of cocotb tests and run whole.
 
 ``make mutants`` took 2,190 s with ``JOBS=1`` on a shared 8-core machine
-under a load average of about 35, all 54 rows passing. Its jobs took 2,178 s
+under a load average of about 35, all 54 rows of that day passing. Its jobs took 2,178 s
 in all, 661 s of them for the 14 named tests on the unchanged RTL. The
 proofs start first, because the proof of M40 is the longest job (389 s), so
 with ``JOBS=8`` the run is expected to take about seven minutes, bounded by
