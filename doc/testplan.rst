@@ -1019,8 +1019,8 @@ Rows M26 and M34 lie in asb_blk_mem and were drawn as part of the syndrome
 unit before it was split, so the files of asb_blk_mem hold five rows. Row
 M58 left the table because its line (the channel decode of the store's load)
 is gone since the store controls are registered per bank, and asb_syn keeps
-four rows of its own, the waived M31 among them. The four parts of the flip path have no rows of their own
-yet, and ``make mutants-draw`` draws them.
+four rows of its own, the waived M31 among them. The four parts of the flip
+path have no rows of their own yet, and ``make mutants-draw`` draws them.
 
 M56 moves slots 0 to 3 of a toggle bank into the array of 33 rows and slots
 4 to 6 into the array of 44 rows. The macros under both arrays have 64 rows,
