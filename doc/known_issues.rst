@@ -35,15 +35,18 @@ The open items of the receive and transmit paths are listed below.
    K07   The inner-decoder target (within 5% of floating-point       The LLR scale must follow the noise. At the reset scale 0x20
          Chase) is met only with the scale set from the noise.       the quantized Chase output BER is 17.6%, 33.7% and 48.0%
                                                                      above the reference at the three points.
-   K08   With the unlimited-iteration decoder beside the fixed       The unlimited decoder stops when the end state of a pass
-         program, top-level runs at sigma 14.2 left 3 and 4 bit      repeats, and can settle in a miscorrected state that the
-         errors in the unlimited decoder where the fixed program     fixed program avoids. The requirement that it be error-free
-         left none (4x100G channel 0, 2x200G channel 1, seed 1),     wherever the fixed program is, is missed there.
-         and 3 bits in a 300-block 4x100G run (channel 0) measured
-         before the landing guarantee was built.
+   K08   The unlimited-iteration decoder has not been compared with  The residual figure ran the unlimited decoder with the reset
+         the fixed program through ``make test-long`` since a        lock count, one superframe after the run and the fixed-
+         testbench fault was fixed. Its earlier misses (3 and 4 bit  program model, so the two scored different blocks. A model
+         errors in 4x100G channel 0 and 2x200G channel 1 at sigma    run of the same stimulus with the run's own lock shows no
+         14.2) came from that fault.                                 block where the unlimited decoder misses and the fixed
+                                                                     program does not.
    K09   At sigma 14.2 the fixed program leaves residual errors in   The whole-chain full-budget point is at the edge of the
          some top-level channel runs (4 bits in ``window_edges``,    budget for some seeds. The zero-drop target (no lost block)
-         where the unlimited decoder leaves none).                   is still met.
+         where the unlimited decoder also leaves 4, and 2 bits in    is still met. The residual count takes every delivered
+         each channel of the 300-block 2x200G zero-drop run). The    packet.
+         runs do not say whether those bits lie in blocks flagged
+         with TUSER.
    K10   A false marker match while all channels search holds the    The rotation is held from PRESYNC on. The odds are about
          rotation for one superframe of that channel and delays the  1e-3 per cycle at ``SYNC.THR`` 15 and negligible at 4.
          acquisition of the other channels.
@@ -75,47 +78,61 @@ The open items of the testbenches and checks are listed below.
    ID    Issue                                                       Reason
    ====  ==========================================================  ============================================================
    K20   ``make test-long`` has not been run whole on this design.   A 100G channel of 300 blocks is 261,600 cycles, several
-         ``target_zero_drops`` passed at 300 blocks in 1x400G (no    hours at the 6 to 20 cycles a second that a shared machine
-         block dropped, LATE_REJECT 0, ABANDON 0, no residual        gave. Before the landing guarantee the 300-block zero-drop
-         error). The 2x200G, 1x200G+2x100G and 4x100G zero-drop      runs passed in 1x400G, 2x200G and 4x100G.
-         runs and the isolation runs of 1x200G+2x100G and 4x100G
-         have not been run at 300 blocks.
-   K21   The 1x400G sizing program is measured at 12 blocks only     The 300-block run was stopped for time.
-         (worst program 158 cycles from the block event to the last
-         landing of its operations, last issue at 140).
-   K25   CORR is compared with the model in 1x400G by ``make         The multi-channel maps run in ``make test-long``, which has
-         test``. The 2x200G and 1x200G+2x100G runs of                not been run whole.
-         ``corr_counter`` passed when run alone, and 4x100G has not
-         been run.
+         At 300 blocks the 1x400G and 2x200G zero-drop runs passed   hours at the 5 to 30 cycles a second that a shared machine
+         (no block dropped, LATE_REJECT 0, ABANDON 0 in every        gave.
+         channel) and so did the 1x400G sizing run. The
+         1x200G+2x100G and 4x100G zero-drop runs had not finished
+         at 60,000 of about 275,000 cycles. The isolation runs of
+         1x200G+2x100G and 4x100G passed at 12 blocks and have not
+         been run at the 100 blocks of ``make test-long``.
    K26   The last beat of every block is checked against the         Time. The last-beat figures also rest on a launch-to-output
          Specification in every map of the default build and in      offset of 33 cycles that reproduces all 21 first-beat
          1x400G of the reduced builds. The multi-channel maps of     figures but is not a stage figure of the Specification.
          the reduced builds check it only in ``make test-long``.
-   K29   ``make coverage-top`` (top-level line and branch coverage   The instrumented default build took 3,913 s on a loaded
-         merged with the unit runs, and the count of every cover     machine and was made with ports that cocotb could not reach.
-         point) has not run to completion, so there is no merged     The fix is in and has not been run.
-         figure and no cover point has been counted. ``make
-         coverage`` measures the unit testbenches only.
+   K29   ``make coverage-top`` has run for the single-channel build  The instrumented default build takes 17 minutes to verilate
+         only. Merged with the unit runs, every unit is above 90%    and did not finish compiling on a loaded machine. The flip
+         of lines and 93% of branches there, except asb_top's        unit run was stopped by its time-out.
+         branches (3 of 4, the map select that only a scheduler
+         build takes). The cover points lock retry, tolerated miss
+         and loss of frame count zero in that build. The default,
+         no_chase and no_hist builds did not finish, and neither
+         did the coverage run of the flip unit test.
    K30   Two faults of the fault-injection table are waived (M09,    M09 holds only from reset and was shown equal by trace
-         M31).                                                       comparison, because a miter of the whole egress is beyond
-                                                                     the proof engines. M31 was proved by an equivalence checker
-                                                                     on the changed partition, a run that is not in the
-                                                                     repository.
+         M31).                                                       comparison. A miter of asb_egress with its FIFO cut away did
+                                                                     not finish reading the design (over 500 s with four
+                                                                     channels). M31 was proved by an equivalence checker on the
+                                                                     changed partition, a run that is not in the repository, and
+                                                                     a k-induction miter of asb_syn_emit did not finish its
+                                                                     induction step in 800 s.
    K34   The flip bank proofs hold the flush input low, so the       The bound checkers restart their token counts at a flush.
          flush at an epoch change is checked only in simulation.
    K37   The core-reset proof of the register crossing exempts       A request that meets a core reset ends with PSLVERR by
          every PSLVERR answer.                                       design, and the proof does not tell those apart.
-   K38   ``.ci/run`` takes 48 minutes on 8 cores, against the half-  The test step is the longest lane. Every build runs its own
-         hour aim.                                                   top-level list, now with the core, receive and transmit soft
-                                                                     reset tests.
-   K55   The fault table has fewer than five rows in asb_blk_mem,    Their RTL changed in this design. ``make mutants-draw``
-         asb_syn and the four parts of the flip path.                draws them, and their rows have not been drawn or run.
+   K38   ``.ci/run`` took 48 minutes on 8 cores in its last          The longest top-level tests started last. They now start
+         measured run, against the half-hour aim.                    first, each top-level build is shared by the workers, and
+                                                                     the many short checks run at a lower priority. An estimate
+                                                                     from the step times gives about 25 minutes.
+   K55   The fault table has no rows drawn in the admission, toggle  Their RTL changed in this design, and ``make mutants-draw``
+         bank, syndrome bank and merge parts of the flip path        has not drawn them.
+         (three rows lie in the flip path as a whole).
    K57   The held-program check of the invariant checkers has fired  No scenario ends a program held on a clean group, so a
          only on a state planted in the checker.                     scheduler copy that counts such a program finished was not
                                                                      caught by ``inflight_at_event_inv``.
    K58   The transmit unit test has no cycle bound on its wait for   A fault of the output queue ran it until the wall clock
          accepted symbols.                                           stopped it after 18 minutes. Such faults are run against
                                                                      ``test_tx_out.py``, which catches them in seconds.
+   K60   The top-level tests run in the simulator's slower mode,     Concurrent assertions in a build with the VPI make the
+         about 16% below a build without assertions.                 simulator fall back to it. The assertions stay on.
+   K62   The coverage runs of the top level turn the invariant       cocotb does not see the generate blocks of the instrumented
+         checkers off, so ``target_tests:sizing_1x400g`` cannot      build as arrays, and every checker lookup of ``g_ch[c]``
+         pass there.                                                 failed.
+   K63   The isolation runs disturb channel 1 only. No run disturbs  The isolation test fixes one neighbour and four conditions
+         the 200G channel of 1x200G+2x100G, compares a neighbour     (loss of frame, twice threshold, receive soft reset, row
+         beyond threshold (sigma 24) cycle by cycle with a clean     bursts).
+         run, or resets a neighbour's transmit path.
+   K65   A proof of a fault row stopped by its time limit in         The proof engines run outside the process group that the
+         ``scripts/mutants.py`` leaves its solver processes          script stops.
+         running.
    ====  ==========================================================  ============================================================
 
 4 Implementation
@@ -128,51 +145,62 @@ The open items of synthesis, layout and the formal proofs are listed below.
    ====  ==========================================================  ============================================================
    ID    Issue                                                       Reason
    ====  ==========================================================  ============================================================
-   K16   The all-bank bound of the flip-path admission misses 2.5    The bound takes the 48-bank maximum, the channel select and
-         ns after synthesis at the slow corner (-70.2 ps with four   an add in one cycle. Before the restructure of the decision
-         channels, -28.0 ps with one, register to register). The     the loop missed by 182.6 ps.
-         decision and the per-bank horizons meet.
-   K40   asb_flip is not laid out. asb_sched was not laid out again  asb_flip does not finish synthesis (K41). The scheduler
-         with the sign-off that now finishes, so its equivalence is  layout takes about 48 minutes on a loaded machine.
-         not checked. The layouts of the other units are at the
-         reduced sizes that the README gives.
-   K41   asb_flip does not finish synthesis. At one channel it was   Each channel's 16-to-1 read of the 192-bit column vectors in
-         stopped after 30 minutes at about 1.3 million cells (about  the 48 toggle banks, and the per-bank selection and syndrome
-         2.35 million at full size). Its merge engine misses 2.5 ns  XOR of the merge engine. The end of a merge record is known
-         by about 0.8 ns. ``make synth`` therefore cannot join the   only after the 48-bank selection.
-         top, and reports the units alone.
-   K42   ``make gls-unit`` has passed on the netlists of asb_chase   Time, and no joined netlist (K41). The frame aligner's
-         (2 lanes), asb_bch_pool (4 lanes) and asb_sched, and on     testbench holds the four-channel and one-channel aligners
-         asb_csr without its tests that read internal signals.       side by side.
-         asb_egress and asb_demap passed their reset check and did
-         not finish, asb_tx, asb_syn and asb_flip were not run, and
-         asb_frm_rx is refused. The joined top netlist has not been
-         simulated.
-   K56   Read back without buffers, the full-size netlists time      The paths run through nets of high fanout that only layout
-         below 2.5 ns at the slow corner in asb_syn (-19,983 ps),    buffers (in asb_syn, 771 and 1,464 loads from the syndrome-
-         asb_sched (-405.7 ps), asb_egress (-368.8 ps), asb_tx       stage tick register into the bank entries). The full sizes
-         (-243.3 ps) and asb_bch_pool (-171.3 ps), while the         have not been laid out.
-         synthesis estimates meet. The layouts of these units at
-         their reduced sizes meet timing.
+   K40   asb_flip is laid out at one channel and four banks          The merge loop runs from the channel's flush through the
+         (``BUILT_BANKS``) and proved equivalent, but misses setup   48-bank selection into the record pointer. The layout of the
+         at the slow corner by 39.7 ps (TNS -412.1 ps) on the merge  landed RTL has not finished.
+         loop. That layout was made before the merge-loop change
+         that landed with it.
+   K41   The merge loop of asb_flip misses 2.5 ns. Synthesized       Both paths still follow the compare of every pending flip
+         alone, register to register, the merge module misses by     against the two keys that the 48-bank selection picks. The
+         333.1 ps with four channels and 395.5 ps with one, on the   record pointer has left the loop. Carrying each record's key
+         end of a record and the cleared flip vector. The full-size  count per bank from admission stage A would take the end of
+         synthesis of the unit (2,138,258 cells, 1,646 s) was made   a record off the compare.
+         before that change and gave an estimate of -704 ps on the
+         same loop. ``make synth`` (the units joined at the top)
+         has not been run.
+   K42   ``make gls-unit`` passes on the netlists of asb_chase (2    The netlists simulate at 1 to 2 cycles a second. The frame
+         lanes), asb_bch_pool (4 lanes), asb_sched and asb_demap     aligner's testbench holds the four-channel and one-channel
+         with their whole unit tests, on asb_csr without its tests   aligners side by side, which needs two netlists. There is no
+         that read internal signals, and on subsets of the unit      joined netlist (K41).
+         tests of asb_egress (4 of 11 tests) and asb_tx (1 channel,
+         2 of 6 tests). asb_syn runs its reset check only, asb_flip
+         was not run, and asb_frm_rx is refused. The joined top
+         netlist has not been simulated.
    K44   Hold through the A input of XOR2 and XNOR2 (x1, x2) is not  The fast-corner library has no A to Y arc for these cells
          checked at the fast corner.                                 (STA-1122).
    K45   The equivalence check compares registers free, in mode      Synthesis merges constant and duplicate registers, and a
          ``replace``, with no clock-crossing sign-off. The           one-to-one pairing ends undecided. asb_csr has two clocks,
          references of asb_csr, asb_egress, asb_syn, asb_blk_mem     so its job turns the control rule off.
          and asb_tx contain an x, taken as don't care.
-   K46   The ``flip_syn`` proof is bounded at depth 16 and the       A depth-36 run reached 14 steps in 180 s, PDR had not
-         ``flip_tog`` proof at depth 32, below the longest wait      finished after 20 minutes, and k-induction at depth 20
-         plus queue depth of 33 cycles.                              failed its induction step without further invariants.
+   K46   The ``flip_tog`` proof is bounded at depth 32, one cycle    The invariants that made the ``flip_syn`` proof inductive
+         below the longest wait plus queue depth of 33 cycles.       have not been written for the toggle bank harness. A
+                                                                     depth-36 run did not finish.
    K47   The register crossing's ``steady``, ``apb_reset_order``     They fail or do not finish unbounded with the two-round-trip
          and ``core_reset`` proofs are bounded at depth 128, and     link. The wait of the APB side grew from 16 to 32 cycles for
          the link-opening bound of the harness is 96 base cycles.    the same reason.
    K50   An APB access cannot complete while the core clock is       It waits with PREADY low until the clock runs or the APB
          stopped.                                                    reset is asserted (Specification, section Resets).
-   K51   asb_sched meets 2.5 ns after layout with 7.7 ps of setup    Paths from the arriving block index into each program's
-         slack at the slow corner.                                   state. A register on that index would change the schedule,
-                                                                     and picking every role's lane beside the visit scan made the
-                                                                     layout worse (-163.9 ps).
+   K51   asb_sched misses 2.5 ns after layout at the slow corner by  A 510-bit select and a lane priority search follow the scan
+         110.5 ps (TNS -2,281.0 ps), from ``i_nz`` through the stop  in one cycle. A one-bit flag per slot (a lane holds two or
+         scan and the start-slot select into a program's             more codewords), formed beside the scan and selected by the
+         ``active_r``. An earlier layout of the same RTL met with    start slot, would take them off the path.
+         7.7 ps, and its sign-off did not finish.
+   K56   Read back without buffers, the full-size netlists time      The paths run through nets of high fanout that only layout
+         below 2.5 ns at the slow corner in asb_flip (-9,604.7 ps),  buffers: in asb_flip the map register into the result-space
+         asb_syn (-5,641.8 ps), asb_sched (-405.7 ps), asb_egress    address (629 loads), in asb_syn the synchronous reset
+         (-368.8 ps), asb_tx (-353.6 ps) and asb_bch_pool (-171.3    (10,398 loads) and the row syndrome broadcast to the bank
+         ps). The layouts of these units at their reduced sizes      entries (308 loads). The asb_tx path (ingress group count to
+         meet timing, except asb_flip and asb_sched (K40, K51).      element select, 25 cells) may also need a stage. The full
+                                                                     sizes have not been laid out.
    K59   ``o_tx_tready``, ``o_rx_tvalid``, ``o_tx_valid`` and        They are gated by the reset so that no transfer is taken at
-         ``o_pready`` depend combinationally on their reset inputs.  an edge that resets the logic behind the port. The unit
-                                                                     constraints time them, and the top has not been laid out.
+         ``o_pready`` depend combinationally on their reset inputs.  an edge that resets the logic behind the port. The layouts
+                                                                     of asb_csr and asb_tx time them and meet both corners, and
+                                                                     the top has not been laid out.
+   K61   The synthesis estimate of asb_syn misses 2.5 ns by 26 ps    An input path under the unit's input delay. It met with 21
+         from ``i_rx_rst`` into the channel state of the first       ps to spare before the store controls were registered per
+         stage.                                                      bank.
+   K66   On a machine under a load average of about 30, the proofs   On a quiet machine all proofs end within the limit (238 to
+         ``csr:steady`` (715 s), ``csr:apb_reset_order`` (1,661 s),  271 s in all). A loaded machine can fail ``make formal`` by
+         ``csr:core_reset`` (893 s) and ``flip_tog`` (726 s) ran     time-out.
+         past the 600 s that ``make formal`` gives a task.
    ====  ==========================================================  ============================================================

@@ -81,12 +81,15 @@ their versions and the steps each runs are given in `tools/README.rst`.
 | `equiv`       | equivalence of each routed netlist of `pnr` with its RTL              |
 | `gls-unit`    | each unit's netlist at its layout size in its own unit test, from X   |
 | `mutants-draw`| draws the fault rows of the units that have fewer than five           |
+| `synth-module`| one module of a unit alone, timed between registers                   |
 
-`.ci/run` took 48 minutes (2,876 s) on a clean clone on 8 cores, against
-the half-hour aim (K38 of the known issues), with another test run sharing
-the machine for its first ten minutes. The test step took all of it, and
-the other five steps ran one after another beside it in 33 minutes
-(coverage 1,134 s, lint 246 s, mutants 334 s, formal 238 s, elab 26 s).
+`.ci/run` took 48 minutes (2,876 s) on a clean clone on 8 cores in its last
+measured run, against the half-hour aim (K38 of the known issues). The test
+step took all of it, and the other five steps ran one after another beside
+it in 33 minutes (coverage 1,134 s, lint 246 s, mutants 334 s, formal 238 s,
+elab 26 s). Since then the top-level tests share one build per variant, the
+longest tests start first, and lint and elaboration run at the lower CPU
+priority `CI_NICE` (the steps of `CI_NICE_STEPS`).
 
 ## Documents
 
@@ -103,17 +106,23 @@ the other five steps ran one after another beside it in 33 minutes
 Each figure below was measured by the make target named with it, on seed 1.
 The figures of `make test` come from runs of 12 blocks per channel. Those
 marked "run alone" are tests of `make test-long` run one at a time with its
-settings. `make test-long` has not been run whole on this design.
+settings. `make test-long` has not been run whole on this design. The runs
+marked "run alone" were made before the last timing changes of the flip
+path's admission and merge engine, and the runs of `make test` after them.
 
 | Target of the requirements              | Result                                                                 | Make target   |
 |-----------------------------------------|------------------------------------------------------------------------|---------------|
 | Zero input drops at the full-budget BER | 1x400G, sigma 14.2, 300 blocks: none dropped, LATE_REJECT 0, ABANDON   | `make test-long`, run alone |
 |                                         | 0, no residual bit error                                               |               |
 |                                         | 1x400G, 12 blocks, default and single-channel builds: the same         | `make test`   |
-|                                         | 2x200G, 1x200G+2x100G and 4x100G at 300 blocks: not run on this design |               |
+|                                         | 2x200G, 300 blocks a channel: none dropped, LATE_REJECT 0 and ABANDON  | `make test-long`, run alone |
+|                                         | 0 in both channels, UNCORR equal to the flagged packets                |               |
+|                                         | 1x200G+2x100G and 4x100G at 300 blocks: not finished (K20)             |               |
 | Isolation from a neighbour in loss of   | 2x200G, sigma 14.2: 2,304 beats of channel 0 identical in data, TLAST, | `make test`   |
 | frame or at twice threshold BER         | TUSER and cycle to the clean run, with the neighbour in loss of frame, |               |
 |                                         | at twice threshold, in receive soft reset and hit by row bursts        |               |
+|                                         | 1x200G+2x100G and 4x100G: 4,608 and 6,912 beats identical in the same  | `make test` settings, run alone |
+|                                         | four variants; not run at the 100 blocks of `make test-long` (K20)     |               |
 | Granted slots within 3% of the weight   | 1x200G+2x100G, all saturated: worst deviation 0.57% over 65 windows of | `make test`   |
 | share                                   | eight block times of the slowest channel, 1.02% over 73 windows of     |               |
 |                                         | eight block times of the fastest                                       |               |
@@ -133,34 +142,44 @@ settings. `make test-long` has not been run whole on this design.
 | Three passes within the block time      | 1x400G, sigma 14.2: worst program 158 cycles from the block event to   | `make test`   |
 |                                         | the last landing of its operations (last issue at 140, block time 218  |               |
 |                                         | to 219), no abandoned program                                          |               |
+|                                         | 1x400G, 300 blocks: the same worst program over 302 block times, no    | `make test-long`, run alone |
+|                                         | late rejection, no abandoned program                                   |               |
+| Counters against the model              | 4x100G: PREFEC, UNCORR, DEC_FAIL, TAIL_REJECT, SLOT_USED and CORR      | `make test-long`, run alone |
+|                                         | equal to the model in every channel; 1x400G in `make test`             |               |
 | Transmit underrun                       | 2x200G, client of channel 1 stopped for 800 cycles: 923 rows zero-     | `make test`   |
 |                                         | filled, TX_UNDERRUN up by 527 with its interrupt, channel 0's line     |               |
 |                                         | identical cycle for cycle to the run without the stop                  |               |
 
 Synthesis at the slow corner gave the figures below for each unit at full
 size (`make synth-units`). The slack is that of the netlist read back
-without the buffers that layout adds. asb_flip does not finish synthesis,
-so `make synth` cannot join the top (K41 of the known issues).
+without the buffers that layout adds. The bank and entry modules of
+asb_flip and the bank of asb_syn are each built once and used in all 48
+places. The asb_flip figures were taken before the last change of its merge
+engine, and `make synth` (the units joined at the top) has not been run on
+this design (K41 of the known issues).
 
 | Unit         | Cells     | Area, um2 | Flops   | Macros                                       | Slack, ps |
 |--------------|-----------|-----------|---------|----------------------------------------------|-----------|
 | asb_demap    | 144,849   | 18,924    | 11,552  |                                              | +29.6     |
 | asb_frm_rx   | 194,474   | 29,275    | 50,169  |                                              | +147.0    |
 | asb_chase    | 277,811   | 38,588    | 55,265  |                                              | +613.8    |
-| asb_syn      | 3,738,586 | 520,570   | 525,075 |                                              | -19,983   |
+| asb_syn      | 3,807,436 | 520,910   | 530,422 |                                              | -5,641.8  |
 | asb_blk_mem  | 846,891   | 1,610,385 | 106,420 | 768 fakeram7_64x256, 120 fakeram7_256x256,   | +46.1     |
 |              |           |           |         | 1,495,598 um2 of the area                    |           |
 | asb_bch_pool | 494,493   | 52,214    | 9,175   |                                              | -171.3    |
 | asb_sched    | 65,964    | 8,018     | 4,310   |                                              | -405.7    |
 | asb_egress   | 127,408   | 25,934    | 39,670  | 21 fakeregfile_64x64, 4,816 um2              | -368.8    |
-| asb_tx       | 1,104,832 | 163,451   | 238,683 |                                              | -243.3    |
+| asb_tx       | 1,107,758 | 163,528   | 238,682 |                                              | -353.6    |
 | asb_csr      | 31,132    | 4,667     | 8,433   |                                              | +207.6    |
+| asb_flip     | 2,138,258 | 287,351   | 186,875 | 32 fakeregfile_64x64, 7,338 um2              | -9,604.7  |
 
 The syndrome store (489,600 bits) takes 142,767 um2 of asb_syn's flop area
 (27%), and 96% with its bank logic. The transmit column remainders
 (122,400 bits) take 35,692 um2 of asb_tx (21.8%), and about 55% with their
-XOR logic. The synthesis estimates meet 2.5 ns in every unit above, and the
-negative read-back slacks run through nets of high fanout (K56).
+XOR logic. The synthesis estimates meet 2.5 ns in every unit above except
+asb_flip, whose merge loop misses (K41), and asb_syn, which misses by 26 ps
+on an input path (K61). The negative read-back slacks run through nets of
+high fanout (K56). The asb_csr row predates the VERSION register.
 
 The layout figures below are worst slacks in ps at the slow (WC) and fast
 (BC) corners, each unit from the same configuration and constraints, with
@@ -171,34 +190,49 @@ every net routed and no router DRC violation (`make pnr`, `make equiv`).
 | asb_frm_rx              | full                  | 219,028 | +744.6 / +26.5  | +1247.5 / +17.2 | 418          | equivalent  |
 | asb_chase               | 2 lanes               | 58,631  | +856.4 / +29.0  | +1314.9 / +18.9 | 21           | equivalent  |
 | asb_egress              | full, 21 macros       | 142,483 | +832.6 / +27.3  | +1312.2 / +5.4  | 1,466        | equivalent  |
-| asb_tx                  | 1 channel, 2 slices   | 254,993 | +605.2 / +53.8  | +810.7 / +23.3  | 159          | equivalent  |
+| asb_tx                  | 1 channel, 2 slices   | 255,039 | +609.2 / +51.0  | +805.5 / +22.7  | 92           | equivalent  |
 | asb_tx_rem              | 1 slice, 30 columns   | 12,781  | +1284.0 / +67.3 | +1521.1 / +33.5 | 0            | equivalent  |
-| asb_csr                 | full                  | 32,773  | +647.8 / +51.4  | +1287.8 / +28.5 | 0            | equivalent  |
+| asb_csr                 | full                  | 32,875  | +672.0 / +53.4  | +1270.5 / +32.9 | 0            | equivalent  |
 | asb_demap               | full                  | 164,397 | +536.7 / +26.6  | +1530.9 / +34.3 | 136          | equivalent  |
 | asb_bch_pool            | 4 lanes               | 47,684  | +373.0 / +59.5  | +1098.3 / +33.7 | 0            | equivalent  |
-| asb_syn                 | 1 channel, 4 banks    | 140,934 | +938.8 / +22.7  | +1394.3 / +24.6 | 436          | equivalent  |
+| asb_syn                 | 1 channel, 4 banks    | 142,620 | +923.4 / +24.4  | +1398.9 / +23.8 | 859          | equivalent  |
 | asb_blk_mem             | 1 channel, 3+3 banks, | 40,413  | +851.0 / +21.7  | +1314.8 / +19.1 | 1,008        | equivalent  |
 |                         | 18 macros             |         |                 |                 |              |             |
+| asb_sched               | full                  | 89,905  | -110.5 / +64.0  | +808.9 / +34.8  | 0            | equivalent  |
+| asb_flip                | 1 channel, 4 banks,   | 227,181 | -39.7 / +43.8   | +502.2 / +12.1  | 1,843        | equivalent  |
+|                         | 32 macros             |         |                 |                 |              |             |
 
-asb_csr and asb_tx were laid out before the reset gating of their ready
-outputs and the resend of a register request that meets a core reset, and
-have not been laid out since. asb_sched met timing at both corners (+7.7 ps
-setup at WC) in an earlier layout of the same RTL, whose sign-off did not
-finish, and asb_flip is not laid out (K40). Each equivalence takes an x of
-the RTL as don't care where the RTL has one (K45). The gate-level runs of
-`make gls-unit` passed from X for the netlists of asb_chase, asb_bch_pool
-and asb_sched (K42).
+asb_sched misses setup at WC by 110.5 ps (K51), where an earlier layout of
+the same RTL met with 7.7 ps. asb_flip misses setup at WC by 39.7 ps on its
+merge loop, and its layout was made before the last change of that loop
+(K40). Each equivalence takes an x of the RTL as don't care where the RTL
+has one (K45). The asb_flip layout build (`BUILT_BANKS` 4) leaves out the
+other banks and serves layout and equivalence only.
+
+The gate-level runs of `make gls-unit` start from X and check that every
+control output is known after reset. They passed with the whole unit tests
+on the netlists of asb_chase (2 lanes), asb_bch_pool (4 lanes), asb_sched
+and asb_demap, on asb_csr without its tests that read internal signals, and
+with subsets of the unit tests on asb_egress (4 of 11 tests, 1,661 s) and
+asb_tx (1 channel, 2 of 6 tests, 1,873 s). asb_syn ran its reset check only,
+and asb_flip and asb_frm_rx were not run (K42).
 
 The checks of `make ci` gave the figures below.
 
 | Check                                   | Result                                                                 | Make target     |
 |-----------------------------------------|------------------------------------------------------------------------|-----------------|
-| Fault injection, 47 one-line faults     | 42 killed by their tests, 3 proved equivalent, 2 waived                | `make mutants`  |
-| Formal proofs                           | 4 proved unbounded or by induction, 5 bounded (depths 16 to 128)       | `make formal`   |
+| Fault injection, 53 one-line faults     | 48 killed by their tests, 3 proved equivalent, 2 waived                | `make mutants`  |
+| Formal proofs                           | 5 proved unbounded or by induction, 4 bounded (depths 32 to 128)       | `make formal`   |
 | Line and branch coverage of the unit    | 99.5% of lines and 98.7% of branches, every unit at 96.8% or more of   | `make coverage` |
 | testbenches                             | both                                                                   |                 |
 
-`make coverage-top` has not run to completion, so no merged figure or cover
-point count is given (K29).
+`make coverage-top` has run for the single-channel build only (K29). Merged
+with the unit runs, every unit reached at least 97.8% of lines and 93.0% of
+branches there, asb_flip from the top-level runs alone because its unit run
+did not finish, and the top's own branches 3 of 4 (the map select that only
+a scheduler build takes). Three cover points of the framing (lock retry,
+tolerated miss, loss of frame) counted zero, because their tests are not in
+that build's list. The figures come from `make coverage-report` with
+`COVER_TOPS=single` after the single-channel runs of `make coverage-top`.
 
 Open items are in `doc/known_issues.rst`.
