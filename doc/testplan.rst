@@ -471,8 +471,9 @@ The tests of this section are described below.
    =====================  ============================================================  ==========
    Test                   Stimulus and check                                            List
    =====================  ============================================================  ==========
-   ``registers_build``    BUILD against the build under test, reset values, RW fields   CI
-                          with reserved bits and byte strobes, RO and WO registers,
+   ``registers_build``    BUILD against the build under test, VERSION 1.0, reset        CI
+                          values, RW fields with reserved bits and byte strobes, RO
+                          and WO registers,
                           counters and histograms of every channel read after a
                           snapshot with no line, PSLVERR for the histograms of a
                           build without them, for the registers of absent channels
