@@ -473,11 +473,10 @@ The tests of this section are described below.
    =====================  ============================================================  ==========
    ``registers_build``    BUILD against the build under test, VERSION 1.0, reset        CI
                           values, RW fields with reserved bits and byte strobes, RO
-                          and WO registers,
-                          counters and histograms of every channel read after a
-                          snapshot with no line, PSLVERR for the histograms of a
-                          build without them, for the registers of absent channels
-                          and for unmapped and misaligned addresses
+                          and WO registers, counters and histograms of every channel
+                          read after a snapshot with no line, PSLVERR for the
+                          histograms of a build without them, for the registers of
+                          absent channels and for unmapped and misaligned addresses
    ``awgn_hard_1x400g``   1x400G at sigma 11.5 with rotation, random start and 3%       CI
                           idle cycles, bit-exact against the model of the build
                           (hard-decision SEC-DED without Chase)
