@@ -145,19 +145,16 @@ The open items of synthesis, layout and the formal proofs are listed below.
    ====  ==========================================================  ============================================================
    ID    Issue                                                       Reason
    ====  ==========================================================  ============================================================
-   K40   asb_flip is laid out at one channel and four banks          The merge loop runs from the channel's flush through the
-         (``BUILT_BANKS``) and proved equivalent, but misses setup   48-bank selection into the record pointer. The layout of the
-         at the slow corner by 39.7 ps (TNS -412.1 ps) on the merge  landed RTL has not finished.
-         loop. That layout was made before the merge-loop change
-         that landed with it.
-   K41   The merge loop of asb_flip misses 2.5 ns. Synthesized       Both paths still follow the compare of every pending flip
-         alone, register to register, the merge module misses by     against the two keys that the 48-bank selection picks. The
-         333.1 ps with four channels and 395.5 ps with one, on the   record pointer has left the loop. Carrying each record's key
-         end of a record and the cleared flip vector. The full-size  count per bank from admission stage A would take the end of
-         synthesis of the unit (2,138,258 cells, 1,646 s) was made   a record off the compare.
-         before that change and gave an estimate of -704 ps on the
-         same loop. ``make synth`` (the units joined at the top)
-         has not been run.
+   K41   The merge loop of asb_flip misses 2.5 ns at full size. The  Both paths still follow the compare of every pending flip
+         synthesis estimate of the whole unit misses by 586 ps,      against the two keys that the 48-bank selection picks, and
+         from the epoch input through the flush across the borders   the flush of an epoch change acts in its own cycle. The
+         of the entry modules (built once for all banks) into the    record pointer has left the loop. Carrying each record's key
+         pending counts. Synthesized alone, register to register,    count per bank from admission stage A would take the end of
+         the merge module misses by 333.1 ps with four channels and  a record off the compare.
+         395.5 ps with one, on the end of a record and the cleared
+         flip vector. The layout of one channel and four banks
+         meets. ``make synth`` (the units joined at the top) has
+         not been run.
    K42   ``make gls-unit`` passes on the netlists of asb_chase (2    The netlists simulate at 1 to 2 cycles a second. The frame
          lanes), asb_bch_pool (4 lanes), asb_sched and asb_demap     aligner's testbench holds the four-channel and one-channel
          with their whole unit tests, on asb_csr without its tests   aligners side by side, which needs two netlists. There is no
@@ -186,12 +183,12 @@ The open items of synthesis, layout and the formal proofs are listed below.
          ``active_r``. An earlier layout of the same RTL met with    start slot, would take them off the path.
          7.7 ps, and its sign-off did not finish.
    K56   Read back without buffers, the full-size netlists time      The paths run through nets of high fanout that only layout
-         below 2.5 ns at the slow corner in asb_flip (-9,604.7 ps),  buffers: in asb_flip the map register into the result-space
-         asb_syn (-5,641.8 ps), asb_sched (-405.7 ps), asb_egress    address (629 loads), in asb_syn the synchronous reset
-         (-368.8 ps), asb_tx (-353.6 ps) and asb_bch_pool (-171.3    (10,398 loads) and the row syndrome broadcast to the bank
-         ps). The layouts of these units at their reduced sizes      entries (308 loads). The asb_tx path (ingress group count to
-         meet timing, except asb_flip and asb_sched (K40, K51).      element select, 25 cells) may also need a stage. The full
-                                                                     sizes have not been laid out.
+         below 2.5 ns at the slow corner in asb_flip (-10,503.0      buffers: in asb_flip the registered channel map (1,588
+         ps), asb_syn (-5,641.8 ps), asb_sched (-405.7 ps),          loads), in asb_syn the synchronous reset (10,398 loads) and
+         asb_egress (-368.8 ps), asb_tx (-353.6 ps) and              the row syndrome broadcast to the bank entries (308 loads).
+         asb_bch_pool (-171.3 ps). The layouts of these units at     The asb_tx path (ingress group count to element select, 25
+         their reduced sizes meet timing, except asb_sched (K51).    cells) may also need a stage. The full sizes have not been
+                                                                     laid out.
    K59   ``o_tx_tready``, ``o_rx_tvalid``, ``o_tx_valid`` and        They are gated by the reset so that no transfer is taken at
          ``o_pready`` depend combinationally on their reset inputs.  an edge that resets the logic behind the port. The layouts
                                                                      of asb_csr and asb_tx time them and meet both corners, and

@@ -641,22 +641,24 @@ places, the unit did not finish synthesis. The run gave the figures below.
    ==============================  ==============================================
    Figure                          Value
    ==============================  ==============================================
-   run time                        1,646 s on two threads of a shared machine
-   cells                           2,138,258
-   area                            287,351 um2, of which 7,338 um2 in 32
+   run time                        411 s on two threads
+   cells                           2,121,549
+   area                            284,487 um2, of which 7,338 um2 in 32
                                    ``fakeregfile_64x64`` macros of the result
                                    space
-   flops                           186,875
-   setup slack, synthesis          -704 ps, the merge loop from ``i_epoch``
-   estimate                        through the channel's flush to ``cv_asg_r``
-   setup slack, read back          -9,605 ps, from ``map_r`` through a net of
-   without buffers                 fanout 629 to the address of the result space
+   flops                           187,032
+   setup slack, synthesis          -586 ps, from ``i_epoch`` through the
+   estimate                        channel's flush and the entry modules to
+                                   ``pend_r``
+   setup slack, read back          -10,503 ps, from ``map_r`` through a net of
+   without buffers                 fanout 1,588 into the merge state
    ==============================  ==============================================
 
 The read-back slack runs through nets of high fanout that layout buffers, as
-in the other units. The synthesis estimate, which counts those buffers, is
-set by the merge loop, whose selection over the 48 banks is known to miss
-2.5 ns.
+in the other units. The synthesis estimate, which counts those buffers,
+gives each module that is built once a guessed share of the period, and is
+set by the merge loop, whose selection over the 48 banks misses 2.5 ns
+(section 4).
 
 Each module was also synthesized alone at the parameters of the default
 build, with the libraries, cells and constraints of ``make synth-units``
@@ -694,22 +696,20 @@ requests and the reads limited to the own share of section 5 take it to
 2,060 flops and 23% less area. The update bank gains the same read limit.
 
 The layout build (one channel, four banks, ``make pnr-asb_flip``) gave the
-figures below. Every net was routed with no router violation, and hold is
-met at both corners. Setup misses at the slow corner on the merge loop, from
-``i_epoch`` through the channel's flush and the selection to the head
-pointer of the result space (``rs_head_r``). The merge of the routed design
-into GDS was not run to its end, because the disk of the machine was full.
+figures below. Every net was routed with no router violation, setup and hold
+are met at both corners, and the sign-off passed.
 
 .. table:: Layout at one channel and four banks
 
    ====================  =========================================
    Figure                Value
    ====================  =========================================
-   cells                 227,181, 26,140 um2, and 32 macros of
+   cells                 220,272, 25,359 um2, and 32 macros of
                          7,491 um2
-   hold buffers          1,843
-   WC setup / hold       -39.7 ps (total -412.1 ps) / +43.8 ps
-   BC setup / hold       +502.2 ps / +12.1 ps
+   hold buffers          2,784
+   WC setup / hold       +102.9 ps / +50.6 ps
+   BC setup / hold       +571.2 ps / +12.3 ps
+   run time              1,712 s on two threads
    equivalence           routed netlist equivalent to the RTL
-                         (``make equiv-asb_flip``)
+                         (``make equiv-asb_flip``, 665 s)
    ====================  =========================================

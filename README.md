@@ -154,9 +154,8 @@ Synthesis at the slow corner gave the figures below for each unit at full
 size (`make synth-units`). The slack is that of the netlist read back
 without the buffers that layout adds. The bank and entry modules of
 asb_flip and the bank of asb_syn are each built once and used in all 48
-places. The asb_flip figures were taken before the last change of its merge
-engine, and `make synth` (the units joined at the top) has not been run on
-this design (K41 of the known issues).
+places. `make synth` (the units joined at the top) has not been run on this
+design (K41 of the known issues).
 
 | Unit         | Cells     | Area, um2 | Flops   | Macros                                       | Slack, ps |
 |--------------|-----------|-----------|---------|----------------------------------------------|-----------|
@@ -171,13 +170,14 @@ this design (K41 of the known issues).
 | asb_egress   | 127,408   | 25,934    | 39,670  | 21 fakeregfile_64x64, 4,816 um2              | -368.8    |
 | asb_tx       | 1,107,758 | 163,528   | 238,682 |                                              | -353.6    |
 | asb_csr      | 31,132    | 4,667     | 8,433   |                                              | +207.6    |
-| asb_flip     | 2,138,258 | 287,351   | 186,875 | 32 fakeregfile_64x64, 7,338 um2              | -9,604.7  |
+| asb_flip     | 2,121,549 | 284,487   | 187,032 | 32 fakeregfile_64x64, 7,338 um2              | -10,503.0 |
 
 The syndrome store (489,600 bits) takes 142,767 um2 of asb_syn's flop area
 (27%), and 96% with its bank logic. The transmit column remainders
 (122,400 bits) take 35,692 um2 of asb_tx (21.8%), and about 55% with their
 XOR logic. The synthesis estimates meet 2.5 ns in every unit above except
-asb_flip, whose merge loop misses (K41), and asb_syn, which misses by 26 ps
+asb_flip, whose estimate misses by 586 ps from the epoch input across its
+kept modules into the pending counts (K41), and asb_syn, which misses by 26 ps
 on an input path (K61). The negative read-back slacks run through nets of
 high fanout (K56). The asb_csr row predates the VERSION register.
 
@@ -199,15 +199,14 @@ every net routed and no router DRC violation (`make pnr`, `make equiv`).
 | asb_blk_mem             | 1 channel, 3+3 banks, | 40,413  | +851.0 / +21.7  | +1314.8 / +19.1 | 1,008        | equivalent  |
 |                         | 18 macros             |         |                 |                 |              |             |
 | asb_sched               | full                  | 89,905  | -110.5 / +64.0  | +808.9 / +34.8  | 0            | equivalent  |
-| asb_flip                | 1 channel, 4 banks,   | 227,181 | -39.7 / +43.8   | +502.2 / +12.1  | 1,843        | equivalent  |
+| asb_flip                | 1 channel, 4 banks,   | 220,272 | +102.9 / +50.6  | +571.2 / +12.3  | 2,784        | equivalent  |
 |                         | 32 macros             |         |                 |                 |              |             |
 
 asb_sched misses setup at WC by 110.5 ps (K51), where an earlier layout of
-the same RTL met with 7.7 ps. asb_flip misses setup at WC by 39.7 ps on its
-merge loop, and its layout was made before the last change of that loop
-(K40). Each equivalence takes an x of the RTL as don't care where the RTL
-has one (K45). The asb_flip layout build (`BUILT_BANKS` 4) leaves out the
-other banks and serves layout and equivalence only.
+the same RTL met with 7.7 ps. Each equivalence takes an x of the RTL as
+don't care where the RTL has one (K45). The asb_flip layout build
+(`BUILT_BANKS` 4) leaves out the other banks and serves layout and
+equivalence only.
 
 The gate-level runs of `make gls-unit` start from X and check that every
 control output is known after reset. They passed with the whole unit tests
