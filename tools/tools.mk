@@ -181,7 +181,7 @@ synth-report:
 # -----------------------------------------------------------------------------
 # Layout, unit by unit, at reduced sizes
 # -----------------------------------------------------------------------------
-PNR_UNITS ?= asb_frm_rx asb_chase asb_egress asb_tx_rem asb_csr asb_demap asb_bch_pool \
+PNR_UNITS ?= asb_frm_rx asb_chase asb_egress asb_tx asb_tx_rem asb_csr asb_demap asb_bch_pool \
              asb_flip asb_sched asb_syn asb_blk_mem
 PNR_BASE   = results/asap7/$(UNIT)/base
 PNR_DIR    = $(BUILD_DIR)/pnr/$(UNIT)
