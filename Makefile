@@ -28,16 +28,11 @@ export PIP_CACHE_DIR := $(CURDIR)/$(BUILD_DIR)/pip-cache
 # to build/ci/STEP.log and is shown when the step ends. Two lanes keep the
 # test and coverage builds within the memory of a 24 GB machine.
 #
-# The longest single runs are top-level tests and the coverage run of the
-# flip path, and the time of the checks is set by when they end. Lint and
-# elaboration (CI_NICE_STEPS) therefore run at a lower CPU priority and take
-# the cores that those leave idle. The proofs and the fault runs keep normal
-# priority because each of their runs has a time limit.
-CI_STEPS      := test coverage lint mutants formal elab
-CI_LANES      ?= 2
-CI_NICE       ?= 10
-CI_NICE_STEPS ?= lint elab
-CI_RUNS       := $(addprefix ci-,$(CI_STEPS))
+# The test step and the chain of the other steps behind the coverage run take
+# about as long, so every step runs at the same CPU priority.
+CI_STEPS := test coverage lint mutants formal elab
+CI_LANES ?= 2
+CI_RUNS  := $(addprefix ci-,$(CI_STEPS))
 
 .PHONY: $(CI_RUNS)
 
@@ -51,8 +46,7 @@ ci: venv
 # Each step gets a make of its own, without the jobserver of this one.
 $(CI_RUNS): ci-%:
 	@start=$$(date +%s); \
-	 MAKEFLAGS= $(if $(filter $*,$(CI_NICE_STEPS)),nice -n $(CI_NICE)) $(MAKE) --no-print-directory JOBS=$(JOBS) $* \
-	   > $(BUILD_DIR)/ci/$*.log 2>&1; rc=$$?; \
+	 MAKEFLAGS= $(MAKE) --no-print-directory JOBS=$(JOBS) $* > $(BUILD_DIR)/ci/$*.log 2>&1; rc=$$?; \
 	 cat $(BUILD_DIR)/ci/$*.log; \
 	 echo "ci $*: exit $$rc after $$(( $$(date +%s) - start )) s"; \
 	 exit $$rc
