@@ -108,10 +108,11 @@ The open items of the testbenches and checks are listed below.
          flush at an epoch change is checked only in simulation.
    K37   The core-reset proof of the register crossing exempts       A request that meets a core reset ends with PSLVERR by
          every PSLVERR answer.                                       design, and the proof does not tell those apart.
-   K38   ``.ci/run`` took 48 minutes on 8 cores in its last          The longest top-level tests started last. They now start
-         measured run, against the half-hour aim.                    first, each top-level build is shared by the workers, and
-                                                                     the many short checks run at a lower priority. An estimate
-                                                                     from the step times gives about 25 minutes.
+   K38   ``.ci/run`` took 45 minutes on 8 cores in its last          The chain beside the test step set the time: the coverage
+         measured run, against the half-hour aim.                    run of the flip unit test (1,475 s, its four tests one after
+                                                                     another), then lint at a lower priority (888 s), then the
+                                                                     fault runs. Lint now runs at normal priority, which leaves
+                                                                     an estimate of about 40 minutes.
    K55   The fault table has no rows in the admission, toggle bank,  The flip unit test never makes a record wait for the
          syndrome bank and merge parts of the flip path (three rows  channel's column vectors near its deadline, and the pending
          lie in the flip path as a whole). Seventeen rows drawn for  flag of the entry cycle may be covered by the record's own
@@ -126,8 +127,6 @@ The open items of the testbenches and checks are listed below.
    K58   The transmit unit test has no cycle bound on its wait for   A fault of the output queue ran it until the wall clock
          accepted symbols.                                           stopped it after 18 minutes. Such faults are run against
                                                                      ``test_tx_out.py``, which catches them in seconds.
-   K60   The top-level tests run in the simulator's slower mode,     Concurrent assertions in a build with the VPI make the
-         about 16% below a build without assertions.                 simulator fall back to it. The assertions stay on.
    K62   The coverage runs of the top level turn the invariant       cocotb does not see the generate blocks of the instrumented
          checkers off, so ``target_tests:sizing_1x400g`` cannot      build as arrays, and every checker lookup of ``g_ch[c]``
          pass there.                                                 failed.

@@ -83,13 +83,13 @@ their versions and the steps each runs are given in `tools/README.rst`.
 | `mutants-draw`| draws the fault rows of the units that have fewer than five           |
 | `synth-module`| one module of a unit alone, timed between registers                   |
 
-`.ci/run` took 48 minutes (2,876 s) on a clean clone on 8 cores in its last
-measured run, against the half-hour aim (K38 of the known issues). The test
-step took all of it, and the other five steps ran one after another beside
-it in 33 minutes (coverage 1,134 s, lint 246 s, mutants 334 s, formal 238 s,
-elab 26 s). Since then the top-level tests share one build per variant, the
-longest tests start first, and lint and elaboration run at the lower CPU
-priority `CI_NICE` (the steps of `CI_NICE_STEPS`).
+`.ci/run` took 45 minutes (2,725 s) on a clean clone on 8 cores, against the
+half-hour aim (K38 of the known issues). The test step took 2,085 s with the
+top-level builds shared by the workers and the longest tests started first.
+The other steps ran one after another beside it: coverage 1,476 s, lint 888
+s, then mutants 476 s, formal 314 s and elab 38 s. Lint ran at a lower CPU
+priority in that run and took 888 s, so every step now runs at the same
+priority.
 
 ## Documents
 
@@ -222,7 +222,7 @@ The checks of `make ci` gave the figures below.
 |-----------------------------------------|------------------------------------------------------------------------|-----------------|
 | Fault injection, 53 one-line faults     | 48 killed by their tests, 3 proved equivalent, 2 waived                | `make mutants`  |
 | Formal proofs                           | 5 proved unbounded or by induction, 4 bounded (depths 32 to 128)       | `make formal`   |
-| Line and branch coverage of the unit    | 99.5% of lines and 98.7% of branches, every unit at 96.8% or more of   | `make coverage` |
+| Line and branch coverage of the unit    | 99.2% of lines and 98.5% of branches, every unit at 96.2% or more of   | `make coverage` |
 | testbenches                             | both                                                                   |                 |
 
 `make coverage-top` has run for the single-channel build only (K29). Merged
