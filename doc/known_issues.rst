@@ -127,6 +127,8 @@ The open items of the testbenches and checks are listed below.
    K58   The transmit unit test has no cycle bound on its wait for   A fault of the output queue ran it until the wall clock
          accepted symbols.                                           stopped it after 18 minutes. Such faults are run against
                                                                      ``test_tx_out.py``, which catches them in seconds.
+   K60   The top-level tests run in the simulator's slower mode,     Concurrent assertions in a build with the VPI make the
+         about 16% below a build without assertions.                 simulator fall back to it. The assertions stay on.
    K62   The coverage runs of the top level turn the invariant       cocotb does not see the generate blocks of the instrumented
          checkers off, so ``target_tests:sizing_1x400g`` cannot      build as arrays, and every checker lookup of ``g_ch[c]``
          pass there.                                                 failed.
