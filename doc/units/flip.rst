@@ -558,6 +558,10 @@ The unit tests are listed below.
    ``test_random_ops``           random results on every channel, random toggle
                                  back-pressure, decoder failures and rejections
    ``test_random_no_late``       the same load draws no late rejection
+   ``test_cv_wait``              back-to-back records of the slowest channel, each
+                                 with a six-lane column key in bank 5, whose engine
+                                 accepts one request in eight cycles: records
+                                 wait for a column vector and none is rejected
    ``test_row_burst``            48 lanes flipping one row in each of 11 issue
                                  cycles: one RMW and one update per issue cycle
    ``test_ready_stall``          channel 0's engines never ready on half the banks:

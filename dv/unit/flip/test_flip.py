@@ -580,6 +580,29 @@ async def test_random_no_late(dut):
 
 
 @cocotb.test()
+async def test_cv_wait(dut):
+    """Back-to-back records of the slowest channel, each with a column key of
+    six lanes in toggle bank 5, while that bank's engine accepts one request in
+    eight cycles. The lane-mask entries hold the channel's column vectors, so
+    later records wait for a vector, and with no block event near every record
+    is admitted and lands."""
+    map_code = 3 if NUM_CH == 4 else 0
+    ch = 1 if NUM_CH == 4 else 0
+    records = 12 if NUM_CH == 4 else 40
+    tb = await setup(dut, map_code=map_code)
+    tb.ready_fn = lambda c, b, t: b != 5 or t % 8 == 0
+    slot = slot_sub(tb.arr[ch], 2)
+    for k in range(records):
+        hi = k % 10
+        row = k % 10
+        lanes = {l: Lane(hi, pos=[LANES * row + 5]) for l in range(6)}
+        tb.submit(Result(Iss(ch, slot, 2, tb.epoch[ch], tb.sf[ch], tb.arr[ch]), lanes))
+    await tb.drain()
+    tb.check_scoreboard()
+    assert sum(tb.late) == 0, f"late rejections {tb.late} with no block event near"
+
+
+@cocotb.test()
 async def test_row_burst(dut):
     """A whole-row burst: 48 lanes flip one row of the older block in each of
     11 issue cycles, one read-modify-write and one update per issue cycle."""
@@ -1124,7 +1147,7 @@ def run_groups(select):
         # the stall, port and isolation tests need more than one channel
         multi = ["test_ready_stall", "test_port_channels", "test_isolation_200g",
                  "test_isolation_4x100g", "test_upd_order_200g"]
-        main = ["test_random_ops", "test_row_burst", "test_epoch_discard",
+        main = ["test_random_ops", "test_row_burst", "test_cv_wait", "test_epoch_discard",
                 "test_busy_pend_timing", "test_sizing_drain", "test_sizing_drain_rmw",
                 "test_sizing_drain_bound", "test_upd_order"]
         if num_ch > 1:
