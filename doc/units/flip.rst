@@ -561,7 +561,8 @@ The unit tests are listed below.
    ``test_cv_wait``              back-to-back records of the slowest channel, each
                                  with a six-lane column key in bank 5, whose engine
                                  accepts one request in eight cycles: records
-                                 wait for a column vector and none is rejected
+                                 wait for a column vector and none is rejected,
+                                 and the next group is never flagged pending
    ``test_row_burst``            48 lanes flipping one row in each of 11 issue
                                  cycles: one RMW and one update per issue cycle
    ``test_ready_stall``          channel 0's engines never ready on half the banks:

@@ -585,7 +585,8 @@ async def test_cv_wait(dut):
     six lanes in toggle bank 5, while that bank's engine accepts one request in
     eight cycles. The lane-mask entries hold the channel's column vectors, so
     later records wait for a vector, and with no block event near every record
-    is admitted and lands."""
+    is admitted and lands. Every flip is in the column half, so no update is
+    made into the next group and its pending flag stays clear."""
     map_code = 3 if NUM_CH == 4 else 0
     ch = 1 if NUM_CH == 4 else 0
     records = 12 if NUM_CH == 4 else 40
@@ -600,6 +601,9 @@ async def test_cv_wait(dut):
     await tb.drain()
     tb.check_scoreboard()
     assert sum(tb.late) == 0, f"late rejections {tb.late} with no block event near"
+    above = 1 << (ch * WIN_SLOTS + slot_add(slot, 1))
+    flagged = [t for t, pend in enumerate(tb.pend_log) if pend & above]
+    assert not flagged, f"pending flag of the next group set in {len(flagged)} cycles"
 
 
 @cocotb.test()
