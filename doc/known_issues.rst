@@ -113,14 +113,6 @@ The open items of the testbenches and checks are listed below.
                                                                      another), then lint at a lower priority (888 s), then the
                                                                      fault runs. Lint now runs at normal priority, which leaves
                                                                      an estimate of about 40 minutes.
-   K55   The fault table has no rows in the admission, toggle bank,  The flip unit test never makes a record wait for the
-         syndrome bank and merge parts of the flip path (three rows  channel's column vectors near its deadline, and the pending
-         lie in the flip path as a whole). Seventeen rows drawn for  flag of the entry cycle may be covered by the record's own
-         them with ``make mutants-draw`` and run against the flip    flag since the end of a record is applied one cycle late.
-         unit test left two survivors: the compare of the column-    The rows are held back until a test kills them or a proof
-         vector wait in the admission (``cv_ok``) inverted, and the  shows the second equivalent, because both waivers of the
-         pending flag of a merged row update in the entry cycle of   table are taken.
-         asb_flip_merge with its count test inverted.
    K57   The held-program check of the invariant checkers has fired  No scenario ends a program held on a clean group, so a
          only on a state planted in the checker.                     scheduler copy that counts such a program finished was not
                                                                      caught by ``inflight_at_event_inv``.

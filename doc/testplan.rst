@@ -998,29 +998,39 @@ on the design as it stands.
 
 .. table:: Fault injection results
 
-   ============  =====  =======  =============  ======  =========
-   Unit          Rows   Control  Killed         Proved  Waived
-   ============  =====  =======  =============  ======  =========
-   ``demap``     5      2        5              0       0
-   ``chase``     5      3        5              0       0
-   ``frm_rx``    5      3        5              0       0
-   ``bch_pool``  5      3        3              2       0
-   ``syn``       6      4        5              0       1
-   ``blk_mem``   3      1        3              0       0
-   ``flip``      3      2        3              0       0
-   ``sched``     6      4        5              1       0
-   ``egress``    5      3        4              0       1
-   ``csr``       5      3        5              0       0
-   ``tx``        5      3        5              0       0
-   Total         53     31       48             3       2
-   ============  =====  =======  =============  ======  =========
+   ==============  =====  =======  ======  ======  ======
+   Unit            Rows   Control  Killed  Proved  Waived
+   ==============  =====  =======  ======  ======  ======
+   ``demap``       5      2        5       0       0
+   ``chase``       5      3        5       0       0
+   ``frm_rx``      5      3        5       0       0
+   ``bch_pool``    5      3        3       2       0
+   ``syn``         6      4        5       0       1
+   ``blk_mem``     3      1        3       0       0
+   ``flip``        3      2        3       0       0
+   ``flip_adm``    4      2        4       0       0
+   ``flip_tog``    5      3        5       0       0
+   ``flip_syn``    3      2        3       0       0
+   ``flip_merge``  5      3        5       0       0
+   ``sched``       6      4        5       1       0
+   ``egress``      5      3        4       0       1
+   ``csr``         5      3        5       0       0
+   ``tx``          5      3        5       0       0
+   Total           70     41       65      3       2
+   ==============  =====  =======  ======  ======  ======
 
 Rows M26 and M34 lie in asb_blk_mem and were drawn as part of the syndrome
 unit before it was split, so the files of asb_blk_mem hold five rows. Row
 M58 left the table because its line (the channel decode of the store's load)
 is gone since the store controls are registered per bank, and asb_syn keeps
 four rows of its own, the waived M31 among them. The four parts of the flip
-path have no rows of their own yet, and ``make mutants-draw`` draws them.
+path were drawn after their restructure (M62 to M78), with the rows of the
+flip path as a whole counted toward their files. M65 (the compare of the
+column-vector wait in the admission) and M74 (the pending flag of the entry
+cycle in the merge) survived the flip unit test as it stood. The unit test
+``test_cv_wait`` was added, which makes records wait for the channel's column
+vectors with no block event near and checks that the next group is never
+flagged pending, and it kills both.
 
 M56 moves slots 0 to 3 of a toggle bank into the array of 33 rows and slots
 4 to 6 into the array of 44 rows. The macros under both arrays have 64 rows,

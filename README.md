@@ -220,7 +220,7 @@ The checks of `make ci` gave the figures below.
 
 | Check                                   | Result                                                                 | Make target     |
 |-----------------------------------------|------------------------------------------------------------------------|-----------------|
-| Fault injection, 53 one-line faults     | 48 killed by their tests, 3 proved equivalent, 2 waived                | `make mutants`  |
+| Fault injection, 70 one-line faults     | 65 killed by their tests, 3 proved equivalent, 2 waived                | `make mutants`  |
 | Formal proofs                           | 5 proved unbounded or by induction, 4 bounded (depths 32 to 128)       | `make formal`   |
 | Line and branch coverage of the unit    | 99.2% of lines and 98.5% of branches, every unit at 96.2% or more of   | `make coverage` |
 | testbenches                             | both                                                                   |                 |
