@@ -1048,12 +1048,10 @@ where the runner allows it, the cocotb test that failed first on its
 fault, so that only that test runs. The runners of ``frm_rx`` and ``flip``
 count their own selection of cocotb tests and run whole.
 
-``make mutants`` took 2,190 s with ``JOBS=1`` on a shared 8-core machine
-under a load average of about 35, all 54 rows of that day passing. Its jobs took 2,178 s
-in all, 661 s of them for the 14 named tests on the unchanged RTL. The
-proofs start first, because the proof of M40 is the longest job (389 s), so
-with ``JOBS=8`` the run is expected to take about seven minutes, bounded by
-that proof.
+``make mutants`` took 611 s with ``JOBS=8`` on an otherwise idle 8-core
+machine, all 70 rows passing. The proofs start first, because the proof of
+M40 is among the longest jobs (389 s with ``JOBS=1``), and the flip rows
+that need the whole flip unit test take up to 344 s each.
 
 14 Formal proofs
 ================
