@@ -339,6 +339,75 @@ def cocotb_results(log):
     return results
 
 
+def process_table():
+    """Parent and start time of every process, by process id."""
+    table = {}
+    for entry in Path("/proc").iterdir():
+        if not entry.name.isdigit():
+            continue
+        try:
+            stat = (entry / "stat").read_text()
+        except OSError:
+            continue
+        # the command name may hold spaces, so fields are counted after it
+        fields = stat.rpartition(")")[2].split()
+        table[int(entry.name)] = (int(fields[1]), fields[19])
+    return table
+
+
+def process_tree(pid, table):
+    """pid and every process below it, with their start times, whatever
+    their process group."""
+    children = {}
+    for child, (parent, _) in table.items():
+        children.setdefault(parent, []).append(child)
+    tree = [pid]
+    for current in tree:
+        tree.extend(children.get(current, []))
+    return {p: table[p][1] for p in tree if p in table}
+
+
+def signal_tree(tree, sig):
+    """Signal each process of tree and its group, unless its id has been
+    taken by another process since the tree was read."""
+    table = process_table()
+    for pid, started in tree.items():
+        if table.get(pid, (None, None))[1] != started:
+            continue
+        for kill in (os.killpg, os.kill):
+            try:
+                kill(pid, sig)
+            except (ProcessLookupError, PermissionError):
+                pass
+
+
+def stop(process, grace=20):
+    """Stop a run stopped by its time limit, with all that it started.
+
+    The proof tool starts each engine in a process group of its own, so a
+    signal to the run's group leaves the solvers running. The run is asked
+    to stop first, which lets the proof tool end its engines, and whatever
+    is left of the tree is then killed process by process and group by group.
+    The tree is read again while the run stops, because a process whose
+    parent has died is no longer found below it.
+    """
+    tree = process_tree(process.pid, process_table())
+    signal_tree(tree, signal.SIGTERM)
+    deadline = time.monotonic() + grace
+    while process.poll() is None and time.monotonic() < deadline:
+        table = process_table()
+        for pid in list(tree):
+            tree.update(process_tree(pid, table))
+        time.sleep(0.5)
+    for _ in range(3):
+        table = process_table()
+        for pid in list(tree):
+            tree.update(process_tree(pid, table))
+        signal_tree(tree, signal.SIGKILL)
+        time.sleep(0.2)
+    process.wait()
+
+
 def run_test(test, names, env, work, timeout):
     """Run one test, return (verdict, seconds). Verdicts: pass, fail,
     build, timeout and error (pytest could not run the test). names are the
@@ -358,8 +427,7 @@ def run_test(test, names, env, work, timeout):
         try:
             code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
+            stop(process)
             return "timeout", time.monotonic() - started
     seconds = time.monotonic() - started
     # a named cocotb test decides only if it ran
@@ -466,8 +534,7 @@ def run_proof(row, timeout):
         try:
             process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
+            stop(process)
             return "error", time.monotonic() - started
     seconds = time.monotonic() - started
     status = (work / row["id"] / "status")
