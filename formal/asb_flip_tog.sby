@@ -1,15 +1,12 @@
-# Bounded at depth 32, the depth that finishes within the time of make
-# formal. Requests leave only when the free ready input allows, so 32 cycles
-# hold the fill of a full share of 16 entries at two a cycle, the share held
-# full and its drain, and every pointer wraps. With ready high an entry waits
-# at most 17 cycles, so the longest wait plus the queue depth (33 cycles) is
-# one cycle beyond the bound.
+# Proved unbounded by k-induction. The harness asserts the invariants that
+# make the step inductive: the reserved entries not yet written and the
+# pointers of each share.
 [options]
-mode bmc
-depth 32
+mode prove
+depth 4
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL asb_pkg.sv asb_flip_pkg.sv asb_flip_tog_bank.sv asb_flip_tog_fv.sv --top asb_flip_tog_fv

@@ -159,6 +159,36 @@ module asb_flip_tog_fv
   end
 
   // ---------------------------------------------------------------------------
+  // Invariants that make the proof inductive
+  // ---------------------------------------------------------------------------
+  // Reserved entries not yet written, and the pointers of each share.
+  logic [NUM_CH-1:0] pend_ok;
+  logic [NUM_CH-1:0] ptr_ok;
+  logic              wr_ok;
+
+  assign wr_ok = (int'(wr_ch_r) < NUM_CH) && (wr_n_r <= 2'd2);
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_inv
+    logic [TOK_W-1:0]  pend;
+    logic [QCNT_W-1:0] size;
+    logic [QCNT_W:0]   tail_sum;
+    logic [QCNT_W-1:0] tail_exp;
+
+    assign size       = QCNT_W'(part_size(map_r, c, NUM_CH, TQ_DEPTH));
+    assign pend       = (wr_ch_r == ch_t'(c)) ? TOK_W'(wr_n_r) : '0;
+    assign pend_ok[c] = (TOK_W'(u_dut.used_r[c]) == TOK_W'(u_dut.cnt_r[c]) + pend)
+                        && (rsv_r[c] == in_r[c] + pend);
+
+    assign tail_sum  = (QCNT_W+1)'(u_dut.head_r[c]) + (QCNT_W+1)'(u_dut.cnt_r[c]);
+    assign tail_exp  = (tail_sum >= (QCNT_W+1)'(size)) ? QCNT_W'(tail_sum - (QCNT_W+1)'(size))
+                                                         : QCNT_W'(tail_sum);
+    assign ptr_ok[c] = (size == '0) ? ((u_dut.head_r[c] == '0) && (u_dut.tail_r[c] == '0)
+                                       && (u_dut.cnt_r[c] == '0))
+                                    : ((QCNT_W'(u_dut.head_r[c]) < size) && (QCNT_W'(u_dut.tail_r[c]) < size)
+                                       && (QCNT_W'(u_dut.tail_r[c]) == tail_exp));
+  end
+
+  // ---------------------------------------------------------------------------
   // Proof properties, one expression each
   // ---------------------------------------------------------------------------
   f_tokens_0 : assert property (@(posedge i_clk) !rst_n || balance[0]);
@@ -168,6 +198,9 @@ module asb_flip_tog_fv
   f_room_0   : assert property (@(posedge i_clk) !rst_n || own_room[0]);
   f_room_1   : assert property (@(posedge i_clk) !rst_n || own_room[1]);
   f_live     : assert property (@(posedge i_clk) !rst_n || (req_live == '1));
+  f_wr       : assert property (@(posedge i_clk) !rst_n || wr_ok);
+  f_pend     : assert property (@(posedge i_clk) !rst_n || (pend_ok == '1));
+  f_ptr      : assert property (@(posedge i_clk) !rst_n || (ptr_ok == '1));
 
   // ---------------------------------------------------------------------------
   // Concurrent forms for simulation
@@ -179,6 +212,9 @@ module asb_flip_tog_fv
     a_room   : assert property (@(posedge i_clk) disable iff (!rst_n) own_room[c]);
   end
   a_live : assert property (@(posedge i_clk) disable iff (!rst_n) req_live == '1);
+  a_wr   : assert property (@(posedge i_clk) disable iff (!rst_n) wr_ok);
+  a_pend : assert property (@(posedge i_clk) disable iff (!rst_n) pend_ok == '1);
+  a_ptr  : assert property (@(posedge i_clk) disable iff (!rst_n) ptr_ok == '1);
 `endif
 
 endmodule
