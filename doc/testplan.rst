@@ -1073,18 +1073,15 @@ proofs are listed below.
    ``asb_flip``             busy counts, epoch seen               k-induction         unbounded, depth 10
    ``asb_flip_syn``         tokens, share bounds, reservation     k-induction         unbounded, depth 4
                             count and room, live and own updates
-   ``asb_flip_tog``         tokens, share bounds, reservation     BMC                 depth 32
+   ``asb_flip_tog``         tokens, share bounds, reservation     k-induction         unbounded, depth 4
                             count and room, live requests
    ``asb_sched``            issue rule, owner, progress           PDR                 unbounded
    =======================  ====================================  ==================  ==============================
 
-A share of one channel holds at most 16 entries of a bank. The syndrome bank
-takes the head entry of every channel in every cycle, so an entry waits at
-most 17 cycles to reach its update port, and the longest wait plus the queue
-depth is 33 cycles. The syndrome bank proof is unbounded. Its harness also
-asserts the invariants below, which make the induction step hold. They are
-lemmas of the harness rather than properties of the unit and have no bound
-checker.
+A share of one channel holds at most 16 entries of a bank. The two bank
+proofs are unbounded. Their harnesses also assert the invariants below,
+which make the induction step hold. They are lemmas of the harnesses rather
+than properties of the unit and have no bound checker.
 
 - The entries reserved and not yet written are the difference between the
   reservation count and the write count, and between the use count and the
@@ -1092,18 +1089,17 @@ checker.
 - The read pointer of each share lies inside the share, and its write
   pointer is the read pointer plus the entry count, wrapped at the share
   size.
-- Every queued entry and the output register hold the entry's stamp in the
-  low bits of the value and its channel above them.
+- In the syndrome bank, every queued entry and the output register hold the
+  entry's stamp in the low bits of the value and its channel above them.
 
-The toggle bank gives an entry up only when the ready input allows, so its
-32 cycles hold the fill of a full share of 16 entries at two entries a cycle,
-the share held full, its drain and the wrap of every pointer, one cycle short
-of the same 33. It stays at this depth, because deeper runs do not finish
-within the time of ``make formal``.
+The toggle bank needs no invariant on its entries, because its request
+register keeps the stamp of the entry it holds, and the live request check
+reads that stamp.
 
 The results below are from one ``make formal`` run with ``FORMAL_JOBS=1``,
 which took 1,370 s, on a shared 8-core machine under a load average of
-about 35.
+about 35. The ``asb_flip_tog`` row is from a later run of that task alone
+under a load average of about 15, after its harness gained the invariants.
 
 .. table:: Proof results
 
@@ -1117,7 +1113,7 @@ about 35.
    ``asb_egress_fifo``            proved, unbounded                71 s
    ``asb_flip``                   proved, k-induction at depth 10  80 s
    ``asb_flip_syn``               proved, k-induction at depth 4   12 s
-   ``asb_flip_tog``               bounded, depth 32                160 s
+   ``asb_flip_tog``               proved, k-induction at depth 4   15 s
    ``asb_sched``                  proved, unbounded                35 s
    =============================  ===============================  ======
 
