@@ -451,10 +451,19 @@ def report(opts):
     if unknown:
         raise CoverageError(f"no RTL files are known for {', '.join(unknown)}")
 
-    # coverage files of every run of the units named
+    # coverage files of every run of the units named, and of the top-level
+    # runs of the builds named only, so that older runs of another build are
+    # not merged in
     found = {}
     for unit in units:
         found[unit] = sorted((build / unit).glob("**/coverage*.dat"))
+        if unit == "top" and opts.tops:
+            found[unit] = []
+            for variant in opts.tops.split():
+                runs = sorted((build / unit / "runs" / variant).glob("**/coverage*.dat"))
+                if not runs:
+                    raise CoverageError(f"no coverage file of a top-level run of the {variant} build")
+                found[unit] += runs
         if not found[unit]:
             raise CoverageError(f"no coverage file for unit {unit}")
     runs = [path for unit in units for path in found[unit]]
@@ -538,6 +547,7 @@ def main():
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--build", type=Path, default=asb_paths.ROOT / "build" / "coverage")
     parser.add_argument("--testplan", type=Path, help="test plan whose section 5 lists the cover points")
+    parser.add_argument("--tops", help="builds whose top-level runs are merged, all found by default")
     parser.add_argument("--exclusions", type=Path, default=Path(__file__).with_name("exclusions.txt"))
     opts = parser.parse_args()
     try:
