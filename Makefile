@@ -29,8 +29,10 @@ export PIP_CACHE_DIR := $(CURDIR)/$(BUILD_DIR)/pip-cache
 # test and coverage builds within the memory of a 24 GB machine.
 #
 # The test step and the chain of the other steps behind the coverage run take
-# about as long, so every step runs at the same CPU priority.
-CI_STEPS := test coverage lint mutants formal elab
+# about as long, so every step runs at the same CPU priority. The fault runs
+# follow the coverage run, so that the steps still waiting when the test step
+# ends are the short ones.
+CI_STEPS := test coverage mutants lint formal elab
 CI_LANES ?= 2
 CI_RUNS  := $(addprefix ci-,$(CI_STEPS))
 
