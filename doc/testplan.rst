@@ -1151,22 +1151,41 @@ write the uncovered lines and branch arms of every file to
 ---------------------------------
 
 Each build variant is verilated once, and every top-level test of the
-variant reuses that build. The variants are built one after another. Three
-settings keep the build small:
+variant reuses that build. ``make coverage-top`` runs the unit testbenches
+first, then builds the variants ``COVER_BUILD_LANES`` at a time (one by
+default, because a build of the default variant takes about 4 GB to
+verilate), and then runs the top-level tests of every variant in one pass of
+``JOBS`` workers, the longest first. A failed step does not stop the later
+ones, so the report shows all that ran, and the target fails at its end.
+The report merges the top-level runs of the builds named in
+``COVER_TOP_BUILDS`` only. Three settings keep the build small:
 
 * Only the signals of ``asb_top`` are writable, because the tests drive its
   ports alone. Every other signal is readable.
-* No module is inlined, so every bank, lane and channel instance shares the
-  code of its module. Inlined into the top, the default build came to 4.6
-  million lines of C++, which compile at about five files a minute on a
-  loaded machine.
+* No module is inlined. Inlined into the top, the default build came to 4.6
+  million lines of C++.
 * ``SYNTHESIS`` is defined, which leaves out the assertion regions of the
   RTL as in the netlist. Those regions are excluded from the figures, and
   ``make test`` runs them.
 
-The generated C++ is compiled file by file, ``JOBS`` files at a time, with
-the construction and coverage tables unoptimised and the evaluation code at
-``-O1``.
+The generated C++ is compiled file by file, ``COVER_BUILD_JOBS`` files at a
+time, with the construction and coverage tables unoptimised and the
+evaluation code at ``-O1``.
+
+Modules that are not inlined still do not share their code between
+instances. Verilator substitutes the signals that instances share across
+module boundaries, and its dataflow optimizer shares subexpressions across
+them, so every bank and lane instance gets functions of its own. Without
+instrumentation the default build came to 3.4 million lines of C++. With
+instrumentation and the dataflow optimizer turned off (``-fno-dfg``) it came
+to 4.1 million lines in 749 files, of which the syndrome banks took 1.2
+million and the toggle queue banks 0.5 million. With the per-instance leaves
+also marked as hierarchical blocks (``--hierarchical``), the pool lanes,
+Chase lanes, marker comparators and flip entry formers were verilated once
+each, but the syndrome banks, toggle queue banks and flip path banks stayed
+in the top, which came to 3.4 million lines in 716 files. These two options
+are not used, because the test runner does not pass them and a hierarchical
+block hides its signals from the invariant checkers.
 
 The leaves instantiated per lane, bank or channel (the pool lanes, Chase
 lanes, marker comparators, syndrome banks, toggle memory banks, flip path
@@ -1174,11 +1193,11 @@ banks and transmit remainder slices) are not instrumented in this build, so
 their merged figures are those of their unit testbenches. The macro models
 are never counted. The build carries the cover properties of
 ``dv/linecov/asb_top_cover.sv`` but not the bound checkers of ``dv/sva``,
-which ``make test`` runs. The invariant checkers of section 8 are turned
-off (``ASB_INV=0``), because cocotb does not see the generate blocks of
-this build as arrays and the checkers index them (``g_ch[c]``). The top-level
-tests still check every output against the model. ``sizing_1x400g``
-asserts that the checkers are on, so it cannot pass in this run.
+which ``make test`` runs. The invariant checkers of section 8 are turned off
+(``ASB_INV=0``), because cocotb does not see the generate blocks of this
+build as arrays and the checkers index them (``g_ch[c]``). The top-level
+tests still check every output against the model. ``sizing_1x400g`` asserts
+that the checkers are on, so it cannot pass in this run.
 
 15.3 Exclusions
 ---------------

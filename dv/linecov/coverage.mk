@@ -95,14 +95,11 @@ $(COVER_UNIT_RUNS): coverage-%: venv
 	 [ $$rc -eq 0 ] || { tail -n 30 $(COVER_DIR)/$*.log; exit 1; }
 
 # One instrumented build per variant, which every top-level test of that
-# variant reuses. Its simulator compiler is the wrapper in dv/linecov/bin, and
-# the tests name the same one, so that they find the build current.
-COVER_TOP_ENV = PATH="$(CURDIR)/dv/linecov/bin:$$PATH" $(COVER_ENV)
-
+# variant reuses.
 $(addprefix coverage-build-,$(BUILDS)): coverage-build-%: venv
 	@mkdir -p $(COVER_DIR)
 	@start=$$(date +%s); \
-	 $(COVER_TOP_ENV) ASB_COVER_JOBS=$(COVER_BUILD_JOBS) $(VPY) dv/linecov/build_top.py $* \
+	 $(COVER_ENV) ASB_COVER_JOBS=$(COVER_BUILD_JOBS) $(VPY) dv/linecov/build_top.py $* \
 	   > $(COVER_DIR)/top-$*-build.log 2>&1; rc=$$?; \
 	 echo "coverage top $* build: $$(( $$(date +%s) - start )) s with $(COVER_BUILD_JOBS) compile jobs"; \
 	 [ $$rc -eq 0 ] || { tail -n 30 $(COVER_DIR)/top-$*-build.log; exit 1; }
@@ -116,7 +113,7 @@ coverage-top-runs: venv
 	   find $(COVER_DIR)/top/runs/$$build -name 'coverage*.dat' -delete 2>/dev/null; \
 	 done; true
 	@start=$$(date +%s); \
-	 $(COVER_TOP_ENV) $(VPY) -m pytest -q -p no:cacheprovider -n $(JOBS) --dist loadgroup \
+	 $(COVER_ENV) $(VPY) -m pytest -q -p no:cacheprovider -n $(JOBS) --dist loadgroup \
 	   dv/top/test_top.py $(COVER_TOP_SELECT) > $(COVER_DIR)/top-runs.log 2>&1; rc=$$?; \
 	 tail -n 1 $(COVER_DIR)/top-runs.log; \
 	 echo "coverage top runs ($(COVER_TOP_BUILDS)): $$(( $$(date +%s) - start )) s with JOBS=$(JOBS)"; \
