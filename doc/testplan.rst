@@ -986,8 +986,14 @@ output FIFO cut away at its input registers was tried, but the frontend of
 the proof flow did not finish reading asb_egress. With four channels its
 process lowering was still running after 500 s. With one channel and the
 row, placement and count modules black-boxed, one copy took four minutes to
-read, and the optimization before the proof did not finish in 400 s. No
-proof was therefore run to its end. M31 was shown equal by an equivalence
+read, and the optimization before the proof did not finish in 400 s. A
+later miter of two whole copies with one channel and an output FIFO of four
+entries took 40 minutes and 4.4 GB to prepare on a loaded machine, and the
+property-directed engine then found a counterexample at step 12. In it the
+control of both copies is identical, and one data bit of a full beat
+differs. The registers without reset start from independent values in the
+two copies of that miter, which alone can give such a difference, and this
+was not resolved. No proof of M09 therefore stands. M31 was shown equal by an equivalence
 checker on the changed partition, but the run is not part of the repository.
 
 13.4 Results
@@ -1141,7 +1147,11 @@ time with instrumentation. The two targets below measure it.
    =======================  ============================================  ==================================  ===========
 
 The top-level runs do not fit the time of the per-landing checks, so only
-``make coverage-top`` has them. Its report gives the merged figure of each
+``make coverage-top`` has them. The tests of a unit that build into folders of
+their own run side by side (two for asb_syn, three for asb_tx). The four
+tests of the flip unit share the models of its two channel counts, so the
+block event test builds both first, and the other three then run side by
+side on them. Its report gives the merged figure of each
 unit and, beside it, the figure of the unit testbenches alone. Both targets
 write the uncovered lines and branch arms of every file to
 ``build/coverage/summary.txt`` and annotated sources to
