@@ -1297,3 +1297,16 @@ The unit runs took 179 s (demap), 689 s (chase), 588 s (frm_rx), 463 s
 1,070 s (tx) with ``JOBS=2``. The instrumented single build took 581 s with
 ``JOBS=3`` (98 s of it verilating), and the report 4 s. The default build
 verilated in 1,043 s, and its compile was stopped unfinished.
+
+A later set of unit runs, with the side-by-side runs of section 15.1, ran
+every unit to its end with ``JOBS=2`` on a machine under a load average of
+30 to 60. The flip unit run took 2,598 s (1,547 s for the block event test
+with both builds, then 928 s for the other three side by side) and reached
+1,179 of 1,191 lines (99.0%) and 308 of 320 branches (96.2%) alone. The other
+runs took 286 s (demap), 416 s (chase), 341 s (frm_rx), 330 s (bch_pool),
+1,067 s (syn), 359 s (egress), 181 s (csr), 324 s (sched) and 962 s (tx).
+``make coverage-report`` over them gave 99.2% of lines and 98.5% of
+branches, every unit at 96.2% or more of both. The instrumented default
+build of that session compiled about ten files a minute with two jobs, and
+neither it nor the single build was run to its end, so no top-level run and
+no cover point count belongs to it.
