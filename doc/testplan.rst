@@ -1306,7 +1306,7 @@ with both builds, then 928 s for the other three side by side) and reached
 runs took 286 s (demap), 416 s (chase), 341 s (frm_rx), 330 s (bch_pool),
 1,067 s (syn), 359 s (egress), 181 s (csr), 324 s (sched) and 962 s (tx).
 ``make coverage-report`` over them gave 99.2% of lines and 98.5% of
-branches, every unit at 96.2% or more of both. The instrumented default
-build of that session compiled about ten files a minute with two jobs, and
-neither it nor the single build was run to its end, so no top-level run and
-no cover point count belongs to it.
+branches, every unit at 96.2% or more of both. In that session the default
+build with the hierarchical blocks of section 15.2 compiled about ten of its
+716 files a minute with two jobs, and it and the single build were stopped
+unfinished, so no top-level run and no cover point count belongs to it.
