@@ -196,48 +196,73 @@ effect.
 
 The core reset (``i_rst_n``) and the APB reset (``i_presetn``) are
 independent, and either may be asserted alone at any time for one cycle of
-its own clock or more. The register crossing carries a reset indication in
-each direction and holds it until the other side has answered it, so a
-short reset is never missed by the other clock. No access is taken by logic
-that is in reset or whose side of the crossing has not yet reopened. The
-effect of each reset is listed below.
+its own clock or more. A reset ends at the first rising edge of its own
+clock at which its input is high again. An access is set up after a reset
+ends when its setup phase is sampled at a pclk edge later than the last edge
+of that reset's clock at which the reset input was low.
+
+Every APB access crosses to the core domain, is applied there in one core
+cycle, and its answer crosses back. Each access ends with one of the two
+outcomes below. No register of section 4 has a read side effect.
+
+1. An access answered OKAY was applied exactly once. A write changed its
+   register once, and a read returned the value of its register in one core
+   cycle between its setup phase and its PREADY. An application counts when
+   it is made. A core reset that later returns the register to its reset
+   value does not undo it, and the access is not applied again after that
+   reset.
+2. An access answered with PSLVERR because of a reset or a closed crossing
+   was not applied: no register changed. The PSLVERR of section 4 (an
+   unmapped address or a refused MAP write) is the answer of an access that
+   was applied once, with the effect given there.
+
+An access completes normally when it is applied once and ends OKAY, or ends
+with the PSLVERR of section 4. The effect of each reset on accesses is listed
+below.
 
 .. table:: Resets
 
    ===================  ============================================================================
    Event                Effect
    ===================  ============================================================================
-   Core reset alone     The datapath, the calendars, the registers and the counters return to their
-                        reset values. An access made while the core is held in reset ends with
-                        PSLVERR and no effect, and its access phase lasts at most 34 pclk cycles,
-                        the PREADY cycle included. An access that begins in the reset and outlasts
-                        it ends the same way or completes normally, applied once after the reset.
-                        An access in flight when the reset starts ends with PSLVERR and no
-                        effect, unless its answer had already reached the APB side, in which case
-                        it completes normally and the reset then clears what it wrote. The APB
-                        side keeps running.
+   Core reset           The datapath, the calendars, the registers and the counters return to their
+                        reset values. An access that meets the reset (its access phase under way
+                        when the reset is asserted, or its setup phase while the reset is
+                        asserted) ends with outcome 1 or outcome 2. If ``i_rst_n`` is low at
+                        every core clock edge from its setup phase to its PREADY, it ends with
+                        PSLVERR and its access phase lasts at most 34 pclk cycles, the PREADY
+                        cycle included. The APB slave keeps running.
    APB reset alone      The APB slave returns to idle with PREADY low from the first cycle of the
-                        reset, and the access in flight is abandoned. Its request is applied once
-                        if the core saw it before it saw the reset, and otherwise not at all. The
-                        core keeps its registers and counters running.
+                        reset, and the access in flight is abandoned. If its request had already
+                        been sent to the core, it is applied at most once, and before any access
+                        set up after the reset. The core keeps its registers and counters
+                        running.
    Both resets          Each acts as it does alone, in either order and at any distance.
-   End of a reset       The crossing reopens within 10 core cycles plus 10 pclk cycles after
-                        either reset ends. An access set up meanwhile waits with PREADY low and
-                        then completes normally, so an access in the first pclk cycle after either
-                        reset ends completes whenever the core clock period is at most twice the
-                        pclk period.
-                        An access still waiting after 32 pclk cycles ends with PSLVERR and no
-                        effect.
+   End of a reset       The window after either reset is empty (0 core cycles plus 0 pclk
+                        cycles). An access set up after every reset has ended, with the core
+                        clock running and neither reset asserted until its PREADY, completes
+                        normally. It waits with PREADY low while the crossing reopens, which
+                        takes at most 10 core cycles plus 10 pclk cycles after the later reset
+                        ends.
+   Crossing closed      An access that finds the crossing closed for 32 pclk cycles, counted from
+                        its first access cycle, ends with PSLVERR and is not applied. For pclk
+                        periods from 1.3 ns to 7.3 ns with the 2.5 ns core clock the crossing
+                        reopens within this limit, so only an access that meets a core reset
+                        can end this way.
    ===================  ============================================================================
-
-When core resets follow one another before the crossing has reopened, an
-access that the last of them ends with PSLVERR can still be applied once
-after it. No access is ever applied twice.
 
 The core reset is synchronous, so both the reset and the PSLVERR bound need
 a running core clock. While the core clock is stopped the crossing cannot
 answer: an access waits with PREADY low and does not complete until the
 core clock runs again or the APB reset is asserted.
+
+Every signal between the two clock domains passes the register crossing
+through two-flop synchronizers. The configuration, status, counter and
+histogram registers and ``o_irq`` are in the core domain, and APB accesses
+reach them only through the crossing, so the crossing is the only place
+where a synchronizer's latency can matter. No outcome above depends on
+whether a synchronizer passes a change in two or in three destination
+cycles, or on bits launched together arriving a cycle apart.
 
 6 Ordering rules
 ================
@@ -269,12 +294,13 @@ below.
    bank                                             update port
    crossing update and own clear, one codeword      clear, then XOR; the issue rule keeps them apart
    lending and the owner, one pool cycle            the owner issues if it can
-   APB access during core reset                     PSLVERR, no effect; an access that outlasts the reset
-                                                    may instead complete normally, applied once after it
-   core reset and the answer to an access           normal completion if the answer reached the APB side
-                                                    first, otherwise PSLVERR and no effect
-   APB reset during an access                       abandoned on the APB side; applied once if the core saw
-                                                    the request before the reset, otherwise not at all
-   APB access before the crossing has reopened      PREADY waits up to 32 pclk cycles for the crossing, then
-                                                    PSLVERR and no effect
+   APB access during core reset                     outcome 1 or 2 of section 5; PSLVERR and no effect if
+                                                    the core reset is held through the whole access
+   core reset and the answer to an access           OKAY if the core applied the access before the reset, the
+                                                    application counted once; otherwise outcome 1 or 2 of
+                                                    section 5
+   APB reset during an access                       abandoned on the APB side; applied at most once, and
+                                                    before any access set up after the reset
+   APB access before the crossing has reopened      PREADY waits for the crossing; PSLVERR and no effect after
+                                                    32 pclk cycles (section 5)
    ===============================================  =========================================================

@@ -592,10 +592,11 @@ transfer again at the first edge at which its reset input is high: the
 line input takes the symbols of that cycle, the transmit client port takes
 a beat of that cycle when the addressed channel has space, and an APB
 access set up then completes once the register crossing has reopened.
-While the core is in reset the APB port ends every access with PSLVERR.
-The register crossing carries a reset indication each way and holds it
-until the other side has answered, so a reset of one cycle is never missed
-by the other clock. Each event is listed below.
+Every APB access is applied in the core domain, and its outcome under
+either reset is the rule of the Interface document, section Resets: an
+access answered OKAY was applied exactly once, and an access that a reset
+ends with PSLVERR was not applied. Neither outcome depends on the latency
+of the crossing's synchronizers. Each event is listed below.
 
 .. table:: Reset behaviour
 
@@ -604,22 +605,16 @@ by the other clock. Each event is listed below.
    ===========================  =================================================================
    Core reset                   Datapath, calendars, registers and counters return to their
                                 reset values, and the transmit fill restarts. An APB access
-                                made while the core is held in reset ends with PSLVERR and no
-                                effect, and its access phase lasts at most 34 pclk cycles, the
-                                PREADY cycle included. An access that begins in the reset and
-                                outlasts it ends the same way or completes normally, applied
-                                once after the reset. An access in flight when the reset starts
-                                ends with PSLVERR and no effect, unless its answer had already
-                                reached the APB side. The APB slave keeps running. When core resets follow one another
-                                before the crossing has reopened, an access ended with PSLVERR
-                                by the last of them can still be applied once after it.
+                                that meets the reset ends OKAY, applied once, or with PSLVERR
+                                and no effect, and one held entirely inside the reset ends with
+                                PSLVERR. The APB slave keeps running.
    APB reset alone              The APB slave goes idle and the access in flight is abandoned.
-                                Its request is applied once if the core saw it before it saw the
-                                reset, and otherwise not at all. The core keeps running.
-   End of either reset          The register crossing reopens within 10 core plus 10 pclk
-                                cycles, and an access that waits for it completes normally, so
-                                an access in the first pclk cycle after a reset completes. An
-                                access still waiting after 32 pclk cycles ends with PSLVERR.
+                                A request it had already sent is applied at most once. The core
+                                keeps running.
+   End of either reset          No window follows either reset. The register crossing reopens
+                                within the time given in the Interface document, and an access
+                                set up after the reset ends waits for it and completes
+                                normally.
    Core clock stopped           The crossing cannot answer. An access waits with PREADY low and
                                 does not complete until the core clock runs again or the APB
                                 reset is asserted.
@@ -671,7 +666,8 @@ by the other clock. Each event is listed below.
    closing beat is pending or the flip path
    is busy
    APB access to an unmapped address            PSLVERR, no effect
-   APB access during a core reset               PSLVERR, no effect (section 7)
+   APB access during a core reset               PSLVERR and no effect, or applied once and
+                                                OKAY (section 7)
    ===========================================  ===============================================
 
 9 Latency
