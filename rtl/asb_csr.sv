@@ -74,18 +74,19 @@ module asb_csr
   // APB side
   // ---------------------------------------------------------------------------
   logic        apb_req;
+  logic        apb_tag;
   logic        apb_write;
   logic [11:0] apb_addr;
   logic [31:0] apb_wdata;
   logic [3:0]  apb_strb;
   logic        apb_link_rst;
-  logic        apb_link_echo;
   logic        core_ack_r;
-  logic        link_rst_r;
-  logic        link_up_r;
   logic        link_echo_r;
+  logic        core_busy_r;
   logic [31:0] resp_rdata_r;
   logic        resp_err_r;
+  logic        resp_applied_r;
+  logic        resp_retry_r;
 
   asb_csr_apb u_apb (
     .i_pclk      (i_pclk),
@@ -100,18 +101,19 @@ module asb_csr
     .o_pready    (o_pready),
     .o_pslverr   (o_pslverr),
     .o_req       (apb_req),
+    .o_tag       (apb_tag),
     .o_write     (apb_write),
     .o_addr      (apb_addr),
     .o_wdata     (apb_wdata),
     .o_strb      (apb_strb),
     .o_link_rst  (apb_link_rst),
-    .o_link_echo (apb_link_echo),
     .i_ack       (core_ack_r),
-    .i_link_rst  (link_rst_r),
     .i_link_echo (link_echo_r),
-    .i_link_up   (link_up_r),
+    .i_busy      (core_busy_r),
     .i_rdata     (resp_rdata_r),
-    .i_err       (resp_err_r)
+    .i_err       (resp_err_r),
+    .i_applied   (resp_applied_r),
+    .i_retry     (resp_retry_r)
   );
 
   logic unused_pprot;
@@ -120,6 +122,11 @@ module asb_csr
   // ---------------------------------------------------------------------------
   // Core side of the crossing
   // ---------------------------------------------------------------------------
+  // The core reset leaves this side of the crossing running, so that a
+  // request the core has applied keeps its answer through a later core
+  // reset and a request it has not applied is answered as refused. Its
+  // state is reset instead by the APB reset, through the link indication:
+  // a cleared acknowledge or synchronizer would read as a new request.
   typedef enum logic {
     CS_IDLE = 1'b0,
     CS_EXEC = 1'b1
@@ -127,9 +134,9 @@ module asb_csr
 
   logic        req_s;
   logic        apb_rst_s;
-  logic        apb_echo_s;
-  logic        active;
   logic        pending;
+  logic        fresh;
+  logic        take;
   core_state_e cs_r;
   logic        cap_write_r;
   logic [11:0] cap_addr_r;
@@ -137,47 +144,34 @@ module asb_csr
   logic [3:0]  cap_strb_r;
   logic        exec;
 
+  // The flops fill from the APB side's toggle and indication, which the APB
+  // reset defines, so they need no reset of their own.
   asb_sync #(
-    .WIDTH  (3),
+    .WIDTH  (2),
     .STAGES (2)
   ) u_sync (
     .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_d     ({apb_req, apb_link_rst, apb_link_echo}),
-    .o_q     ({req_s, apb_rst_s, apb_echo_s})
+    .i_rst_n (1'b1),
+    .i_d     ({apb_req, apb_link_rst}),
+    .o_q     ({req_s, apb_rst_s})
   );
 
-  // link, the mirror of the APB side
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      link_rst_r  <= 1'b1;
-      link_up_r   <= 1'b0;
-      link_echo_r <= 1'b0;
-    end else begin
-      link_echo_r <= apb_rst_s;
-      if (apb_echo_s) link_rst_r <= 1'b0;
-      if (!link_rst_r && !apb_echo_s) link_up_r <= 1'b1;
-    end
-  end
-
-  // While the link is not open the acknowledge follows the request toggle,
-  // so every request that arrives then is answered with an error and never
-  // applied. The core takes requests again one cycle after it last saw the
-  // APB side in reset.
-  assign active  = link_up_r && !apb_rst_s && !link_echo_r;
+  // A toggle that differs from the acknowledge is a new request only while
+  // the payload tag matches it. A toggle moved back by an APB reset is
+  // answered without being applied.
   assign pending = (req_s != core_ack_r);
+  assign fresh   = (apb_tag == req_s);
+  assign take    = pending && fresh && i_rst_n;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cs_r       <= CS_IDLE;
-      core_ack_r <= 1'b0;
-    end else if (!active) begin
+    if (apb_rst_s) begin
       cs_r       <= CS_IDLE;
       core_ack_r <= req_s;
     end else begin
       unique case (cs_r)
         CS_IDLE: begin
-          if (pending) cs_r <= CS_EXEC;
+          if (take) cs_r <= CS_EXEC;
+          else if (pending) core_ack_r <= req_s;
         end
         CS_EXEC: begin
           cs_r       <= CS_IDLE;
@@ -190,9 +184,25 @@ module asb_csr
     end
   end
 
+  // The echo rises with the APB indication, which also serves as its reset,
+  // and falls only once the core is idle and in step with the toggle. Its
+  // fall opens the link on the APB side.
+  always_ff @(posedge i_clk) begin
+    link_echo_r <= apb_rst_s || (link_echo_r && (pending || (cs_r != CS_IDLE)));
+  end
+
+  // the core reset indication, a hint that holds requests back
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      core_busy_r <= 1'b1;
+    end else begin
+      core_busy_r <= 1'b0;
+    end
+  end
+
   // payload capture, stable on the APB side while the request is pending
   always_ff @(posedge i_clk) begin
-    if ((cs_r == CS_IDLE) && pending) begin
+    if (!apb_rst_s && (cs_r == CS_IDLE) && take) begin
       cap_write_r <= apb_write;
       cap_addr_r  <= apb_addr;
       cap_wdata_r <= apb_wdata;
@@ -200,7 +210,7 @@ module asb_csr
     end
   end
 
-  assign exec = (cs_r == CS_EXEC) && active;
+  assign exec = (cs_r == CS_EXEC) && i_rst_n && !apb_rst_s;
 
   // ---------------------------------------------------------------------------
   // Address decode
@@ -423,19 +433,24 @@ module asb_csr
     end
   end
 
-  // The response is data, held from one answer to the next. A core reset
-  // clears an acknowledge that may complete a pending request on the APB
-  // side, and a closed link answers pending requests, so both answers carry
-  // an error.
+  // The answer is data, written exactly when the acknowledge moves and held
+  // until it moves again. It says whether the request was applied, and if
+  // not, whether the APB side may send it again.
+  logic answer;
+
+  assign answer = apb_rst_s ? pending : ((cs_r == CS_EXEC) || (pending && !take));
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !active) begin
-      if (pending) begin
-        resp_rdata_r <= 32'd0;
-        resp_err_r   <= 1'b1;
-      end
-    end else if (exec) begin
-      resp_rdata_r <= cap_write_r ? 32'd0 : rdata;
-      resp_err_r   <= !mapped || (wr_map && !map_ok);
+    if (exec) begin
+      resp_rdata_r   <= cap_write_r ? 32'd0 : rdata;
+      resp_err_r     <= !mapped || (wr_map && !map_ok);
+      resp_applied_r <= 1'b1;
+      resp_retry_r   <= 1'b0;
+    end else if (answer) begin
+      resp_rdata_r   <= 32'd0;
+      resp_err_r     <= 1'b1;
+      resp_applied_r <= 1'b0;
+      resp_retry_r   <= apb_rst_s || ((cs_r == CS_IDLE) && !fresh);
     end
   end
 
@@ -443,33 +458,43 @@ module asb_csr
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // with the link open the acknowledge moves only after the access is applied
-  property p_ack_after_exec;
-    @(posedge i_clk) disable iff (!i_rst_n) $changed(core_ack_r) && $past(i_rst_n && active) |-> $past(exec);
-  endproperty
-  a_ack_after_exec: assert property (p_ack_after_exec);
+  // The core side of the crossing is checked once the APB indication has
+  // defined it, because the core reset does not.
+  /* verilator lint_off PROCASSINIT */
+  logic aligned_r = 1'b0;
+  /* verilator lint_on PROCASSINIT */
 
-  // a request is applied once: no access is applied without one pending
-  property p_exec_pending;
-    @(posedge i_clk) disable iff (!i_rst_n) exec |-> pending;
-  endproperty
-  a_exec_pending: assert property (p_exec_pending);
+  always @(posedge i_clk) begin
+    if (apb_rst_s === 1'b1) aligned_r <= 1'b1;
+  end
 
-  // the response is stable while its acknowledge is waiting on the APB side
+  // the acknowledge moves exactly with an answer
+  property p_ack_answers;
+    @(posedge i_clk) disable iff (!aligned_r) $past(aligned_r) |-> ($past(answer) == $changed(core_ack_r));
+  endproperty
+  a_ack_answers: assert property (p_ack_answers);
+
+  // a request is applied once, in the cycle after it was taken
+  property p_exec_taken;
+    @(posedge i_clk) disable iff (!aligned_r) exec |-> $past(take && !apb_rst_s && (cs_r == CS_IDLE));
+  endproperty
+  a_exec_taken: assert property (p_exec_taken);
+
+  // the answer changes only with the acknowledge
   property p_resp_stable;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      $past(i_rst_n) && !pending && $past(!pending) |-> $stable({resp_rdata_r, resp_err_r});
+    @(posedge i_clk) disable iff (!aligned_r) !answer && !$isunknown(resp_applied_r)
+      |=> $stable({resp_rdata_r, resp_err_r, resp_applied_r, resp_retry_r});
   endproperty
   a_resp_stable: assert property (p_resp_stable);
 
-  // the link opens only through its join step
-  property p_link_order;
-    @(posedge i_clk) disable iff (!i_rst_n) $rose(link_up_r) |-> $past(!link_rst_r);
+  // the core reset never applies an access
+  property p_no_exec_in_reset;
+    @(posedge i_clk) !i_rst_n |-> !exec;
   endproperty
-  a_link_order: assert property (p_link_order);
+  a_no_exec_in_reset: assert property (p_no_exec_in_reset);
 
   property p_one_exec_per_request;
-    @(posedge i_clk) disable iff (!i_rst_n) exec |=> !exec;
+    @(posedge i_clk) disable iff (!aligned_r) exec |=> !exec;
   endproperty
   a_one_exec_per_request: assert property (p_one_exec_per_request);
 

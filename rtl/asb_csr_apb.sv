@@ -3,7 +3,7 @@
 // =============================================================================
 
 module asb_csr_apb #(
-  parameter int GRACE = 32                               // APB cycles to wait for the link to open
+  parameter int GRACE = 32                               // APB cycles to wait for the crossing
 ) (
   input  logic        i_pclk,
   input  logic        i_presetn,
@@ -21,26 +21,27 @@ module asb_csr_apb #(
 
   // towards the core domain
   output logic        o_req,
+  output logic        o_tag,
   output logic        o_write,
   output logic [11:0] o_addr,
   output logic [31:0] o_wdata,
   output logic [3:0]  o_strb,
   output logic        o_link_rst,
-  output logic        o_link_echo,
 
   // from the core domain
   input  logic        i_ack,
-  input  logic        i_link_rst,
   input  logic        i_link_echo,
-  input  logic        i_link_up,
+  input  logic        i_busy,
   input  logic [31:0] i_rdata,
-  input  logic        i_err
+  input  logic        i_err,
+  input  logic        i_applied,
+  input  logic        i_retry
 );
 
   typedef enum logic [1:0] {
     ST_IDLE = 2'd0,
     ST_REQ  = 2'd1,
-    ST_DONE = 2'd2                                       // PREADY cycle of a served access
+    ST_DONE = 2'd2                                       // PREADY cycle of an answered access
   } state_e;
 
   localparam int GRACE_W = $clog2(GRACE + 1);
@@ -49,52 +50,47 @@ module asb_csr_apb #(
   // Synchronizers
   // ---------------------------------------------------------------------------
   logic ack_s;
-  logic core_rst_s;
-  logic core_echo_s;
-  logic core_up_s;
+  logic echo_s;
+  logic busy_s;
 
   asb_sync #(
-    .WIDTH  (4),
+    .WIDTH  (3),
     .STAGES (2)
   ) u_sync (
     .i_clk   (i_pclk),
     .i_rst_n (i_presetn),
-    .i_d     ({i_ack, i_link_rst, i_link_echo, i_link_up}),
-    .o_q     ({ack_s, core_rst_s, core_echo_s, core_up_s})
+    .i_d     ({i_ack, i_link_echo, i_busy}),
+    .o_q     ({ack_s, echo_s, busy_s})
   );
 
   // ---------------------------------------------------------------------------
   // Link
   // ---------------------------------------------------------------------------
-  // The reset indication is held until the core echoes it and the echo has
-  // gone again, so a short APB reset is never missed by a slower core clock
-  // and a stale echo of an earlier reset never opens the link. The three
-  // link states are kept in two flops that each change alone, because both
-  // cross to the core.
+  // The APB reset moves the request toggle back to zero. The reset
+  // indication is held until the core echoes it, and the link opens only
+  // once the echo has fallen again. The core drops its echo only when it is
+  // idle and in step with the toggle it sees, so the first request after
+  // the link opens is never confused with one sent before the reset.
   logic link_rst_r;
   logic link_up_r;
-  logic link_echo_r;
   logic ready;
 
   always_ff @(posedge i_pclk) begin
     if (!i_presetn) begin
-      link_rst_r  <= 1'b1;
-      link_up_r   <= 1'b0;
-      link_echo_r <= 1'b0;
+      link_rst_r <= 1'b1;
+      link_up_r  <= 1'b0;
     end else begin
-      link_echo_r <= core_rst_s;
-      if (core_echo_s) link_rst_r <= 1'b0;
-      if (!link_rst_r && !core_echo_s) link_up_r <= 1'b1;
+      if (echo_s) link_rst_r <= 1'b0;
+      if (!link_rst_r && !echo_s) link_up_r <= 1'b1;
     end
   end
 
-  assign o_link_rst  = link_rst_r;
-  assign o_link_echo = link_echo_r;
+  assign o_link_rst = link_rst_r;
 
-  // Requests wait for the core link to be seen open, not only for its reset
-  // indication to fall, because the indication also falls for a moment when
-  // a second core reset cuts the core's join step.
-  assign ready = link_up_r && core_up_s && !core_rst_s;
+  // The core reset indication only holds requests back. The answer word
+  // alone decides the outcome of a request, so neither a late nor a missed
+  // indication can change it.
+  assign ready = link_up_r && !echo_s && !busy_s;
 
   // ---------------------------------------------------------------------------
   // Access state
@@ -102,8 +98,6 @@ module asb_csr_apb #(
   state_e             state_r;
   state_e             state_nxt;
   logic [GRACE_W-1:0] grace_r;
-  logic               step_r;
-  logic               sent_r;
   logic               access;
   logic               in_step;
   logic               start;
@@ -126,26 +120,25 @@ module asb_csr_apb #(
           if (ready && in_step) begin
             start     = 1'b1;
             state_nxt = ST_REQ;
-          end else if (!ready && (grace_r == GRACE_W'(GRACE))) begin
+          end else if (grace_r == GRACE_W'(GRACE)) begin
             done_err = 1'b1;
           end
         end
       end
       ST_REQ: begin
-        // A core reset ends the access at once. The answer is taken only when
-        // the toggles have agreed for two cycles, so an acknowledge cleared by
-        // a core reset one cycle ahead of its reset indication is not taken.
-        //
-        // A reset indication seen in the first cycle after the request was
-        // sent belongs to a reset that began before it, possibly one so short
-        // that it has already ended. The core answers such a request unapplied,
-        // so the access goes back to wait for the link and is sent again.
-        if (core_rst_s) begin
-          done_err  = !sent_r;
-          state_nxt = ST_IDLE;
-        end else if (in_step && step_r) begin
-          done_ok   = 1'b1;
-          state_nxt = ST_DONE;
+        // An applied request completes. A request refused by a core in reset
+        // ends with PSLVERR, and one refused while the core was realigning
+        // after an APB reset is sent again.
+        if (in_step) begin
+          if (i_applied) begin
+            done_ok   = 1'b1;
+            state_nxt = ST_DONE;
+          end else if (i_retry) begin
+            state_nxt = ST_IDLE;
+          end else begin
+            done_err  = 1'b1;
+            state_nxt = ST_DONE;
+          end
         end
       end
       ST_DONE: begin
@@ -161,21 +154,17 @@ module asb_csr_apb #(
     if (!i_presetn) begin
       state_r   <= ST_IDLE;
       grace_r   <= '0;
-      step_r    <= 1'b0;
-      sent_r    <= 1'b0;
       pready_r  <= 1'b0;
       o_pslverr <= 1'b0;
       o_prdata  <= '0;
     end else begin
       state_r   <= state_nxt;
-      step_r    <= in_step && !start;
-      sent_r    <= start;
       pready_r  <= done_ok || done_err;
       o_pslverr <= done_err || (done_ok && i_err);
       if (done_ok) o_prdata <= i_rdata;
       else if (done_err) o_prdata <= '0;
 
-      // the wait for a closed link counts from the first access cycle
+      // the wait for the crossing counts from the first access cycle
       if (!access) grace_r <= '0;
       else if (grace_r != GRACE_W'(GRACE)) grace_r <= grace_r + GRACE_W'(1);
     end
@@ -188,10 +177,9 @@ module asb_csr_apb #(
   // ---------------------------------------------------------------------------
   // Request toggle and payload
   // ---------------------------------------------------------------------------
-  // A core reset never moves the toggle back, because a withdrawn request
-  // would read as a new one at a core that has already taken it. The core
-  // answers a request it cannot serve instead. The payload is data, held
-  // from a start until the next one.
+  // The payload is data, held from a start until the next one. Its tag is
+  // the toggle value of that start, so the core can tell a toggle moved back
+  // by an APB reset, which leaves the tag behind, from a new request.
   always_ff @(posedge i_pclk) begin
     if (!i_presetn) begin
       o_req <= 1'b0;
@@ -202,6 +190,7 @@ module asb_csr_apb #(
 
   always_ff @(posedge i_pclk) begin
     if (i_presetn && start) begin
+      o_tag   <= !o_req;
       o_write <= i_pwrite;
       o_addr  <= i_paddr;
       o_wdata <= i_pwdata;
@@ -219,7 +208,7 @@ module asb_csr_apb #(
   a_pready_pulse: assert property (p_pready_pulse);
 
   property p_payload_stable;
-    @(posedge i_pclk) disable iff (!i_presetn) !in_step |=> $stable({o_write, o_addr, o_wdata, o_strb});
+    @(posedge i_pclk) disable iff (!i_presetn) !in_step |=> $stable({o_tag, o_write, o_addr, o_wdata, o_strb});
   endproperty
   a_payload_stable: assert property (p_payload_stable);
 
@@ -240,6 +229,12 @@ module asb_csr_apb #(
     @(posedge i_pclk) $changed(o_req) |-> $past(i_presetn && start) || $past(!i_presetn);
   endproperty
   a_toggle_source: assert property (p_toggle_source);
+
+  // the tag of a request equals its toggle
+  property p_tag_follows;
+    @(posedge i_pclk) disable iff (!i_presetn) $past(i_presetn && start) |-> (o_tag == o_req);
+  endproperty
+  a_tag_follows: assert property (p_tag_follows);
 
   // the link opens only through its join step
   property p_link_order;

@@ -85,10 +85,10 @@ module tb_csr_x
   int   errors    = 0;
 
   always @(posedge clk) begin
-    if (core_out && $isunknown({cfg, irq, u_dut.core_ack_r, u_dut.link_rst_r, u_dut.link_up_r,
+    if (core_out && $isunknown({cfg, irq, u_dut.core_ack_r, u_dut.core_busy_r,
                                 u_dut.link_echo_r, u_dut.cs_r, u_dut.exec})) begin
-      $error("core side unknown at %0t: cfg %h irq %b ack %b link %b%b%b", $time, cfg, irq,
-             u_dut.core_ack_r, u_dut.link_rst_r, u_dut.link_up_r, u_dut.link_echo_r);
+      $error("core side unknown at %0t: cfg %h irq %b ack %b link %b%b", $time, cfg, irq,
+             u_dut.core_ack_r, u_dut.core_busy_r, u_dut.link_echo_r);
       errors++;
     end
     core_out <= rst_n;
@@ -96,7 +96,7 @@ module tb_csr_x
 
   always @(posedge pclk) begin
     if (apb_out && $isunknown({pready, pslverr, prdata, u_dut.u_apb.o_req, u_dut.u_apb.o_link_rst,
-                               u_dut.u_apb.o_link_echo, u_dut.u_apb.link_up_r,
+                               u_dut.u_apb.link_up_r,
                                u_dut.u_apb.state_r})) begin
       $error("APB side unknown at %0t: pready %b pslverr %b prdata %h req %b", $time, pready,
              pslverr, prdata, u_dut.u_apb.o_req);
