@@ -226,7 +226,7 @@ module asb_csr_apb #(
 
   // the toggle moves only by a start or an APB reset
   property p_toggle_source;
-    @(posedge i_pclk) $changed(o_req) |-> $past(i_presetn && start) || $past(!i_presetn);
+    @(posedge i_pclk) disable iff (!i_presetn) $changed(o_req) |-> $past(start) || $past(!i_presetn);
   endproperty
   a_toggle_source: assert property (p_toggle_source);
 
