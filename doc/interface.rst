@@ -242,7 +242,7 @@ below.
                         cycles). An access set up after every reset has ended, with the core
                         clock running and neither reset asserted until its PREADY, completes
                         normally. It waits with PREADY low while the crossing reopens, which
-                        takes at most 10 core cycles plus 10 pclk cycles after the later reset
+                        takes at most 5 core cycles plus 20 pclk cycles after the later reset
                         ends.
    Crossing closed      An access that finds the crossing closed for 32 pclk cycles, counted from
                         its first access cycle, ends with PSLVERR and is not applied. For pclk
@@ -262,7 +262,13 @@ histogram registers and ``o_irq`` are in the core domain, and APB accesses
 reach them only through the crossing, so the crossing is the only place
 where a synchronizer's latency can matter. No outcome above depends on
 whether a synchronizer passes a change in two or in three destination
-cycles, or on bits launched together arriving a cycle apart.
+cycles, or on bits launched together arriving a cycle apart. One
+dependence on the synchronizers stays, in the reopening after an APB reset:
+the APB side ignores the core's echo for 14 pclk cycles after the reset,
+which assumes that every change passes within three destination cycles and
+that the core clock period is at most twice the pclk period. A late echo of
+an earlier APB reset could otherwise reopen the crossing before the core
+has seen the new one.
 
 6 Ordering rules
 ================
