@@ -3,7 +3,8 @@
 // =============================================================================
 
 module asb_csr_apb #(
-  parameter int GRACE = 32                               // APB cycles to wait for the crossing
+  parameter int GRACE  = 32,                             // APB cycles to wait for the crossing
+  parameter int SETTLE = 14                              // APB cycles before the echo is believed
 ) (
   input  logic        i_pclk,
   input  logic        i_presetn,
@@ -44,7 +45,8 @@ module asb_csr_apb #(
     ST_DONE = 2'd2                                       // PREADY cycle of an answered access
   } state_e;
 
-  localparam int GRACE_W = $clog2(GRACE + 1);
+  localparam int GRACE_W  = $clog2(GRACE + 1);
+  localparam int SETTLE_W = $clog2(SETTLE + 1);
 
   // ---------------------------------------------------------------------------
   // Synchronizers
@@ -71,16 +73,25 @@ module asb_csr_apb #(
   // once the echo has fallen again. The core drops its echo only when it is
   // idle and in step with the toggle it sees, so the first request after
   // the link opens is never confused with one sent before the reset.
-  logic link_rst_r;
-  logic link_up_r;
-  logic ready;
+  //
+  // An echo launched before the core saw this reset can still arrive up to
+  // four core cycles plus four APB cycles after the reset began, and would
+  // open the link early after resets in quick succession. The echo is
+  // therefore ignored for SETTLE APB cycles after the reset, which covers
+  // that time while the core clock period is at most twice the APB period.
+  logic                link_rst_r;
+  logic                link_up_r;
+  logic [SETTLE_W-1:0] settle_r;
+  logic                ready;
 
   always_ff @(posedge i_pclk) begin
     if (!i_presetn) begin
       link_rst_r <= 1'b1;
       link_up_r  <= 1'b0;
+      settle_r   <= '0;
     end else begin
-      if (echo_s) link_rst_r <= 1'b0;
+      if (settle_r != SETTLE_W'(SETTLE)) settle_r <= settle_r + SETTLE_W'(1);
+      if (echo_s && (settle_r == SETTLE_W'(SETTLE))) link_rst_r <= 1'b0;
       if (!link_rst_r && !echo_s) link_up_r <= 1'b1;
     end
   end
