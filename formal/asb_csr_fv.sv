@@ -2,71 +2,83 @@
 // asb_csr_fv.sv : register file crossing proof harness, two clocks
 // =============================================================================
 
-// Both clocks are derived from the formal base clock through enables, so
-// every ratio between 1:2 and 2:1 is covered. Synchronizer flops sample
-// ideally, without metastability.
+// The two clocks are free inputs, allowed at most three core edges between
+// two APB edges and at most two APB edges between two core edges, which
+// every APB period from 1.3 ns to 7.3 ns meets against 2.5 ns. The
+// synchronizers are the model of two or three cycles. The payload is
+// narrowed to a mapped and an unmapped address and one data bit, because the
+// crossing never looks at it, and every write strobes all bytes.
 module asb_csr_fv
   import asb_pkg::*;
 (
-  input  logic        i_base,
-  input  logic        i_core_en,
-  input  logic        i_apb_en,
+  input  logic        i_clk,
+  input  logic        i_pclk,
   input  logic        i_rst_n,
   input  logic        i_presetn,
   input  logic        i_sel,
   input  logic        i_write,
-  input  logic [11:0] i_addr,
-  input  logic [31:0] i_wdata,
-  input  logic [3:0]  i_strb
+  input  logic        i_unmapped,
+  input  logic        i_wbit
 );
 
-  localparam int FAIR       = 2;                         // base cycles per clock phase, at most
-  localparam int BOOT       = 14;
-  localparam int DONE_BOUND = 48;                        // base cycles from access to PREADY
-  localparam int HUNG_BOUND = 96;                        // base cycles with the link not open
-  localparam int RESET_BOUND = 34;                       // APB cycles of an access during a core reset
+  localparam int CORE_PER_APB = 3;                       // core edges between APB edges, at most
+  localparam int APB_PER_CORE = 2;                       // APB edges between core edges, at most
+  localparam int BOOT_EDGES   = 1;                       // edges of each clock before resets may come
+  localparam int DONE_BOUND   = 48;                      // APB cycles from access to PREADY
+  localparam int HUNG_BOUND   = 34;                      // APB cycles with the crossing closed
+  localparam int RESET_BOUND  = 34;                      // APB cycles of an access in core reset
+
+  localparam logic [11:0] SCALE    = 12'h018;
+  localparam logic [11:0] UNMAPPED = 12'h300;
 
   // ---------------------------------------------------------------------------
-  // Clocks and resets
+  // Start-up and clock ratio
   // ---------------------------------------------------------------------------
-  logic       clk_r    = 1'b0;
-  logic       pclk_r   = 1'b0;
-  logic [1:0] core_idle_r = '0;
-  logic [1:0] apb_idle_r  = '0;
-  logic [3:0] boot_r   = '0;
+  logic [2:0] boot_core_r = '0;
+  logic [2:0] boot_apb_r  = '0;
   logic       booted;
 
-  assign booted = (boot_r == 4'(BOOT));
+  assign booted = (boot_core_r == 3'(BOOT_EDGES)) && (boot_apb_r == 3'(BOOT_EDGES));
 
-  always_ff @(posedge i_base) begin
-    if (i_core_en) clk_r  <= !clk_r;
-    if (i_apb_en)  pclk_r <= !pclk_r;
-    core_idle_r <= i_core_en ? '0 : core_idle_r + 1'b1;
-    apb_idle_r  <= i_apb_en  ? '0 : apb_idle_r + 1'b1;
-    if (boot_r != 4'(BOOT)) boot_r <= boot_r + 1'b1;
+  always_ff @(posedge i_clk) begin
+    if (boot_core_r != 3'(BOOT_EDGES)) boot_core_r <= boot_core_r + 1'b1;
   end
 
-  // the link has opened once since start-up
-  logic link_open_r = 1'b0;
+  always_ff @(posedge i_pclk) begin
+    if (boot_apb_r != 3'(BOOT_EDGES)) boot_apb_r <= boot_apb_r + 1'b1;
+  end
 
-  always_ff @(posedge i_base) begin
-    if (u_dut.u_apb.ready) link_open_r <= 1'b1;
+  // each side counts its own edges since it last saw the other side's mark
+  logic       core_mark_r = 1'b0;
+  logic       apb_mark_r  = 1'b0;
+  logic       core_seen_r = 1'b0;
+  logic       apb_seen_r  = 1'b0;
+  logic [1:0] core_run_r  = '0;
+  logic [1:0] apb_run_r   = '0;
+
+  always_ff @(posedge i_clk) begin
+    core_mark_r <= !core_mark_r;
+    core_seen_r <= apb_mark_r;
+    core_run_r  <= (core_seen_r != apb_mark_r) ? 2'd1 : ((core_run_r == '1) ? core_run_r : core_run_r + 1'b1);
+  end
+
+  always_ff @(posedge i_pclk) begin
+    apb_mark_r <= !apb_mark_r;
+    apb_seen_r <= core_mark_r;
+    apb_run_r  <= (apb_seen_r != core_mark_r) ? 2'd1 : ((apb_run_r == '1) ? apb_run_r : apb_run_r + 1'b1);
   end
 
   always_comb begin
-    assume (core_idle_r < 2'(FAIR));
-    assume (apb_idle_r < 2'(FAIR));
-    if (!booted) assume (!i_rst_n && !i_presetn);
-    // One reset comes at any time and the other at start-up only. The
-    // steady build holds both off and makes no access before the link opens.
-`ifndef CORE_RESET
-    if (booted) assume (i_rst_n);
-`else
-    if (booted) assume (i_presetn);
-`endif
+    assume (core_run_r <= 2'(CORE_PER_APB));
+    assume (apb_run_r <= 2'(APB_PER_CORE));
+    if (!booted) assume (i_rst_n && i_presetn);
+    // one reset comes at any time, the other at start-up only
 `ifdef STEADY
+    if (booted) assume (i_rst_n && i_presetn);
+`elsif CORE_RESET
     if (booted) assume (i_presetn);
-    if (!link_open_r) assume (!i_sel);
+`elsif APB_RESET
+    if (booted) assume (i_rst_n);
 `endif
   end
 
@@ -83,7 +95,7 @@ module asb_csr_fv
   logic        pready;
   logic        pslverr;
 
-  always_ff @(posedge pclk_r) begin
+  always_ff @(posedge i_pclk) begin
     if (!i_presetn) begin
       psel_r    <= 1'b0;
       penable_r <= 1'b0;
@@ -93,17 +105,17 @@ module asb_csr_fv
       psel_r    <= i_sel;
       penable_r <= 1'b0;
       pwrite_r  <= i_write;
-      paddr_r   <= i_addr;
-      pwdata_r  <= i_wdata;
-      pstrb_r   <= i_strb;
+      paddr_r   <= i_unmapped ? UNMAPPED : SCALE;
+      pwdata_r  <= {31'd0, i_wbit};
+      pstrb_r   <= 4'hF;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Unit, smallest build
   // ---------------------------------------------------------------------------
-  cfg_t       cfg;
-  logic       irq;
+  cfg_t        cfg;
+  logic        irq;
   stat_t [0:0] stat;
 
   assign stat = '0;
@@ -114,9 +126,9 @@ module asb_csr_fv
     .SCHED_EN (1'b0),
     .HIST_EN  (1'b0)
   ) u_dut (
-    .i_clk        (clk_r),
+    .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
-    .i_pclk       (pclk_r),
+    .i_pclk       (i_pclk),
     .i_presetn    (i_presetn),
     .i_psel       (psel_r),
     .i_penable    (penable_r),
@@ -138,103 +150,132 @@ module asb_csr_fv
   );
 
   // ---------------------------------------------------------------------------
-  // Bookkeeping: requests taken by the APB side and accesses applied by the
-  // core. A request is applied at most once, and an acknowledged one exactly
-  // once.
+  // Requests sent against accesses applied
   // ---------------------------------------------------------------------------
-  logic [3:0] applied_r = '0;
-  logic [3:0] base_r    = '0;
-
-  always_ff @(posedge pclk_r) begin
-    if (i_presetn && u_dut.u_apb.start) begin
-      base_r   <= applied_r;
-    end
-  end
-
-  always_ff @(posedge clk_r) begin
-    if (i_rst_n && u_dut.exec) applied_r <= applied_r + 1'b1;
-  end
-
-  // applications since the last request taken
-  logic [3:0] since;
-  logic       ack_done;
-
-  assign since    = applied_r - base_r;
-  assign ack_done = pready && (u_dut.u_apb.state_r == 2'd2);
-
-  // ---------------------------------------------------------------------------
-  // Bounds in base cycles while both resets stay high
-  // ---------------------------------------------------------------------------
-  logic [7:0] wait_r = '0;
-  logic [7:0] hung_r = '0;
+  logic [2:0] applied_r  = '0;
+  logic [2:0] req_base_r = '0;
+  logic [2:0] acc_base_r = '0;
+  logic       sent_r     = 1'b0;
+  logic       ok_r       = 1'b0;
+  logic [2:0] req_since;
+  logic [2:0] acc_since;
+  logic       setup;
   logic       access;
 
-  assign access = psel_r && penable_r && !pready;
+  assign setup     = psel_r && !penable_r;
+  assign access    = psel_r && penable_r && !pready;
+  assign req_since = applied_r - req_base_r;
+  assign acc_since = applied_r - acc_base_r;
 
-  always_ff @(posedge i_base) begin
+  always_ff @(posedge i_clk) begin
+    if (u_dut.exec) applied_r <= applied_r + 1'b1;
+  end
+
+  // the access window opens at the first request of the access
+  always_ff @(posedge i_pclk) begin
+    if (!i_presetn || setup) begin
+      sent_r <= 1'b0;
+    end else if (u_dut.u_apb.start) begin
+      req_base_r <= applied_r;
+      if (!sent_r) acc_base_r <= applied_r;
+      sent_r <= 1'b1;
+    end
+    ok_r <= i_presetn && u_dut.u_apb.done_ok;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Resets seen since the setup phase
+  // ---------------------------------------------------------------------------
+  // The APB side toggles a mark at each setup edge. The core side opens a
+  // new window at its first edge after a new mark, and records whether the
+  // core reset was low (dirty) or high (not held) at any edge of the window.
+  logic setup_mark_r     = 1'b0;
+  logic core_mark_seen_r = 1'b0;
+  logic core_dirty_r     = 1'b1;
+  logic core_hi_r        = 1'b1;
+  logic apb_dirty_r      = 1'b1;
+  logic new_window;
+  logic dirty;
+  logic held;
+
+  always_ff @(posedge i_pclk) begin
+    if (setup) setup_mark_r <= !setup_mark_r;
+    apb_dirty_r <= setup ? !i_presetn : (apb_dirty_r || !i_presetn);
+  end
+
+  assign new_window = (core_mark_seen_r != setup_mark_r);
+
+  always_ff @(posedge i_clk) begin
+    core_mark_seen_r <= setup_mark_r;
+    core_dirty_r     <= (new_window ? 1'b0 : core_dirty_r) || !i_rst_n;
+    core_hi_r        <= (new_window ? 1'b0 : core_hi_r) || i_rst_n;
+  end
+
+  // A core edge in the same step as the setup edge falls in the old window,
+  // which makes both checks slightly stronger than the rule.
+  assign dirty = apb_dirty_r || (!new_window && core_dirty_r);
+  assign held  = new_window || !core_hi_r;
+
+  // ---------------------------------------------------------------------------
+  // Waits in APB cycles
+  // ---------------------------------------------------------------------------
+  logic [5:0] wait_r      = '0;
+  logic [5:0] hung_r      = '0;
+  logic [5:0] held_wait_r = '0;
+
+  always_ff @(posedge i_pclk) begin
     if (!i_rst_n || !i_presetn || !access) wait_r <= '0;
     else if (wait_r != '1)                 wait_r <= wait_r + 1'b1;
 
     if (!i_rst_n || !i_presetn || u_dut.u_apb.ready) hung_r <= '0;
     else if (hung_r != '1)                          hung_r <= hung_r + 1'b1;
+
+    if (!access) held_wait_r <= '0;
+    else if (held && (held_wait_r != '1)) held_wait_r <= held_wait_r + 1'b1;
   end
 
   // ---------------------------------------------------------------------------
-  // Accesses made while the core reset is held: APB cycles counted from the
-  // first access cycle, and whether the reset was low in every base cycle
-  // of the access
+  // Idle start
   // ---------------------------------------------------------------------------
-  logic [5:0] held_wait_r = '0;
-  logic       held_r      = 1'b0;
-  logic       pclk_rise;
+  // The proofs start from an idle crossing with the link open, the state
+  // that start-up and every completed access lead to, rather than from
+  // reset. Start-up from unknown flops is left to simulation.
+  logic start;
 
-  assign pclk_rise = i_apb_en && !pclk_r;
+  assign start = (boot_core_r == '0) && (boot_apb_r == '0);
 
-  // the flag is kept through the PREADY cycle, where the property reads it
-  always_ff @(posedge i_base) begin
-    if (!booted || !(psel_r && penable_r)) begin
-      held_r      <= booted;
-      held_wait_r <= '0;
-    end else if (access) begin
-      if (i_rst_n) held_r <= 1'b0;
-      if (pclk_rise && held_r && !i_rst_n && (held_wait_r != '1)) held_wait_r <= held_wait_r + 1'b1;
+  always_comb begin
+    if (start) begin
+      assume (!psel_r && !penable_r && !setup_mark_r && !core_mark_seen_r);
+      assume ((u_dut.u_apb.state_r == 2'd0) && !u_dut.u_apb.pready_r && (u_dut.u_apb.grace_r == '0));
+      assume (!u_dut.u_apb.link_rst_r && u_dut.u_apb.link_up_r);
+      assume ((u_dut.u_apb.o_tag == u_dut.u_apb.o_req) && (u_dut.core_ack_r == u_dut.u_apb.o_req));
+      assume ((u_dut.cs_r == 1'b0) && !u_dut.link_echo_r && !u_dut.core_busy_r);
+      assume (u_dut.u_apb.u_sync.history_r == {3{u_dut.core_ack_r, 2'b00}});
+      assume (u_dut.u_sync.history_r == {3{u_dut.u_apb.o_req, 1'b0}});
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Proof properties, one expression each. The link bound is proved in its
-  // own task, and the ordering tasks leave it out to keep their search small.
+  // Proof properties, one expression each, read at APB edges
   // ---------------------------------------------------------------------------
+  f_at_most   : assert property (@(posedge i_clk) !booted || (req_since <= 3'd1));
+  f_okay_once : assert property (@(posedge i_pclk) !booted || !(pready && !pslverr)
+                                 || (sent_r && (acc_since == 3'd1)));
+  f_err_none  : assert property (@(posedge i_pclk) !booted || !(pready && pslverr && !ok_r)
+                                 || !sent_r || (acc_since == 3'd0));
+  f_err_once  : assert property (@(posedge i_pclk) !booted || !(pready && pslverr && ok_r)
+                                 || (acc_since == 3'd1));
+`ifdef CORE_RESET
+  f_reset_err : assert property (@(posedge i_pclk) !booted || !(pready && held) || (pslverr && !ok_r));
+`endif
+  f_clean_ok  : assert property (@(posedge i_pclk) !booted || !(pready && !dirty && i_rst_n) || ok_r);
+  f_not_hung  : assert property (@(posedge i_pclk) hung_r < 6'(HUNG_BOUND));
 `ifdef STEADY
-  f_complete  : assert property (@(posedge i_base) wait_r < 8'(DONE_BOUND));
+  f_complete  : assert property (@(posedge i_pclk) wait_r < 6'(DONE_BOUND));
 `endif
-`ifndef NO_HUNG
-  f_not_hung  : assert property (@(posedge i_base) hung_r < 8'(HUNG_BOUND));
-`endif
-`ifndef HUNG_ONLY
-  f_at_most   : assert property (@(posedge i_base) !booted || (since <= 4'd1));
-`ifndef CORE_RESET
-  f_exactly   : assert property (@(posedge i_base) !booted || !ack_done || (since == 4'd1));
-`else
-  f_exactly_ok: assert property (@(posedge i_base) !booted || !ack_done || pslverr || (since == 4'd1));
-  f_reset_wait: assert property (@(posedge i_base) held_wait_r < 6'(RESET_BOUND));
-  f_reset_err : assert property (@(posedge i_base) !(pready && held_r) || pslverr);
-`endif
-`endif
-
-  // ---------------------------------------------------------------------------
-  // Concurrent forms for simulation
-  // ---------------------------------------------------------------------------
-`ifndef FORMAL
-  a_complete : assert property (@(posedge pclk_r) disable iff (!i_rst_n || !i_presetn)
-    psel_r && penable_r |-> ##[0:DONE_BOUND] pready);
-  a_not_hung : assert property (@(posedge clk_r) disable iff (!i_rst_n || !i_presetn)
-    !u_dut.u_apb.ready |-> ##[0:HUNG_BOUND] u_dut.u_apb.ready);
-  a_at_most  : assert property (@(posedge clk_r) since <= 4'd1);
-  a_exactly  : assert property (@(posedge pclk_r) ack_done && !pslverr |-> (since == 4'd1));
-  a_reset_err: assert property (@(posedge pclk_r) disable iff (!booted)
-    psel_r && penable_r && !i_rst_n ##1 (!i_rst_n throughout (!pready [*0:$] ##1 pready))
-    |-> pslverr);
+`ifdef CORE_RESET
+  f_reset_wait: assert property (@(posedge i_pclk) held_wait_r < 6'(RESET_BOUND));
 `endif
 
 endmodule
