@@ -14,8 +14,10 @@ histograms and the interrupt logic in the core clock domain. Only the APB4
 slave, ``asb_csr_apb``, runs on ``i_pclk``. Each access crosses to the core by
 a two-phase request and acknowledge handshake through ``asb_sync``, is
 applied in one core cycle, and completes on the APB when the acknowledge
-returns. A reset indication in each direction keeps the two sides in step
-through a reset of either clock domain. The register map is the one of the Interface document, and
+returns with an answer word that says whether it was applied. The core
+side of the crossing keeps running through a core reset, and an APB reset
+indication with its echo brings the two sides back in step after an APB
+reset. The register map is the one of the Interface document, and
 ``sw/asb_regs.h`` gives it to software.
 
 .. table:: Submodules
@@ -34,54 +36,65 @@ through a reset of either clock domain. The register map is the one of the Inter
 
 Each access crosses to the core as a two-phase handshake. At the first
 access cycle the APB side captures the address, data, strobes and direction,
-holds them, and inverts ``req``. The core side sees ``req`` through two flops
-in ``asb_sync``. A request is pending while ``req`` differs from ``ack``. The
-core copies the payload, applies the access in the next cycle (state EXEC),
-stores the read data and the error flag, and inverts ``ack``. The APB side
-sees ``ack`` through two flops, and once it has equalled ``req`` for two
-cycles it drives PREADY for one cycle with the response. A new access is
-taken only while no request is pending. With a 7.3 ns APB clock and a
-2.5 ns core clock an access ends about seven APB cycles after its setup
-phase.
+holds them, and inverts ``req``. The held payload also carries ``tag``, the
+new value of ``req``. The core side sees ``req`` through ``asb_sync``, and a
+request is pending while ``req`` differs from ``ack``. The core copies the
+payload, applies the access in the next cycle (state EXEC) and inverts
+``ack``. In the same cycle it writes the answer word: the read data, the
+error flag of section 4, ``applied`` and ``retry``. The APB side sees
+``ack`` through ``asb_sync`` and reads the answer word in the first cycle in
+which ``ack`` equals ``req``. The word was written at the edge that moved
+``ack``, so it has been stable for at least one APB cycle by then. With a
+7.3 ns APB clock and a 2.5 ns core clock an access ends about seven APB
+cycles after its setup phase.
 
-The second agreement cycle is a guard against a core reset. A core reset
-clears ``ack``, which can make the toggles agree, and its reset indication
-travels through another synchronizer flop that may resolve one cycle later.
+The outcome of an access is decided by the answer word alone, as listed
+below. The APB side never infers it from the time at which a reset
+indication arrives, so the latency of the synchronizers cannot change it.
 
-Besides the toggles, each side sends a reset indication (``link_rst``) and
-an echo of the other side's indication (``link_echo``), and the core also
-sends ``link_up``. Both travel with the
-toggles in the same synchronizers. The state of each side's link is held in
-two flops, ``link_rst_r`` and ``link_up_r``, because each crosses to the
-other clock and must change one bit at a time. The link states of each side
-are listed below.
+.. table:: Answers
 
-.. table:: Link states, each side
+   =========  =======  ===============================================  ============================
+   applied    retry    Written by the core when                         APB side
+   =========  =======  ===============================================  ============================
+   1          0        the access was applied (EXEC, core out of reset)  PREADY, PSLVERR if the
+                                                                        error flag is set
+   0          0        the core reset was asserted in the cycle in      PREADY with PSLVERR
+                       which it would have taken or applied the
+                       request
+   0          1        the toggle was moved back by an APB reset (tag   request sent again
+                       differs), or the core was realigning to the
+                       APB indication
+   =========  =======  ===============================================  ============================
+
+Two indications cross besides the toggles. The APB side sends ``link_rst``,
+and the core sends an echo of it (``link_echo``) and ``busy``, which is high
+in every core reset cycle and the one after it. ``busy`` only holds new
+requests back on the APB side. A request that crosses while the core is in
+reset is answered as refused, so a late or missed ``busy`` changes no
+outcome. The APB side is ready to send while its link is UP, it does not see
+the echo and it does not see ``busy``. A new access is taken only while no
+request is pending, and an access that finds the APB side not ready for 32
+APB cycles, counted from its first access cycle, ends with PSLVERR.
+
+The APB side of the link has the states below.
+
+.. table:: Link states, APB side
 
    ========  ============  ===========  =====================================================
    State     link_rst_r    link_up_r    Leaves to
    ========  ============  ===========  =====================================================
-   RESET     1             0            JOIN when the other side's echo is seen high
-   JOIN      0             0            UP when the other side's echo is seen low
-   UP        0             1            RESET only through this side's own reset
+   RESET     1             0            JOIN when the echo is seen high, ``SETTLE`` APB
+                                        cycles or more after the APB reset
+   JOIN      0             0            UP when the echo is seen low
+   UP        0             1            RESET only through the APB reset
    ========  ============  ===========  =====================================================
 
-Each side echoes the indication it sees from the other side. A side leaves
-RESET only once its indication has been echoed, and opens only once the
-echo has fallen again, so an echo left from an earlier reset never opens
-the link. The synchronizers reset to zero, which reads as no echo, so the
-first echo seen after a reset is a real one.
-
-Besides the indication and the echo, the core sends the state of its own
-link (``link_up``). The core takes requests while its link is UP, it does
-not see the APB indication and its own echo register is low, which puts
-one core cycle between the fall of the APB indication and the first request
-it can see. The APB side is ready while its link is UP, it sees the core
-link UP and it does not see the core indication. Waiting for the core link
-to be UP, rather than for its indication to fall, matters when a second
-core reset cuts the core's JOIN step: the indication then falls and rises
-again, and a request sent in that gap would be withdrawn after the core had
-already taken it, which the toggles would read as a second request.
+The core raises the echo in every cycle in which it sees ``link_rst``, and
+lowers it only once ``link_rst`` is gone and the core is idle with ``ack``
+equal to the ``req`` it sees. The echo therefore falls after the core has
+answered every request sent before the APB reset, and after it has seen
+the toggle at its reset value.
 
 The core side has the two states below.
 
@@ -90,8 +103,10 @@ The core side has the two states below.
    ========  ================================================================
    State     Leaves to
    ========  ================================================================
-   IDLE      EXEC when a request is pending and the link is open
-   EXEC      IDLE after one cycle, the access applied and ``ack`` inverted
+   IDLE      EXEC when a request is pending, its tag matches ``req``, the
+             core is out of reset and ``link_rst`` is not seen
+   EXEC      IDLE after one cycle, the access applied (or refused in a core
+             reset), the answer written and ``ack`` inverted
    ========  ================================================================
 
 The APB side has the three states below.
@@ -104,68 +119,66 @@ The APB side has the three states below.
    IDLE      take an access: request it when the side is ready and no request is
              pending, or end it with PSLVERR when the side is not ready for 32
              APB cycles
-   REQ       wait until ``ack`` has equalled ``req`` for two cycles, or end the
-             access with PSLVERR at once when the core indication is seen
-   DONE      the PREADY cycle of a requested access
+   REQ       wait until ``ack`` equals ``req``, then act on the answer word
+   DONE      the PREADY cycle of an answered access
    ========  =====================================================================
 
 3 Resets
 ========
 
-Every control flop is reset: both toggles, the link flops, the echo
-registers, the state machines, the synchronizers and the APB outputs. The
-request payload and the response registers are data and keep their value.
-While the core link is not open, or the core sees the APB indication, the
-core copies ``req`` into ``ack`` every cycle and loads an error into the
-response whenever that answers a pending request. Such a request is never
-applied, and the toggles agree whenever the link opens.
+Every control flop of the APB side is reset by the APB reset: the toggle,
+the link flops, the state machine, its synchronizer and the APB outputs.
+The request payload and the answer word are data and keep their value.
 
-A core reset clears the registers, the counters and ``ack``. When the APB
-side sees the core indication, it ends a waiting access with PSLVERR and
-leaves ``req`` as it is, because a toggle moved back would read as a new
-request at a core that had already taken the old one. The core answers the
-request with an error when it arrives. If ``ack`` was one and its request
-pending at the reset, clearing ``ack`` answers that request, so the core
-loads an error into the response in the same cycle and the access ends with
-PSLVERR either way. The next access waits until the toggles agree. An access that begins while the core indication is seen waits up to
-32 APB cycles, counted from its first access cycle, and then ends with
-PSLVERR, so its access phase lasts at most 34 APB cycles, the PREADY cycle
-included. An access that begins in the first APB cycle after the core reset
-ends waits for the link and completes normally.
+The core side of the crossing is not reset by the core reset: the
+synchronizer of ``req`` and ``link_rst``, ``ack``, the core state, the echo
+and the answer word. A cleared ``ack`` or a cleared synchronizer would read
+as a new request, and an answer already written would be lost. These flops
+are reset instead by the APB reset through ``link_rst``: while the core sees
+it, the core state returns to IDLE and ``ack`` copies ``req``. The
+synchronizer fills from the APB side's flops, which the APB reset defines.
+The APB side holds ``link_rst`` until the core has echoed it, so an APB
+reset at power-up of any length defines this side once the core clock
+runs.
 
-The core indication reaches the APB side two APB edges after the reset
-starts. A request can therefore be sent after a core reset has begun, or
-even after a reset of one or two core cycles has already ended, before the
-APB side has seen it. The core answers such a request unapplied, because
-its link is not open. When the indication is seen in the first REQ cycle,
-the reset began before the request was sent, so the access is not ended.
-It goes back to IDLE, waits for the link within the same 32-cycle budget,
-and is sent again. An indication seen later belongs to a reset that began
-while the request was in flight, and that access ends with PSLVERR as
-before. The split is exact with the ideal synchronizers of simulation and
-of the proofs. With a real synchronizer that resolves one cycle late, an
-access in the first APB cycle after a very short core reset can end with
-PSLVERR.
+A core reset clears the registers, the counters and the interrupt state.
+The crossing keeps running through it. A request the core applied before
+the reset keeps its answer, and the access ends OKAY, so it counts as
+applied once and the reset then clears what it wrote. A request that the
+core takes up while the reset is asserted is answered as refused and ends
+with PSLVERR, never applied. ``busy`` keeps the APB side from sending new
+requests during the reset, so an access made while the core is held in
+reset waits 32 APB cycles and ends with PSLVERR. Its access phase lasts at
+most 34 APB cycles, the PREADY cycle included. An access set up after the
+reset ends waits at most for ``busy`` to fall and completes normally.
 
-An APB reset clears the APB side only. PREADY is the registered completion
-gated by ``i_presetn``, so no access completes at an edge that resets the
-APB side, the first one included. A request already seen by the core
-before the APB indication is applied once, whole, because the payload is
-held. The core then sees the indication, clears ``ack`` and waits for the
-link to reopen, and nothing is applied until the APB side sends a new
-request. The register file, the counters and the configuration outputs
-are untouched.
+An APB reset clears the APB side only, and moves ``req`` back to zero.
+PREADY is the registered completion gated by ``i_presetn``, so no access
+completes at an edge that resets the APB side, the first one included. A
+request the core has already taken is applied once, whole, because the
+payload is held. A toggle that the reset moved back keeps the old tag, so
+the core answers it with ``retry`` and never applies it. The link then
+stays closed until the core has echoed ``link_rst`` and lowered the echo
+again, which happens only after every earlier request has been answered.
+The register file, the counters and the configuration outputs are
+untouched.
 
-When both resets come close together, each link waits for the other side's
-echo, so the crossing reopens only when both sides are out of reset, and no
-request survives from before either reset.
+An echo that the core launched before it saw the indication of this APB
+reset can still arrive up to four core cycles plus four APB cycles after
+the reset began. After APB resets in quick succession such a late echo,
+high and then low, would take the APB side through RESET and JOIN before
+the core has seen the new reset, and a request sent then could meet one
+still in flight from before. The APB side therefore ignores the echo for
+``SETTLE`` (14) APB cycles after the reset, which covers that time while the
+core clock period is at most twice the APB period. This is the one place
+where the crossing rests on the synchronizer latency, and only on its upper
+bound of three cycles. The crossing proof found the sequence, three APB
+resets a few cycles apart, before the wait was added. The link then reopens
+within 5 core cycles plus 20 APB cycles after the APB reset ends.
 
-Note that core resets that follow each other faster than the link
-handshake can let the core open its link on an echo left from an earlier
-reset. An access that the APB side ends with PSLVERR at the last of these
-resets can then still be applied once after it. No request is applied
-twice. This was found from a counterexample of the crossing proof before
-the fix that keeps ``req`` in place, and is not covered by a property.
+When both resets come close together, each acts as it does alone. The core
+side keeps answering through the core reset, and the APB side waits for the
+link as after an APB reset alone.
 
 4 Register behaviour
 ====================
@@ -313,51 +326,68 @@ fails if an output or a control flop of the crossing is unknown after its
 domain leaves reset or if an access returns a wrong value. ``make test``
 runs it in a four-state simulator (``tools/README.rst``).
 
-The crossing proof (``formal/asb_csr.sby``) has the tasks below, all on the
-smallest build with the two clocks derived from one base clock at any ratio
-from 1:2 to 2:1 and ideal synchronizers. Each property is a single
-expression over harness counters, and the depths are in base cycles.
+The crossing proof (``formal/asb_csr.sby``) runs on the smallest build. It
+replaces ``asb_sync`` by a model (``formal/asb_sync_fv.sv``) in which each
+change of each bit leaves after two or three destination edges, chosen by a
+free input at every edge, with no change lost or overtaken. The two clocks
+are free inputs, with at most three core edges between two APB edges and
+at most two APB edges between two core edges, which every APB period from
+1.3 ns to 7.3 ns meets against 2.5 ns. The payload is narrowed to SCALE or
+an unmapped address and one data bit. Each task starts from an idle
+crossing with the link open and holds one reset high throughout. The
+properties are single expressions over harness flags and counters, listed
+below.
 
-.. table:: Crossing proofs
+.. table:: Crossing properties
 
-   ===================  ===========================  =============================================
-   Task                 Resets                       Properties
-   ===================  ===========================  =============================================
-   ``steady``           both at start-up only; no    an access ends within 48 base cycles
-                        access before the link
-                        opens
-   ``apb_reset``        APB reset at any time        the link opens within 96 base cycles of both
-                                                     resets being high
-   ``apb_reset_order``  APB reset at any time        a request is applied at most once, and a
-                                                     completed access exactly once
-   ``core_reset``       core reset at any time       at most once; an access completed without
-                                                     PSLVERR exactly once; an access made while
-                                                     the core reset is held ends with PSLVERR,
-                                                     its access phase at most 34 APB cycles long
-   ===================  ===========================  =============================================
+   ================  ==================================================================
+   Property          Check
+   ================  ==================================================================
+   ``f_at_most``     a request is applied at most once
+   ``f_okay_once``   an access answered OKAY was applied exactly once
+   ``f_err_none``    an access that ends with PSLVERR without an applied answer was
+                     not applied
+   ``f_err_once``    an access that ends with the PSLVERR of the register map was
+                     applied once
+   ``f_clean_ok``    an access set up after every reset edge and with no reset until
+                     PREADY is applied and answered (window of 0 cycles)
+   ``f_not_hung``    with both resets high, the APB side is ready again within 30 APB
+                     cycles
+   ``f_complete``    an access ends within 48 APB cycles (``steady`` only)
+   ``f_reset_err``   an access with the core reset low at every core edge from its
+                     setup phase ends with PSLVERR, not applied (``core_reset`` only)
+   ``f_reset_wait``  such an access has at most 33 access cycles (``core_reset`` only)
+   ================  ==================================================================
 
-The results of these tasks on the design as it stands are listed below.
-They were run by the recipe of ``make formal`` with ``FORMAL_TIMEOUT=2400``,
-two tasks at a time, on a shared 8-core machine with a load average between
-30 and 37. Under that load ``steady``, ``apb_reset_order`` and
-``core_reset`` ran past the default limit of 600 s, which ``make formal``
-reports as a failure.
+The tasks are bounded model checks of 48 steps. Each clock needs two steps
+per edge and both may rise in one step, so 48 steps hold up to 24 edges of
+each clock. An access from the idle state takes 7 APB and 5 core edges, so
+the depth covers an access that meets a core reset at any of its cycles, at
+every interleaving whose trace fits in 48 steps. An APB reset takes at least 14 APB edges to reopen the link, so the
+``apb_reset`` task covers an access cut by one or more APB resets and the
+reopening, but not always the access after it. The depth does not reach
+the 32-cycle wait of an access held in core reset, so ``f_reset_wait`` and
+the ready bound of ``f_not_hung`` are checked here only as far as the depth
+goes, and in full only by the same properties in ``dv/sva/asb_csr_sva.sv``,
+which the unit tests run. At depth 60 the ``apb_reset`` task passed in
+470 s, too close to the limit of ``make formal``. Unbounded proofs by PDR did
+not finish within 600 s on this model. Start-up from unknown flops is
+covered by ``tb_csr_x.sv``, not by the proof. The results are listed below.
 
 .. table:: Crossing proof results
 
-   ===================  ==========================  =========
-   Task                 Result                      Time
-   ===================  ==========================  =========
-   ``steady``           bounded, depth 128          715 s
-   ``apb_reset``        proved, unbounded (PDR)     201 s
-   ``apb_reset_order``  bounded, depth 128          1,661 s
-   ``core_reset``       bounded, depth 128          893 s
-   ===================  ==========================  =========
+   ===============  ========================  =====================================  =======
+   Task             Resets                    Result                                 Time
+   ===============  ========================  =====================================  =======
+   ``steady``       none                      bounded, depth 48                      208 s
+   ``core_reset``   core reset at any time    time-out at depth 48 (load average     818 s
+                                              about 65); bounded, depth 60, without
+                                              ``f_clean_ok``, ``f_not_hung`` and
+                                              ``f_reset_wait``                       271 s
+   ``apb_reset``    APB reset at any time     bounded, depth 60                      470 s
+   ===============  ========================  =====================================  =======
 
-The link bound grew from 48 to 96 base cycles and the steady task makes no
-access before the link has opened, because the link now needs two round
-trips through the synchronizers after a reset. ``apb_reset_order`` was
-proved unbounded before the link was added. With the link, PDR had finished
-neither it nor ``core_reset`` after 20 minutes, so both are bounded at the
-depth of the steady task. The link bound is left out of them, because
-``apb_reset`` proves it under the same resets.
+Every run was made by ``formal/sby_run.sh`` with its 600 s limit, one or
+two tasks at a time on a shared 8-core machine. The time-out of
+``core_reset`` came at a load average of about 65, read right after it, and
+``make formal`` reports it as a failure.
