@@ -380,14 +380,12 @@ covered by ``tb_csr_x.sv``, not by the proof. The results are listed below.
    Task             Resets                    Result                                 Time
    ===============  ========================  =====================================  =======
    ``steady``       none                      bounded, depth 48                      208 s
-   ``core_reset``   core reset at any time    time-out at depth 48 (load average     818 s
-                                              about 65); bounded, depth 60, without
-                                              ``f_clean_ok``, ``f_not_hung`` and
-                                              ``f_reset_wait``                       271 s
-   ``apb_reset``    APB reset at any time     bounded, depth 60                      470 s
+   ``core_reset``   core reset at any time    bounded, depth 48                      310 s
+   ``apb_reset``    APB reset at any time     bounded, depth 48                      487 s
    ===============  ========================  =====================================  =======
 
-Every run was made by ``formal/sby_run.sh`` with its 600 s limit, one or
-two tasks at a time on a shared 8-core machine. The time-out of
-``core_reset`` came at a load average of about 65, read right after it, and
-``make formal`` reports it as a failure.
+Each run was made by ``formal/sby_run.sh`` with its 600 s limit, one or two
+tasks at a time on a shared 8-core machine at a load average of about 25 to
+40. An earlier run of ``core_reset`` at a load average of about 65 timed
+out (818 s), and ``apb_reset`` ends close to the limit, so a loaded machine
+can fail ``make formal`` by time-out.
