@@ -385,7 +385,7 @@ covered by ``tb_csr_x.sv``, not by the proof. The results are listed below.
    ===============  ========================  =====================================  =======
 
 Each run was made by ``formal/sby_run.sh`` with its 600 s limit, one or two
-tasks at a time on a shared 8-core machine at a load average of about 25 to
-40. An earlier run of ``core_reset`` at a load average of about 65 timed
+tasks at a time on a shared 8-core machine at load averages between about
+25 and 70. An earlier run of ``core_reset`` at a load average of about 65 timed
 out (818 s), and ``apb_reset`` ends close to the limit, so a loaded machine
 can fail ``make formal`` by time-out.
