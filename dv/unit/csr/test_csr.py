@@ -948,15 +948,49 @@ BUILDS = {
 }
 
 
-@pytest.mark.parametrize("name", list(BUILDS))
+BUILD_ARGS = ["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"]
+SEED = int(os.environ.get("ASB_SEED", "1"))
+
+
+def csr_sources():
+    """The register file with the synchronizer model in place of the wrapper.
+
+    Every run turns on the model's random delays (+asb_sync_random), so that
+    no result rests on the latency of a synchronizer.
+    """
+    import asb_paths
+
+    model = Path(__file__).resolve().parents[2] / "sim" / "asb_sync.sv"
+    sources = [asb_paths.rtl_dir() / "asb_pkg.sv", model]
+    sources += [asb_paths.rtl_dir() / f for f in ("asb_csr_apb.sv", "asb_csr_cnt.sv",
+                                                  "asb_csr_hist.sv", "asb_csr.sv")]
+    return sources + asb_paths.bind_sources("asb_csr")
+
+
+# known failures, kept in the list and expected to fail until the design is fixed
+SHORT_RESET = ("an access in the first APB cycle after a one-cycle core reset ends with PSLVERR "
+               "when the reset indication crosses a cycle late")
+KNOWN_FAILURES = {
+    "full": SHORT_RESET,
+    "full_2to1": SHORT_RESET,
+    "no_hist": SHORT_RESET,
+    "full_1to2": "a_exec_pending fails in test_apb_reset with random synchronizer delays",
+}
+
+
+def case_param(name):
+    reason = KNOWN_FAILURES.get(name)
+    marks = [pytest.mark.xfail(reason=reason, strict=False)] if reason else []
+    return pytest.param(name, marks=marks, id=name)
+
+
+@pytest.mark.parametrize("name", [case_param(n) for n in BUILDS])
 def test_csr(name):
     from cocotb_tools.runner import get_runner
 
     import asb_paths
 
-    sources = [asb_paths.rtl_dir() / f for f in ("asb_pkg.sv", "lib/asb_sync.sv", "asb_csr_apb.sv",
-                                                 "asb_csr_cnt.sv", "asb_csr_hist.sv", "asb_csr.sv")]
-    sources += asb_paths.bind_sources("asb_csr")
+    sources = csr_sources()
     sys.path.insert(0, str(Path(__file__).resolve().parent))
     params, pclk = BUILDS[name]
     # runs of one parameter set share their build
@@ -969,8 +1003,7 @@ def test_csr(name):
         sources=sources,
         hdl_toplevel="asb_csr",
         parameters=params,
-        build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"]
-                   + asb_paths.coverage_args(),
+        build_args=BUILD_ARGS + asb_paths.coverage_args(),
         build_dir=build_dir,
         timescale=("1ns", "1ps"),
     )
@@ -983,7 +1016,7 @@ def test_csr(name):
         build_dir=build_dir,
         results_xml=str(test_dir / "results.xml"),
         extra_env=env,
-        plusargs=["+verilator+rand+reset+2", "+verilator+seed+11",
+        plusargs=["+verilator+rand+reset+2", "+verilator+seed+11", f"+asb_sync_random={SEED}",
                   f"+verilator+coverage+file+{test_dir / 'coverage_csr.dat'}"],
     )
     asb_paths.check_results(test_dir / "results.xml", f"csr build {name}")

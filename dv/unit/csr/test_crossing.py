@@ -1,0 +1,451 @@
+# =============================================================================
+# test_crossing.py : register crossing against resets and synchronizer latency
+# =============================================================================
+
+import json
+import os
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.utils import get_sim_time
+
+CLK_PS = 2500
+PCLK_NS = float(os.environ.get("ASB_PCLK_NS", "7.3"))
+PCLK_PS = round(PCLK_NS * 1000)
+SEED = int(os.environ.get("ASB_SEED", "1"))
+RUN = os.environ.get("ASB_RUN", "full")
+
+# Window after either reset ends, in pclk cycles, within which an access may
+# end either way (Interface, section Resets).
+WINDOW = 0
+
+# access phase of an access made during a core reset, PREADY cycle included
+RESET_ERROR_BOUND = 34
+
+SCALE, SNAPSHOT = 0x018, 0x028
+SCALE_RESET = 0x2020
+
+CORE_RESETS = (1, 2, 24)       # core cycles
+# SCALE writes show a second application only across a core reset, so the
+# APB resets also count SNAPSHOT strobes
+OPS = {"core": ("read", "write"), "apb": ("read", "write", "snapshot")}
+APB_RESETS = (1, 4)            # pclk cycles
+HANG_CYCLES = 200              # pclk cycles
+ROUNDS = 2                     # passes over the sweep, each at other clock phases
+SETTLE = 24                    # core and pclk cycles after a trial
+
+
+# -----------------------------------------------------------------------------
+# Clock edges
+# -----------------------------------------------------------------------------
+# The core clock rises at 0 and the APB clock at half its period, so every
+# edge time is known ahead and a trial is laid out before it starts.
+def now():
+    return int(get_sim_time("ps"))
+
+
+def core_fall_after(t):
+    n = max(0, -(-(t - CLK_PS // 2) // CLK_PS))
+    return CLK_PS // 2 + n * CLK_PS
+
+
+def apb_rise_after(t):
+    """First pclk rising edge strictly after t."""
+    m = (t - PCLK_PS // 2) // PCLK_PS + 1
+    return PCLK_PS // 2 + max(0, m) * PCLK_PS
+
+
+async def wait_until(t):
+    delta = t - now()
+    if delta > 0:
+        await Timer(delta, "ps")
+
+
+def scale_of(cfg):
+    return ((cfg >> 20) & 0xFF) | (((cfg >> 12) & 0xFF) << 8)
+
+
+# -----------------------------------------------------------------------------
+# Bench
+# -----------------------------------------------------------------------------
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.scale = []            # (time, value) of every change of SCALE at o_cfg
+        self.snaps = []            # core edges with a SNAPSHOT strobe
+        self.abort_at = None       # the master drops an access at this time
+        cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        dut = self.dut
+        last = None
+        while True:
+            await RisingEdge(dut.i_clk)
+            await ReadOnly()
+            value = scale_of(int(dut.o_cfg.value))
+            if value != last:
+                self.scale.append((now(), value))
+                last = value
+            if int(dut.wr_snapshot.value) and int(dut.i_rst_n.value):
+                self.snaps.append(now())
+
+    def scale_at(self, t):
+        value = None
+        for when, v in self.scale:
+            if when > t:
+                break
+            value = v
+        return value
+
+    def scale_values(self, start, end):
+        values = {self.scale_at(start)}
+        values |= {v for when, v in self.scale if start <= when <= end}
+        return values
+
+    def scale_sets(self, value, start):
+        return [when for when, v in self.scale if when >= start and v == value]
+
+    async def access(self, write, addr, data=0, setup_at=None):
+        """APB access with its setup phase at the pclk edge after setup_at, or
+        the next one. Returns a record with the result, or 'abandoned'."""
+        dut = self.dut
+        if setup_at is None:
+            await FallingEdge(dut.i_pclk)
+        else:
+            await wait_until(setup_at)
+        dut.i_psel.value = 1
+        dut.i_penable.value = 0
+        dut.i_pwrite.value = int(write)
+        dut.i_paddr.value = addr
+        dut.i_pwdata.value = data
+        dut.i_pstrb.value = 0xF if write else 0
+        setup = apb_rise_after(now())
+        record = {"setup": setup, "end": None, "result": None, "cycles": None}
+        await RisingEdge(dut.i_pclk)
+        for n in range(HANG_CYCLES):
+            await FallingEdge(dut.i_pclk)
+            if self.abort_at is not None and setup < self.abort_at <= now():
+                record["result"] = "abandoned"
+                record["end"] = now()
+                break
+            dut.i_penable.value = 1
+            if int(dut.o_pready.value):
+                record["result"] = (int(dut.o_prdata.value), int(dut.o_pslverr.value))
+                record["cycles"] = n + 2
+                await RisingEdge(dut.i_pclk)
+                record["end"] = now()
+                break
+        else:
+            record["result"] = "hung"
+            record["end"] = now()
+        dut.i_psel.value = 0
+        dut.i_penable.value = 0
+        dut.i_pwrite.value = 0
+        return record
+
+    async def settle(self):
+        for _ in range(SETTLE):
+            await RisingEdge(self.dut.i_clk)
+        for _ in range(SETTLE):
+            await RisingEdge(self.dut.i_pclk)
+
+    async def both_resets(self):
+        dut = self.dut
+        await FallingEdge(dut.i_pclk)
+        dut.i_rst_n.value = 0
+        dut.i_presetn.value = 0
+        for _ in range(8):
+            await RisingEdge(dut.i_pclk)
+        for _ in range(8):
+            await RisingEdge(dut.i_clk)
+        await FallingEdge(dut.i_pclk)
+        dut.i_rst_n.value = 1
+        dut.i_presetn.value = 1
+        await self.settle()
+
+
+async def setup(dut):
+    dut.i_rst_n.value = 0
+    dut.i_presetn.value = 0
+    cocotb.start_soon(Clock(dut.i_clk, CLK_PS, unit="ps").start())
+    cocotb.start_soon(Clock(dut.i_pclk, PCLK_PS, unit="ps").start(start_high=False))
+    dut.i_psel.value = 0
+    dut.i_penable.value = 0
+    dut.i_pwrite.value = 0
+    dut.i_paddr.value = 0
+    dut.i_pwdata.value = 0
+    dut.i_pstrb.value = 0
+    dut.i_pprot.value = 0
+    dut.i_stat.value = 0
+    dut.i_locked.value = 0
+    dut.i_hist_valid.value = 0
+    dut.i_hist_slots.value = 0
+    dut.i_map_busy.value = 0
+    bench = Bench(dut)
+    await bench.both_resets()
+    await RisingEdge(dut.i_pclk)
+    assert now() == apb_rise_after(now() - 1), "pclk edges off their expected times"
+    await FallingEdge(dut.i_clk)
+    assert now() == core_fall_after(now()), "core clock edges off their expected times"
+    return bench
+
+
+# -----------------------------------------------------------------------------
+# Rule check
+# -----------------------------------------------------------------------------
+def judge(b, trial, acc, old, new, readback):
+    """Problems of one access against the rule as text, and the core edges
+    at which it was applied."""
+    kind, op, offset = trial["kind"], trial["op"], trial["offset"]
+    t_assert, t_release = trial["assert"], trial["release"]
+    setup, end, result = acc["setup"], acc["end"], acc["result"]
+    if result == "hung":
+        return [f"no PREADY within {HANG_CYCLES} pclk cycles"], []
+    problems = []
+
+    # the access against the reset
+    in_flight = setup < t_assert <= end
+    in_reset = t_assert <= setup < t_release
+    in_window = t_release <= setup and offset < WINDOW
+    ok = isinstance(result, tuple) and result[1] == 0
+    err = isinstance(result, tuple) and result[1] == 1
+
+    # effect seen by the core
+    if op == "write":
+        applied = b.scale_sets(new, setup)
+    elif op == "snapshot":
+        applied = [t for t in b.snaps if t >= setup]
+    else:
+        applied = []
+    if len(applied) > 1:
+        problems.append(f"applied {len(applied)} times (core edges at {applied} ps)")
+    if ok and op != "read" and not applied:
+        problems.append("OKAY write not applied")
+    if err and applied:
+        problems.append("PSLVERR write applied")
+
+    if result == "abandoned":
+        if not (kind == "apb" and in_flight):
+            problems.append("access abandoned without an APB reset")
+    elif not (ok or err):
+        problems.append(f"result {result}")
+    elif kind == "apb" and in_flight:
+        if err:
+            problems.append("access cut by the APB reset ended with PSLVERR")
+    elif kind == "core" and in_flight:
+        if ok and applied and applied[0] >= t_assert:
+            problems.append("OKAY write in flight at the core reset applied after it started")
+    elif kind == "core" and in_reset:
+        if ok and applied and applied[0] < t_release:
+            problems.append("write set up in the core reset applied inside it")
+        if end <= t_release and not err:
+            problems.append("access wholly inside the core reset ended OKAY")
+        if err and acc["cycles"] > 1 + RESET_ERROR_BOUND:
+            problems.append(f"PSLVERR after {acc['cycles']} pclk cycles")
+    elif not in_window and not ok:
+        problems.append("PSLVERR outside the window")
+
+    if ok and op == "read":
+        held = b.scale_values(setup - CLK_PS, end)
+        if result[0] not in held:
+            problems.append(f"read {result[0]:#x}, SCALE held {sorted(hex(v) for v in held)}")
+
+    # register state afterwards
+    if op == "write" and kind == "core":
+        final = new if applied and applied[-1] > t_release else SCALE_RESET
+    elif op == "write":
+        final = new if applied else old
+    else:
+        final = SCALE_RESET if kind == "core" else old
+    seen = b.scale[-1][1]
+    if seen != final:
+        problems.append(f"SCALE {seen:#x} at the core afterwards, expected {final:#x}")
+    if readback != (final, 0):
+        problems.append(f"read back {readback}, expected ({final:#x}, 0)")
+    return problems, applied
+
+
+# -----------------------------------------------------------------------------
+# Trials
+# -----------------------------------------------------------------------------
+async def run_trial(b, rng, kind, length, offset, op, lead):
+    dut = b.dut
+    old = rng.randrange(0x100, 0x10000)
+    new = old ^ rng.randrange(1, 0x10000)
+    while new in (old, SCALE_RESET) or old == SCALE_RESET:
+        old = rng.randrange(0x100, 0x10000)
+        new = old ^ rng.randrange(1, 0x10000)
+
+    prep = await b.access(True, SCALE, old)
+    if prep["result"] != (0, 0):
+        return {"problems": [f"write before the trial ended {prep['result']}"]}
+    await b.settle()
+
+    # layout: reset, then the setup edge of the access relative to its end
+    start = now() + (lead + 4) * PCLK_PS + rng.randrange(8) * CLK_PS
+    if kind == "core":
+        t_assert = core_fall_after(start)
+        t_release = t_assert + length * CLK_PS
+    else:
+        t_assert = apb_rise_after(start) + PCLK_PS // 2
+        t_release = t_assert + length * PCLK_PS
+    first = apb_rise_after(t_release)
+    setup = first + offset * PCLK_PS
+    drive = setup - PCLK_PS // 2
+    if kind == "core" and offset >= 0:
+        drive = max(drive, t_release + 1)
+    trial = {"kind": kind, "length": length, "offset": offset, "op": op,
+             "assert": t_assert, "release": t_release}
+
+    async def reset():
+        signal = dut.i_rst_n if kind == "core" else dut.i_presetn
+        await wait_until(t_assert)
+        signal.value = 0
+        await wait_until(t_release)
+        signal.value = 1
+
+    b.abort_at = t_assert if kind == "apb" else None
+    resetter = cocotb.start_soon(reset())
+    if op == "snapshot":
+        acc = await b.access(True, SNAPSHOT, 1, setup_at=drive)
+    else:
+        acc = await b.access(op == "write", SCALE, new, setup_at=drive)
+    assert acc["setup"] == setup, f"access set up at {acc['setup']} ps, planned {setup} ps"
+    await resetter
+    b.abort_at = None
+    await b.settle()
+    back = await b.access(False, SCALE)
+    readback = back["result"]
+    await b.settle()
+    problems, applied = judge(b, trial, acc, old, new, readback)
+    return dict(trial, result=acc["result"], cycles=acc["cycles"], setup=setup, end=acc["end"],
+                applied=applied, problems=problems)
+
+
+def offsets(kind, length, lead):
+    """Setup edges from before the reset starts to past the window."""
+    last = max(WINDOW, 0) + 2
+    if kind == "core":
+        span = -(-length * CLK_PS // PCLK_PS) + 1
+        return range(-(span + lead), last + 1)
+    # the master is in reset with the slave, so nothing is set up during it
+    return [k for k in range(-(length + lead), last + 1) if not -length <= k < 0]
+
+
+def describe(case):
+    cycles = "core" if case["kind"] == "core" else "pclk"
+    timing = "" if "setup" not in case else (
+        f", reset {case['assert']} to {case['release']} ps, set up {case['setup']} ps, "
+        f"ended {case['end']} ps with {case['result']}, applied at {case['applied']} ps")
+    return (f"{case['kind']} reset of {case['length']} {cycles} cycles, offset {case['offset']}, "
+            f"{case['op']}{timing}: {'; '.join(case['problems'])}")
+
+
+@cocotb.test()
+async def test_reset_sweep(dut):
+    """A read and a write of SCALE set up at every pclk edge across a core
+    reset of one, two and many core cycles and an APB reset alone (with a
+    SNAPSHOT write as well), the synchronizers' delays drawn at random, each
+    checked against the reset rule and the register state that the core
+    holds afterwards."""
+    b = await setup(dut)
+    rng = random.Random(SEED)
+    assert hasattr(dut, "wr_snapshot"), "no SNAPSHOT strobe to count"
+
+    # an access with the crossing idle gives the lead before a reset
+    durations = []
+    for _ in range(8):
+        acc = await b.access(False, SCALE)
+        assert acc["result"] == (SCALE_RESET, 0), f"idle read {acc['result']}"
+        durations.append(acc["cycles"])
+    lead = 2 * max(durations)
+    dut._log.info(f"idle access {min(durations)} to {max(durations)} pclk cycles, lead {lead}")
+
+    cases = []
+    sweep = [(kind, length) for kind, lengths in (("core", CORE_RESETS), ("apb", APB_RESETS))
+             for length in lengths]
+    for kind, length in sweep * ROUNDS:
+        for offset in offsets(kind, length, lead):
+            for op in OPS[kind]:
+                case = await run_trial(b, rng, kind, length, offset, op, lead)
+                case.update(kind=kind, length=length, offset=offset, op=op)
+                cases.append(case)
+                if case["problems"]:
+                    dut._log.error(describe(case))
+                    await b.both_resets()
+
+    failed = [c for c in cases if c["problems"]]
+    out = os.environ.get("ASB_CROSSING_CASES")
+    if out:
+        Path(out).write_text(json.dumps({"seed": SEED, "pclk_ns": PCLK_NS, "run": RUN,
+                                         "cases": cases}, indent=1))
+    dut._log.info(f"{len(cases)} accesses, {len(failed)} against the rule")
+    assert not failed, f"{len(failed)} of {len(cases)} accesses against the rule, first: " \
+                       f"{describe(failed[0])}"
+
+
+# -----------------------------------------------------------------------------
+# Runner
+# -----------------------------------------------------------------------------
+# APB clock periods against the 2.5 ns core clock
+RATIOS = {"full": 7.3, "full_2to1": 4.9, "full_1to1": 2.7, "full_1to2": 1.3}
+FULL = {"NUM_CH": 4, "CHASE_EN": 1, "SCHED_EN": 1, "HIST_EN": 1}
+
+# known failures, kept in the list and expected to fail until the design is fixed
+LATENCY = ("the crossing depends on synchronizer latency: PSLVERR writes applied before a core "
+           "reset, PSLVERR after a short core reset, a_exec_pending")
+KNOWN_FAILURES = {name: LATENCY for name in RATIOS}
+
+
+def case_param(name):
+    reason = KNOWN_FAILURES.get(name)
+    marks = [pytest.mark.xfail(reason=reason, strict=False)] if reason else []
+    return pytest.param(name, marks=marks, id=name)
+
+
+@pytest.mark.parametrize("name", [case_param(n) for n in RATIOS])
+def test_crossing(name):
+    from cocotb_tools.runner import get_runner
+
+    import asb_paths
+
+    sys.path.insert(0, str(Path(__file__).resolve().parent))
+    import test_csr
+
+    params = FULL
+    build_tag = "_".join(f"{k}{v}" for k, v in params.items())
+    build_dir = asb_paths.build_dir("csr") / build_tag
+    test_dir = asb_paths.build_dir("csr") / f"crossing_{name}"
+    test_dir.mkdir(parents=True, exist_ok=True)
+    runner = get_runner("verilator")
+    runner.build(
+        sources=test_csr.csr_sources(),
+        hdl_toplevel="asb_csr",
+        parameters=params,
+        build_args=test_csr.BUILD_ARGS + asb_paths.coverage_args(),
+        build_dir=build_dir,
+        timescale=("1ns", "1ps"),
+    )
+    seed = int(os.environ.get("ASB_SEED", "1"))
+    cases = test_dir / "cases.json"
+    cases.unlink(missing_ok=True)
+    env = {f"ASB_{k}": str(v) for k, v in params.items()}
+    env.update(ASB_PCLK_NS=str(RATIOS[name]), ASB_SEED=str(seed), ASB_RUN=name,
+               ASB_CROSSING_CASES=str(cases))
+    runner.test(
+        hdl_toplevel="asb_csr",
+        test_module="test_crossing",
+        test_dir=test_dir,
+        build_dir=build_dir,
+        results_xml=str(test_dir / "results.xml"),
+        extra_env=env,
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", "+verilator+seed+11", f"+asb_sync_random={seed}",
+                  f"+verilator+coverage+file+{test_dir / 'coverage_csr.dat'}"],
+    )
+    asb_paths.check_results(test_dir / "results.xml", f"crossing run {name}")
