@@ -20,6 +20,7 @@ module asb_sync #(
   // Without +asb_sync_random=SEED every bit leaves after STAGES edges, as the
   // wrapper's flops do. With it, each instance draws its own stream from the
   // seed and the hash of its path, so a run repeats with the same seed.
+  longint unsigned seed;
   longint unsigned state;
   bit              random_on;
 
@@ -41,10 +42,10 @@ module asb_sync #(
   endfunction
 
   initial begin
-    longint unsigned seed;
     seed      = 0;
     random_on = $value$plusargs("asb_sync_random=%d", seed);
     state     = mix(seed ^ path_hash($sformatf("%m")));
+    if (random_on) $display("%m: random synchronizer delays, seed %0d", seed);
   end
 
   // ---------------------------------------------------------------------------
