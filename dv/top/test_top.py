@@ -109,6 +109,10 @@ BUILD_TESTS = {
     "single": SINGLE_CI_TESTS + ["awgn_1x400g", "target_zero_drops/chmap=0"] + BUILD_CI_TESTS,
 }
 
+# tests that reset one domain alone, run with random synchronizer delays
+RANDOM_SYNC_TESTS = ("build_tests:core_reset", "build_tests:apb_reset")
+SYNC_MODEL = ROOT / "dv" / "sim" / "asb_sync.sv"
+
 # known failures, kept in the lists and expected to fail until the issue is closed
 KNOWN_FAILURES = {
 }
@@ -221,6 +225,7 @@ def top_setup(build):
     if build in _BUILT:
         return _BUILT[build]
     srcs, params = filelist.sources(build)
+    srcs = [SYNC_MODEL if Path(s).name == "asb_sync.sv" else s for s in srcs]
     missing = [str(s) for s in srcs if not Path(s).exists()]
     if missing:
         pytest.fail(f"RTL sources missing: {missing}")
@@ -331,7 +336,8 @@ def run_case(runner, build_dir, build, name):
             hdl_toplevel="asb_top",
             test_filter=rf"^{module}\.{re.escape(test)}$",
             plusargs=[f"+verilator+rand+reset+{RAND_RESET}", f"+verilator+seed+{SEED}",
-                      f"+verilator+coverage+file+{test_dir / 'coverage_top.dat'}"],
+                      f"+verilator+coverage+file+{test_dir / 'coverage_top.dat'}"]
+                     + ([f"+asb_sync_random={SEED}"] if name in RANDOM_SYNC_TESTS else []),
             extra_env=env,
             build_dir=str(build_dir),
             test_dir=str(test_dir),
