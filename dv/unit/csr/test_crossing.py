@@ -21,7 +21,7 @@ SEED = int(os.environ.get("ASB_SEED", "1"))
 RUN = os.environ.get("ASB_RUN", "full")
 
 # Window after either reset ends, in pclk cycles, within which an access may
-# end either way (Interface, section Resets).
+# still end with PSLVERR (Interface, section Resets: the window is empty).
 WINDOW = 0
 
 # access phase of an access made during a core reset, PREADY cycle included
@@ -52,6 +52,10 @@ def now():
 def core_fall_after(t):
     n = max(0, -(-(t - CLK_PS // 2) // CLK_PS))
     return CLK_PS // 2 + n * CLK_PS
+
+
+def core_rise_at_or_after(t):
+    return -(-t // CLK_PS) * CLK_PS
 
 
 def apb_rise_after(t):
@@ -198,7 +202,7 @@ async def setup(dut):
 # -----------------------------------------------------------------------------
 # Rule check
 # -----------------------------------------------------------------------------
-def judge(b, trial, acc, old, new, readback):
+def judge(b, trial, acc, old, new, readback, follow):
     """Problems of one access against the rule as text, and the core edges
     at which it was applied."""
     kind, op, offset = trial["kind"], trial["op"], trial["offset"]
@@ -211,9 +215,12 @@ def judge(b, trial, acc, old, new, readback):
     # the access against the reset
     in_flight = setup < t_assert <= end
     in_reset = t_assert <= setup < t_release
-    in_window = t_release <= setup and offset < WINDOW
+    meets = in_flight or in_reset or (t_release <= setup and offset < WINDOW)
     ok = isinstance(result, tuple) and result[1] == 0
     err = isinstance(result, tuple) and result[1] == 1
+    # i_rst_n low at every core edge from the setup phase to PREADY
+    held = kind == "core" and core_rise_at_or_after(setup) > t_assert \
+        and core_rise_at_or_after(end + 1) - CLK_PS < t_release
 
     # effect seen by the core
     if op == "write":
@@ -234,26 +241,21 @@ def judge(b, trial, acc, old, new, readback):
             problems.append("access abandoned without an APB reset")
     elif not (ok or err):
         problems.append(f"result {result}")
-    elif kind == "apb" and in_flight:
-        if err:
-            problems.append("access cut by the APB reset ended with PSLVERR")
-    elif kind == "core" and in_flight:
-        if ok and applied and applied[0] >= t_assert:
-            problems.append("OKAY write in flight at the core reset applied after it started")
-    elif kind == "core" and in_reset:
-        if ok and applied and applied[0] < t_release:
-            problems.append("write set up in the core reset applied inside it")
-        if end <= t_release and not err:
-            problems.append("access wholly inside the core reset ended OKAY")
-        if err and acc["cycles"] > 1 + RESET_ERROR_BOUND:
-            problems.append(f"PSLVERR after {acc['cycles']} pclk cycles")
-    elif not in_window and not ok:
-        problems.append("PSLVERR outside the window")
+    elif kind == "apb" and in_flight and err:
+        problems.append("access cut by the APB reset ended with PSLVERR")
+    elif held and not err:
+        problems.append("access held in the core reset throughout ended OKAY")
+    elif held and acc["cycles"] > 1 + RESET_ERROR_BOUND:
+        problems.append(f"PSLVERR after {acc['cycles']} pclk cycles")
+    elif kind == "core" and in_reset and ok and applied and applied[0] < t_release:
+        problems.append("write set up in the core reset applied inside it")
+    elif err and not meets:
+        problems.append("PSLVERR for an access that meets no reset")
 
     if ok and op == "read":
-        held = b.scale_values(setup - CLK_PS, end)
-        if result[0] not in held:
-            problems.append(f"read {result[0]:#x}, SCALE held {sorted(hex(v) for v in held)}")
+        values = b.scale_values(setup - CLK_PS, end + CLK_PS)
+        if result[0] not in values:
+            problems.append(f"read {result[0]:#x}, SCALE held {sorted(hex(v) for v in values)}")
 
     # register state afterwards
     if op == "write" and kind == "core":
@@ -267,6 +269,14 @@ def judge(b, trial, acc, old, new, readback):
         problems.append(f"SCALE {seen:#x} at the core afterwards, expected {final:#x}")
     if readback != (final, 0):
         problems.append(f"read back {readback}, expected ({final:#x}, 0)")
+
+    # an access cut by an APB reset lands before the first access after it
+    if follow is not None:
+        if follow["result"] != (final, 0):
+            problems.append(f"read in the first pclk cycle after the APB reset {follow['result']}, "
+                            f"expected ({final:#x}, 0)")
+        if op == "snapshot" and applied and applied[0] > follow["end"]:
+            problems.append("SNAPSHOT applied after the read that follows the APB reset")
     return problems, applied
 
 
@@ -318,11 +328,14 @@ async def run_trial(b, rng, kind, length, offset, op, lead):
     assert acc["setup"] == setup, f"access set up at {acc['setup']} ps, planned {setup} ps"
     await resetter
     b.abort_at = None
+    follow = None
+    if kind == "apb" and setup < t_assert:
+        follow = await b.access(False, SCALE, setup_at=t_release)
     await b.settle()
     back = await b.access(False, SCALE)
     readback = back["result"]
     await b.settle()
-    problems, applied = judge(b, trial, acc, old, new, readback)
+    problems, applied = judge(b, trial, acc, old, new, readback, follow)
     return dict(trial, result=acc["result"], cycles=acc["cycles"], setup=setup, end=acc["end"],
                 applied=applied, problems=problems)
 
