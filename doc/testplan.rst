@@ -1272,3 +1272,118 @@ The unit runs took 179 s (demap), 689 s (chase), 588 s (frm_rx), 463 s
 1,070 s (tx) with ``JOBS=2``. The instrumented single build took 581 s with
 ``JOBS=3`` (98 s of it verilating), and the report 4 s. The default build
 verilated in 1,043 s, and its compile was stopped unfinished.
+
+
+16 Register crossing
+====================
+
+16.1 Synchronizer model
+-----------------------
+
+The register crossing is verified with a simulation model of the
+synchronizer wrapper in place of its RTL (``dv/sim/asb_sync.sv``). The model
+has the module name, parameters and ports of the wrapper. It keeps one
+sample of its input more than the wrapper's flops, and each bit is taken
+from either of the last two, so that a change of a bit leaves after
+``STAGES`` or ``STAGES + 1`` destination cycles. With ``STAGES = 2`` a change
+therefore takes two or three cycles, as in a two-flop synchronizer, and
+bits changed in one cycle can leave a cycle apart. A bit stays on the longer
+path while moving back would skip a pulse of one cycle, so the changes of a
+bit are never lost and never reordered.
+
+The delays are drawn only when the run gives ``+asb_sync_random=SEED``.
+Each instance seeds its own generator from the seed and a hash of its
+instance path and draws one choice per bit and cycle, so two runs with the
+same seed, clocks and inputs give the same delays. Without the plusarg every
+change leaves after ``STAGES`` cycles, and from the first clock edge on the
+output equals the wrapper's in every cycle.
+The self-check ``test_sync_model`` drives 3,000 cycles of random input with
+pulses of one cycle into an 8-bit instance and checks, for every change,
+the value, the order and the delay in both modes, that launches are split
+in the random mode, and that the same seed repeats the output and another
+seed does not.
+
+16.2 Where the model is used
+----------------------------
+
+The model replaces the wrapper in every build of the register unit test,
+and every run there turns the random delays on with ``ASB_SEED`` (1 unless
+set). Every top-level build also takes the model, with the delays fixed at
+two cycles, so the other top-level tests, and the isolation tests that
+compare two runs cycle by cycle, see the cycles of the wrapper. The tests
+that reset one domain alone (``build_tests:core_reset`` and
+``build_tests:apb_reset``) turn the random delays on with the run's seed in
+every build. A switch was chosen over random delays in every top-level
+build because the top-level builds are shared by all tests, and a proof that
+every top-level test and comparison is indifferent to the delays would cost
+a full top-level run per change of the model. The four-state start test of
+the crossing (``tb_csr_x``) keeps the wrapper, because it checks the
+wrapper's own flops from unknown values.
+
+16.3 Reset sweep
+----------------
+
+``test_crossing`` runs the sweep below on the full build at each clock
+ratio of the unit test, with the APB clock at 7.3, 4.9, 2.7 and 1.3 ns
+against the 2.5 ns core clock.
+
+.. table:: Reset sweep
+
+   ===================  ==============================================================
+   Item                 Values
+   ===================  ==============================================================
+   Core reset alone     1, 2 and 24 core cycles, driven at a core clock falling edge
+   APB reset alone      1 and 4 pclk cycles, driven at a pclk falling edge
+   Access               a read and a write of SCALE, and for the APB resets also a
+                        SNAPSHOT write
+   Setup edge           every pclk edge from twice the idle access time before the
+                        reset starts to the third pclk edge after it ends; no access
+                        is set up during an APB reset, which also resets the master
+   Passes               two over the whole sweep, at other phases of the two clocks
+   ===================  ==============================================================
+
+Each trial writes a new value to SCALE, lays out the reset and the setup edge
+of the access in time, drives both, and then waits 24 core and 24 pclk
+cycles and reads SCALE back. After an APB reset that cut an access, a read
+of SCALE is also set up in the first pclk cycle after the reset ends. The
+written values change from trial to trial and never equal the reset value.
+The core side is watched at ``o_cfg`` (SCALE) and at the SNAPSHOT strobe,
+at every core clock edge.
+
+16.4 Rule check
+---------------
+
+Every access is checked against the access rule of the Interface document,
+section Resets, whose window after a reset is empty (the constant
+``WINDOW`` of the test). The checks are listed below.
+
+.. table:: Rule check of one access
+
+   =====================================  ==================================================
+   Case                                   Check
+   =====================================  ==================================================
+   every access                           PREADY within 200 pclk cycles; a write applied at
+                                          most once, where an application is a change of
+                                          SCALE to the new value at ``o_cfg`` or a SNAPSHOT
+                                          strobe
+   OKAY                                   a write applied once; a read returns a value that
+                                          SCALE held within one core cycle of the access
+   PSLVERR                                nothing applied, even where a core reset later
+                                          returns the register to its reset value
+   core reset low at every core edge      PSLVERR, with at most 35 pclk cycles from the
+   from setup to PREADY                   setup phase to PREADY
+   set up during a core reset             a write is not applied inside the reset
+   set up after the reset ends            OKAY
+   cut by an APB reset                    abandoned or OKAY; a write applied lands before
+                                          the read set up in the first pclk cycle after the
+                                          reset, which completes OKAY with the final value
+   afterwards                             SCALE at ``o_cfg`` and the read-back equal the
+                                          value the rule gives: the reset value after a
+                                          core reset unless the write was applied after it,
+                                          otherwise the last value applied
+   =====================================  ==================================================
+
+A trial that breaks the rule is logged with its seed, clock ratio, reset,
+offset and times, both resets are then applied, and the sweep goes on, so a
+run lists every failing access. The cases of a run are written to
+``cases.json`` in its build folder.
