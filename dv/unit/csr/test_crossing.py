@@ -410,9 +410,7 @@ RATIOS = {"full": 7.3, "full_2to1": 4.9, "full_1to1": 2.7, "full_1to2": 1.3}
 FULL = {"NUM_CH": 4, "CHASE_EN": 1, "SCHED_EN": 1, "HIST_EN": 1}
 
 # known failures, kept in the list and expected to fail until the design is fixed
-LATENCY = ("the crossing depends on synchronizer latency: PSLVERR writes applied before a core "
-           "reset, PSLVERR after a short core reset, a_exec_pending")
-KNOWN_FAILURES = {name: LATENCY for name in RATIOS}
+KNOWN_FAILURES = {}
 
 
 def case_param(name):

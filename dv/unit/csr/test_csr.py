@@ -968,14 +968,7 @@ def csr_sources():
 
 
 # known failures, kept in the list and expected to fail until the design is fixed
-SHORT_RESET = ("an access in the first APB cycle after a one-cycle core reset ends with PSLVERR "
-               "when the reset indication crosses a cycle late")
-KNOWN_FAILURES = {
-    "full": SHORT_RESET,
-    "full_2to1": SHORT_RESET,
-    "no_hist": SHORT_RESET,
-    "full_1to2": "a_exec_pending fails in test_apb_reset with random synchronizer delays",
-}
+KNOWN_FAILURES = {}
 
 
 def case_param(name):
