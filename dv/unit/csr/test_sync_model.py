@@ -83,7 +83,9 @@ async def test_latency(dut):
 # -----------------------------------------------------------------------------
 # Runner
 # -----------------------------------------------------------------------------
-RUNS = {"fixed": None, "seed3": 3, "seed3_again": 3, "seed4": 4}
+# seed of the random delays, None for the fixed ones; the wrapper's RTL runs
+# the same input for comparison
+RUNS = {"fixed": None, "seed3": 3, "seed3_again": 3, "seed4": 4, "wrapper": None}
 
 
 def run_model(name):
@@ -92,16 +94,22 @@ def run_model(name):
     import asb_paths
 
     sys.path.insert(0, str(Path(__file__).resolve().parent))
-    model = Path(__file__).resolve().parents[2] / "sim" / "asb_sync.sv"
-    build_dir = asb_paths.build_dir("csr") / "sync_model"
+    if name == "wrapper":
+        source = asb_paths.rtl_dir() / "lib" / "asb_sync.sv"
+        build_dir = asb_paths.build_dir("csr") / "sync_wrapper"
+        cover = asb_paths.coverage_args()
+    else:
+        source = Path(__file__).resolve().parents[2] / "sim" / "asb_sync.sv"
+        build_dir = asb_paths.build_dir("csr") / "sync_model"
+        cover = []
     test_dir = asb_paths.build_dir("csr") / f"sync_{name}"
     test_dir.mkdir(parents=True, exist_ok=True)
     runner = get_runner("verilator")
     runner.build(
-        sources=[model],
+        sources=[source],
         hdl_toplevel="asb_sync",
         parameters={"WIDTH": WIDTH, "STAGES": STAGES},
-        build_args=["-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"],
+        build_args=["-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"] + cover,
         build_dir=build_dir,
         timescale=("1ns", "1ps"),
     )
@@ -117,15 +125,18 @@ def run_model(name):
         build_dir=build_dir,
         results_xml=str(test_dir / "results.xml"),
         extra_env=env,
-        plusargs=["+verilator+rand+reset+2"] + ([] if seed is None else [f"+asb_sync_random={seed}"]),
+        plusargs=["+verilator+rand+reset+2", f"+verilator+coverage+file+{test_dir / 'coverage_sync.dat'}"]
+                 + ([] if seed is None else [f"+asb_sync_random={seed}"]),
     )
     asb_paths.check_results(test_dir / "results.xml", f"synchronizer model {name}")
     return json.loads(trace.read_text())
 
 
 def test_sync_model():
-    """Fixed and random delays, and the same stream from the same seed."""
+    """Fixed and random delays, the same stream from the same seed, and the
+    fixed delays cycle for cycle equal to the wrapper's."""
     traces = {name: run_model(name) for name in RUNS}
+    assert traces["fixed"] == traces["wrapper"], "fixed delays differ from the wrapper"
     assert traces["seed3"] == traces["seed3_again"], "the same seed gave other delays"
     assert traces["seed3"] != traces["seed4"], "two seeds gave the same delays"
     assert traces["seed3"] != traces["fixed"]
