@@ -1303,8 +1303,8 @@ the value, the order and the delay in both modes, that launches are split
 in the random mode, and that the same seed repeats the output and another
 seed does not. It runs the wrapper's RTL on the same input as well and
 requires the fixed mode to match it in every cycle. That run is the one that
-counts the wrapper's lines in the coverage figures, because no other unit or
-top-level run builds the wrapper now.
+counts the wrapper's lines in the coverage figures, because every other
+instrumented build takes the model.
 
 16.2 Where the model is used
 ----------------------------
