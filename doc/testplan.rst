@@ -1337,18 +1337,22 @@ against the 2.5 ns core clock.
    ===================  ==============================================================
    Core reset alone     1, 2 and 24 core cycles, driven at a core clock falling edge
    APB reset alone      1 and 4 pclk cycles, driven at a pclk falling edge
+   APB reset pair       two resets of 1 pclk cycle, 1, 2, 4, 8, 12 and 16 pclk cycles
+                        apart, which spans the time for which the APB side ignores
+                        the core's echo of an APB reset
    Access               a read and a write of SCALE, and for the APB resets also a
                         SNAPSHOT write
    Setup edge           every pclk edge from twice the idle access time before the
-                        reset starts to the third pclk edge after it ends; no access
-                        is set up during an APB reset, which also resets the master
+                        first reset starts to the third pclk edge after the last one
+                        ends; no access is set up during an APB reset, which also
+                        resets the master
    Passes               two over the whole sweep, at other phases of the two clocks
    ===================  ==============================================================
 
 Each trial writes a new value to SCALE, lays out the reset and the setup edge
 of the access in time, drives both, and then waits 24 core and 24 pclk
 cycles and reads SCALE back. After an APB reset that cut an access, a read
-of SCALE is also set up in the first pclk cycle after the reset ends. The
+of SCALE is also set up in the first pclk cycle after the last reset ends. The
 written values change from trial to trial and never equal the reset value.
 The core side is watched at ``o_cfg`` (SCALE) and at the SNAPSHOT strobe,
 at every core clock edge.

@@ -33,8 +33,13 @@ SCALE_RESET = 0x2020
 CORE_RESETS = (1, 2, 24)       # core cycles
 # SCALE writes show a second application only across a core reset, so the
 # APB resets also count SNAPSHOT strobes
-OPS = {"core": ("read", "write"), "apb": ("read", "write", "snapshot")}
+OPS = {"core": ("read", "write"), "apb": ("read", "write", "snapshot"),
+       "apb_pair": ("read", "write", "snapshot")}
 APB_RESETS = (1, 4)            # pclk cycles
+# Pairs of one-cycle APB resets, by the pclk cycles between them. The APB side
+# ignores the core's echo for a while after an APB reset, so the gaps span
+# that time.
+APB_PAIR_GAPS = (1, 2, 4, 8, 12, 16)
 HANG_CYCLES = 200              # pclk cycles
 ROUNDS = 2                     # passes over the sweep, each at other clock phases
 SETTLE = 24                    # core and pclk cycles after a trial
@@ -82,7 +87,7 @@ class Bench:
         self.dut = dut
         self.scale = []            # (time, value) of every change of SCALE at o_cfg
         self.snaps = []            # core edges with a SNAPSHOT strobe
-        self.abort_at = None       # the master drops an access at this time
+        self.abort_at = []         # the master drops an access at these times
         cocotb.start_soon(self._watch())
 
     async def _watch(self):
@@ -133,7 +138,7 @@ class Bench:
         await RisingEdge(dut.i_pclk)
         for n in range(HANG_CYCLES):
             await FallingEdge(dut.i_pclk)
-            if self.abort_at is not None and setup < self.abort_at <= now():
+            if any(setup < t <= now() for t in self.abort_at):
                 record["result"] = "abandoned"
                 record["end"] = now()
                 break
@@ -213,8 +218,8 @@ def judge(b, trial, acc, old, new, readback, follow):
     problems = []
 
     # the access against the reset
-    in_flight = setup < t_assert <= end
-    in_reset = t_assert <= setup < t_release
+    in_flight = any(setup < low <= end for low, _ in trial["resets"])
+    in_reset = kind == "core" and t_assert <= setup < t_release
     meets = in_flight or in_reset or (t_release <= setup and offset < WINDOW)
     ok = isinstance(result, tuple) and result[1] == 0
     err = isinstance(result, tuple) and result[1] == 1
@@ -237,11 +242,11 @@ def judge(b, trial, acc, old, new, readback, follow):
         problems.append("PSLVERR write applied")
 
     if result == "abandoned":
-        if not (kind == "apb" and in_flight):
+        if not (kind != "core" and in_flight):
             problems.append("access abandoned without an APB reset")
     elif not (ok or err):
         problems.append(f"result {result}")
-    elif kind == "apb" and in_flight and err:
+    elif kind != "core" and in_flight and err:
         problems.append("access cut by the APB reset ended with PSLVERR")
     elif held and not err:
         problems.append("access held in the core reset throughout ended OKAY")
@@ -283,7 +288,16 @@ def judge(b, trial, acc, old, new, readback, follow):
 # -----------------------------------------------------------------------------
 # Trials
 # -----------------------------------------------------------------------------
-async def run_trial(b, rng, kind, length, offset, op, lead):
+def setup_in_apb_reset(kind, length, gap, offset):
+    """Whether the setup edge falls in an APB reset, when the master is in
+    reset with the slave and sets nothing up."""
+    if kind == "core":
+        return False
+    edges = [-length] if kind == "apb" else [-length, -(2 * length + gap)]
+    return any(first <= offset < first + length for first in edges)
+
+
+async def run_trial(b, rng, kind, length, gap, offset, op, lead):
     dut = b.dut
     old = rng.randrange(0x100, 0x10000)
     new = old ^ rng.randrange(1, 0x10000)
@@ -296,30 +310,36 @@ async def run_trial(b, rng, kind, length, offset, op, lead):
         return {"problems": [f"write before the trial ended {prep['result']}"]}
     await b.settle()
 
-    # layout: reset, then the setup edge of the access relative to its end
+    # layout: resets, then the setup edge of the access relative to the end of
+    # the last one
     start = now() + (lead + 4) * PCLK_PS + rng.randrange(8) * CLK_PS
     if kind == "core":
         t_assert = core_fall_after(start)
-        t_release = t_assert + length * CLK_PS
+        resets = [(t_assert, t_assert + length * CLK_PS)]
     else:
         t_assert = apb_rise_after(start) + PCLK_PS // 2
-        t_release = t_assert + length * PCLK_PS
+        resets = [(t_assert, t_assert + length * PCLK_PS)]
+        if kind == "apb_pair":
+            second = resets[0][1] + gap * PCLK_PS
+            resets.append((second, second + length * PCLK_PS))
+    t_release = resets[-1][1]
     first = apb_rise_after(t_release)
     setup = first + offset * PCLK_PS
     drive = setup - PCLK_PS // 2
     if kind == "core" and offset >= 0:
         drive = max(drive, t_release + 1)
-    trial = {"kind": kind, "length": length, "offset": offset, "op": op,
-             "assert": t_assert, "release": t_release}
+    trial = {"kind": kind, "length": length, "gap": gap, "offset": offset, "op": op,
+             "assert": t_assert, "release": t_release, "resets": resets}
 
     async def reset():
         signal = dut.i_rst_n if kind == "core" else dut.i_presetn
-        await wait_until(t_assert)
-        signal.value = 0
-        await wait_until(t_release)
-        signal.value = 1
+        for low, high in resets:
+            await wait_until(low)
+            signal.value = 0
+            await wait_until(high)
+            signal.value = 1
 
-    b.abort_at = t_assert if kind == "apb" else None
+    b.abort_at = [low for low, _ in resets] if kind != "core" else []
     resetter = cocotb.start_soon(reset())
     if op == "snapshot":
         acc = await b.access(True, SNAPSHOT, 1, setup_at=drive)
@@ -327,9 +347,9 @@ async def run_trial(b, rng, kind, length, offset, op, lead):
         acc = await b.access(op == "write", SCALE, new, setup_at=drive)
     assert acc["setup"] == setup, f"access set up at {acc['setup']} ps, planned {setup} ps"
     await resetter
-    b.abort_at = None
+    b.abort_at = []
     follow = None
-    if kind == "apb" and setup < t_assert:
+    if kind != "core" and setup < resets[-1][0]:
         follow = await b.access(False, SCALE, setup_at=t_release)
     await b.settle()
     back = await b.access(False, SCALE)
@@ -340,32 +360,35 @@ async def run_trial(b, rng, kind, length, offset, op, lead):
                 applied=applied, problems=problems)
 
 
-def offsets(kind, length, lead):
-    """Setup edges from before the reset starts to past the window."""
+def offsets(kind, length, gap, lead):
+    """Setup edges from before the first reset starts to past the window."""
     last = max(WINDOW, 0) + 2
     if kind == "core":
         span = -(-length * CLK_PS // PCLK_PS) + 1
-        return range(-(span + lead), last + 1)
-    # the master is in reset with the slave, so nothing is set up during it
-    return [k for k in range(-(length + lead), last + 1) if not -length <= k < 0]
+    else:
+        span = length if kind == "apb" else 2 * length + gap
+    return [k for k in range(-(span + lead), last + 1)
+            if not setup_in_apb_reset(kind, length, gap, k)]
 
 
 def describe(case):
     cycles = "core" if case["kind"] == "core" else "pclk"
+    what = f"{case['kind']} reset of {case['length']} {cycles} cycles"
+    if case["kind"] == "apb_pair":
+        what = f"two APB resets of {case['length']} pclk cycles, {case['gap']} pclk cycles apart"
     timing = "" if "setup" not in case else (
-        f", reset {case['assert']} to {case['release']} ps, set up {case['setup']} ps, "
+        f", resets {case['resets']} ps, set up {case['setup']} ps, "
         f"ended {case['end']} ps with {case['result']}, applied at {case['applied']} ps")
-    return (f"{case['kind']} reset of {case['length']} {cycles} cycles, offset {case['offset']}, "
-            f"{case['op']}{timing}: {'; '.join(case['problems'])}")
+    return f"{what}, offset {case['offset']}, {case['op']}{timing}: {'; '.join(case['problems'])}"
 
 
 @cocotb.test()
 async def test_reset_sweep(dut):
     """A read and a write of SCALE set up at every pclk edge across a core
-    reset of one, two and many core cycles and an APB reset alone (with a
-    SNAPSHOT write as well), the synchronizers' delays drawn at random, each
-    checked against the reset rule and the register state that the core
-    holds afterwards."""
+    reset of one, two and many core cycles, an APB reset alone and a pair of
+    APB resets (with a SNAPSHOT write as well), the synchronizers' delays
+    drawn at random, each checked against the reset rule and the register
+    state that the core holds afterwards."""
     b = await setup(dut)
     rng = random.Random(SEED)
     assert hasattr(dut, "wr_snapshot"), "no SNAPSHOT strobe to count"
@@ -380,13 +403,14 @@ async def test_reset_sweep(dut):
     dut._log.info(f"idle access {min(durations)} to {max(durations)} pclk cycles, lead {lead}")
 
     cases = []
-    sweep = [(kind, length) for kind, lengths in (("core", CORE_RESETS), ("apb", APB_RESETS))
-             for length in lengths]
-    for kind, length in sweep * ROUNDS:
-        for offset in offsets(kind, length, lead):
+    sweep = [("core", length, 0) for length in CORE_RESETS]
+    sweep += [("apb", length, 0) for length in APB_RESETS]
+    sweep += [("apb_pair", 1, gap) for gap in APB_PAIR_GAPS]
+    for kind, length, gap in sweep * ROUNDS:
+        for offset in offsets(kind, length, gap, lead):
             for op in OPS[kind]:
-                case = await run_trial(b, rng, kind, length, offset, op, lead)
-                case.update(kind=kind, length=length, offset=offset, op=op)
+                case = await run_trial(b, rng, kind, length, gap, offset, op, lead)
+                case.update(kind=kind, length=length, gap=gap, offset=offset, op=op)
                 cases.append(case)
                 if case["problems"]:
                     dut._log.error(describe(case))
