@@ -30,18 +30,21 @@ RESET_ERROR_BOUND = 34
 SCALE, SNAPSHOT = 0x018, 0x028
 SCALE_RESET = 0x2020
 
+# sweep
 CORE_RESETS = (1, 2, 24)       # core cycles
-# SCALE writes show a second application only across a core reset, so the
-# APB resets also count SNAPSHOT strobes
-OPS = {"core": ("read", "write"), "apb": ("read", "write", "snapshot"),
-       "apb_pair": ("read", "write", "snapshot")}
 APB_RESETS = (1, 4)            # pclk cycles
 # Pairs of one-cycle APB resets, by the pclk cycles between them. The APB side
 # ignores the core's echo for a while after an APB reset, so the gaps span
 # that time.
 APB_PAIR_GAPS = (1, 2, 4, 8, 12, 16)
-HANG_CYCLES = 200              # pclk cycles
 ROUNDS = 2                     # passes over the sweep, each at other clock phases
+# SCALE writes show a second application only across a core reset, so the
+# APB resets also count SNAPSHOT strobes
+OPS = {"core": ("read", "write"), "apb": ("read", "write", "snapshot"),
+       "apb_pair": ("read", "write", "snapshot")}
+
+# waits
+HANG_CYCLES = 200              # pclk cycles
 SETTLE = 24                    # core and pclk cycles after a trial
 
 
