@@ -1394,3 +1394,33 @@ A trial that breaks the rule is logged with its seed, clock ratio, reset,
 offset and times, both resets are then applied, and the sweep goes on, so a
 run lists every failing access. The cases of a run are written to
 ``cases.json`` in its build folder.
+
+16.5 Results
+------------
+
+The runs below were made on the current register crossing, with the RTL
+assertions and the bound checkers of ``asb_csr`` on.
+
+.. table:: Register crossing runs
+
+   ====================================================  ===========================================
+   Run                                                   Result
+   ====================================================  ===========================================
+   ``test_crossing``, seed 1, pclk 7.3, 4.9, 2.7 and     1,454, 1,594, 1,874 and 2,462 accesses,
+   1.3 ns, simulator of ``make test``                    none against the rule
+   the same sweep with seeds 2, 3 and 4                  none against the rule
+   ``test_csr`` (six runs) and ``test_sync_model``,      pass
+   seed 1, simulator of ``make test``
+   ``make coverage-csr`` (Verilator), before the pairs   every run passes; ``asb_csr`` lines
+   of APB resets were added                              230 / 233, branches 124 / 126
+   ``build_tests:core_reset`` and ``apb_reset`` with     pass in the default, no_chase, no_hist
+   random delays, seed 1                                 and single builds
+   ====================================================  ===========================================
+
+The top-level reset tests of the three reduced builds ran before the last
+change to the crossing's assertions, and the default build's after it. The
+other top-level tests were not rerun with the model, except
+``smoke_1x400g`` and ``registers_build`` on the default build, which passed
+on the crossing before the redesign.
+The isolation and long tests were not run. The fixed mode of the model is
+checked against the wrapper cycle by cycle by ``test_sync_model`` instead.
