@@ -1346,7 +1346,8 @@ against the 2.5 ns core clock.
                         first reset starts to the third pclk edge after the last one
                         ends; no access is set up during an APB reset, which also
                         resets the master
-   Passes               two over the whole sweep, at other phases of the two clocks
+   Phase                each trial starts a random 0 to 7 core cycles later, so the
+                        clocks meet at other phases from trial to trial
    ===================  ==============================================================
 
 Each trial writes a new value to SCALE, lays out the reset and the setup edge
@@ -1398,29 +1399,33 @@ run lists every failing access. The cases of a run are written to
 16.5 Results
 ------------
 
-The runs below were made on the current register crossing, with the RTL
-assertions and the bound checkers of ``asb_csr`` on.
+The runs below were made with the RTL assertions and the bound checkers of
+``asb_csr`` on.
 
 .. table:: Register crossing runs
 
    ====================================================  ===========================================
    Run                                                   Result
    ====================================================  ===========================================
-   ``test_crossing``, seed 1, pclk 7.3, 4.9, 2.7 and     1,454, 1,594, 1,874 and 2,462 accesses,
-   1.3 ns, simulator of ``make test``                    none against the rule
-   the same sweep with seeds 2, 3 and 4                  none against the rule
+   ``test_crossing``, seed 1, pclk 7.3, 4.9, 2.7 and     727, 797, 937 and 1,231 accesses, none
+   1.3 ns, simulator of ``make test``                    against the rule; 12, 14, 21 and 69 of them
+                                                         ended with PSLVERR
+   the same sweep with seeds 5, 6 and 7                  none against the rule
+   the sweep run twice over with seeds 2, 3 and 4,       none against the rule
+   before the last change to the APB side's wait for
+   the core's echo
    ``test_csr`` (six runs) and ``test_sync_model``,      pass
    seed 1, simulator of ``make test``
+   ``pytest -n 2 dv/unit/csr`` on a loaded machine       176 s
    ``make coverage-csr`` (Verilator), before the pairs   every run passes; ``asb_csr`` lines
    of APB resets were added                              230 / 233, branches 124 / 126
-   ``build_tests:core_reset`` and ``apb_reset`` with     pass in the default, no_chase, no_hist
-   random delays, seed 1                                 and single builds
+   ``build_tests:core_reset`` and ``apb_reset`` with     pass in the default build; pass in the
+   random delays, seed 1                                 no_chase, no_hist and single builds before
+                                                         the last change to the crossing
    ====================================================  ===========================================
 
-The top-level reset tests of the three reduced builds ran before the last
-change to the crossing's assertions, and the default build's after it. The
-other top-level tests were not rerun with the model, except
+The other top-level tests were not rerun with the model, except
 ``smoke_1x400g`` and ``registers_build`` on the default build, which passed
-on the crossing before the redesign.
-The isolation and long tests were not run. The fixed mode of the model is
-checked against the wrapper cycle by cycle by ``test_sync_model`` instead.
+on the crossing before the redesign. The isolation and long tests were not
+run. The fixed mode of the model is checked against the wrapper cycle by
+cycle by ``test_sync_model`` instead.

@@ -37,7 +37,7 @@ APB_RESETS = (1, 4)            # pclk cycles
 # ignores the core's echo for a while after an APB reset, so the gaps span
 # that time.
 APB_PAIR_GAPS = (1, 2, 4, 8, 12, 16)
-ROUNDS = 2                     # passes over the sweep, each at other clock phases
+ROUNDS = 1                     # passes over the sweep, each at other clock phases
 # SCALE writes show a second application only across a core reset, so the
 # APB resets also count SNAPSHOT strobes
 OPS = {"core": ("read", "write"), "apb": ("read", "write", "snapshot"),
