@@ -1419,9 +1419,8 @@ The runs below were made with the RTL assertions and the bound checkers of
    ``pytest -n 2 dv/unit/csr`` on a loaded machine       176 s
    ``make coverage-csr`` (Verilator), before the pairs   every run passes; ``asb_csr`` lines
    of APB resets were added                              230 / 233, branches 124 / 126
-   ``build_tests:core_reset`` and ``apb_reset`` with     pass in the default build; pass in the
-   random delays, seed 1                                 no_chase, no_hist and single builds before
-                                                         the last change to the crossing
+   ``build_tests:core_reset`` and ``apb_reset`` with     pass in the default, no_chase, no_hist
+   random delays, seed 1                                 and single builds
    ====================================================  ===========================================
 
 The other top-level tests were not rerun with the model, except
