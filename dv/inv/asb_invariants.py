@@ -17,10 +17,12 @@ the start.
 
 import logging
 import os
+import time
 from collections import defaultdict, deque
 
 import cocotb
 import numpy as np
+from cocotb.handle import HierarchyArrayObject
 from cocotb.triggers import ReadOnly, RisingEdge
 
 # -----------------------------------------------------------------------------
@@ -133,8 +135,33 @@ def flip_ops(group, lanes):
 # Signal access
 # -----------------------------------------------------------------------------
 def val(handle):
+    # the bit string straight from the simulator, without a typed value
+    raw = getattr(handle, "_handle", None)
+    if raw is not None:
+        try:
+            return int(raw.get_signal_val_binstr(), 2)
+        except ValueError:
+            pass
     value = handle.value
     return int(value.to_unsigned()) if hasattr(value, "to_unsigned") else int(value)
+
+
+def bits(handle):
+    """Bit string of a signal, parsed by val_of() only where it is used."""
+    raw = getattr(handle, "_handle", None)
+    return raw.get_signal_val_binstr() if raw is not None else val(handle)
+
+
+def val_of(word):
+    return word if isinstance(word, int) else int(word, 2)
+
+
+def field_of(word, lsb, width):
+    """A field of a value from bits(): only that slice of a bit string is parsed."""
+    if isinstance(word, int):
+        return (word >> lsb) & ((1 << width) - 1)
+    end = len(word) - lsb
+    return int(word[max(0, end - width):end] or "0", 2)
 
 
 def width(handle):
@@ -149,20 +176,104 @@ def slot_sub(a, d):
     return (a - d) % WIN
 
 
+class ArrayReader:
+    """Element values of an unpacked array, read straight from the simulator.
+
+    The element handles are looked up once. Each read then costs one value
+    call per element, where handle.value builds a typed array of typed values.
+    """
+
+    def __init__(self, handle):
+        self.handle = handle
+        self.raw = [handle[i]._handle for i in handle.range]
+
+    def ints(self):
+        try:
+            return [int(h.get_signal_val_binstr(), 2) for h in self.raw]
+        except ValueError:
+            # an unknown bit fails the check as it did through the typed values
+            return [int(v.to_unsigned()) for v in self.handle.value]
+
+
+_READERS = {}
+
+
 def array_ints(handle):
-    return [int(v.to_unsigned()) for v in handle.value]
+    reader = _READERS.get(id(handle))
+    if reader is None or reader.handle is not handle:
+        reader = _READERS[id(handle)] = ArrayReader(handle)
+    return reader.ints()
+
+
+_SCOPES = {}
+
+
+def scope(handle, name, index):
+    """Instance `index` of the generate block `name` below handle.
+
+    The simulator of make test shows a generate loop as an array. The
+    instrumented coverage build shows each instance as a scope of its own,
+    named with the index, and has no array to index.
+    """
+    key = (id(handle), name, index)
+    found = _SCOPES.get(key)
+    if found is not None and found[0] is handle:
+        return found[1]
+    child = None
+    blocks = getattr(handle, name, None)
+    if isinstance(blocks, HierarchyArrayObject):
+        try:
+            child = blocks[index]
+        except IndexError:
+            child = None
+    else:
+        # A name past the last instance is answered there with an empty
+        # array object rather than an error, so only a scope is taken.
+        try:
+            child = handle[f"{name}[{index}]"]
+        except (AttributeError, IndexError, KeyError, TypeError):
+            child = None
+        if isinstance(child, HierarchyArrayObject):
+            child = None
+    if child is None:
+        raise InvariantError(f"no instance {name}[{index}] below {handle._path}")
+    _SCOPES[key] = (handle, child)
+    return child
+
+
+def has_scope(handle, name, index=None):
+    try:
+        if index is None:
+            getattr(handle, name)
+        else:
+            scope(handle, name, index)
+        return True
+    except (AttributeError, InvariantError):
+        return False
+
+
+_TILES = {}
 
 
 def ram_tiles(ram):
     """Tile arrays of an asb_ram_sp instance, low bits first."""
-    if hasattr(ram, "g_flops"):
+    found = _TILES.get(id(ram))
+    if found is None or found[0] is not ram:
+        found = _TILES[id(ram)] = (ram, find_tiles(ram))
+    return found[1]
+
+
+def find_tiles(ram):
+    if has_scope(ram, "g_flops"):
         return [(ram.g_flops.mem, 0)]
-    cols = ram.g_macro.g_row[0].g_col
+    row = scope(ram.g_macro, "g_row", 0)
     tiles = []
-    for k in range(len(cols)):
-        col = cols[k]
-        macro = col.g_256.u_ram if hasattr(col, "g_256") else col.g_64.u_ram
+    k = 0
+    while has_scope(row, "g_col", k):
+        col = scope(row, "g_col", k)
+        macro = col.g_256.u_ram if has_scope(col, "g_256") else col.g_64.u_ram
         tiles.append((macro.mem, 256 * k))
+        k += 1
     return tiles
 
 
@@ -393,8 +504,16 @@ class Invariants:
         self.abandon_due = {}
         self.nz_hist = {}
         self.nz_checked = False
+        # flags of the current cycle and of one to three cycles back
+        try:
+            taps = dut.u_inv_taps
+            self.taps = (self.ports.nz, taps.nz_d1, taps.nz_d2, taps.nz_d3)
+        except AttributeError:
+            self.taps = None
         self.tog_halves = {}
         self._task = None
+        # ASB_PROFILE times each step of the cycle
+        self.timing = defaultdict(float) if os.environ.get("ASB_PROFILE") else None
         self.log.info("invariants: %s, landing rule %s", self.ports.describe(),
                       "enforced" if self.landing else "counted only")
 
@@ -457,29 +576,44 @@ class Invariants:
             await edge
             await ro
             self.cycle += 1
-            if not d.i_rst_n.value:
+            if not val(d.i_rst_n):
                 self.chs = [Channel(c) for c in range(self.nch)]
                 self.snap_due.clear()
                 self.verdict_due.clear()
                 self.abandon_due.clear()
                 continue
-            self._restarts()
-            self._nz()
-            self._snapshots()
-            self._ticks()
-            self._results()
-            self._late_rejects()
-            self._clears()
-            self._updates()
-            self._toggles()
-            self._readout()
-            self._verdicts()
-            self._issues()
-            self._tail_skips()
-            self._events()
-            self._abandons()
-            self._held()
-            self._idle()
+            if self.timing is not None:
+                self._timed_cycle()
+                continue
+            self._cycle()
+
+    def _cycle(self):
+        self._restarts()
+        self._nz()
+        self._snapshots()
+        self._ticks()
+        self._results()
+        self._late_rejects()
+        self._clears()
+        self._updates()
+        self._toggles()
+        self._readout()
+        self._verdicts()
+        self._issues()
+        self._tail_skips()
+        self._events()
+        self._abandons()
+        self._held()
+        self._idle()
+
+    def _timed_cycle(self):
+        for step in (self._restarts, self._nz, self._snapshots, self._ticks, self._results,
+                     self._late_rejects, self._clears, self._updates, self._toggles,
+                     self._readout, self._verdicts, self._issues, self._tail_skips,
+                     self._events, self._abandons, self._held, self._idle):
+            start = time.thread_time()
+            step()
+            self.timing[step.__name__] += time.thread_time() - start
 
     # -------------------------------------------------------------------------
     # Restarts and epochs
@@ -521,17 +655,30 @@ class Invariants:
 
     def _ticks(self):
         syn = self.ports.syn
-        if syn.o_arr_tick.value:
+        if val(syn.o_arr_tick):
             self.chs[val(syn.o_arr_ch) % self.nch].ticks += 1
 
     def _nz(self):
-        self.nz_hist[self.cycle] = val(self.ports.nz)
+        if self.taps is not None:
+            self.nz_hist = {}
+            return
+        self.nz_hist[self.cycle] = bits(self.ports.nz)
         self.nz_hist.pop(self.cycle - NZ_HISTORY, None)
 
-    def nz_group(self, c, group, cycle):
+    def nz_word(self, cycle):
+        """The nonzero flags of a recent cycle, from the delay taps where the
+        build has them, or from the history kept cycle by cycle."""
         nz = self.nz_hist.get(cycle)
+        if nz is None and self.taps is not None and 0 <= self.cycle - cycle < len(self.taps):
+            nz = self.nz_hist[cycle] = val(self.taps[self.cycle - cycle])
         if nz is None:
             raise InvariantError(f"no nonzero flags kept for cycle {cycle}")
+        if not isinstance(nz, int):
+            nz = self.nz_hist[cycle] = val_of(nz)
+        return nz
+
+    def nz_group(self, c, group, cycle):
+        nz = self.nz_word(cycle)
         base = (c * self.ports.nz_slots + group % WIN) * BLK_ROWS
         return (nz >> base) & ROW_MASK
 
@@ -540,7 +687,7 @@ class Invariants:
     # -------------------------------------------------------------------------
     def _results(self):
         pool = self.ports.pool
-        if not pool.o_valid.value:
+        if not val(pool.o_valid):
             return
         iss = val(pool.o_iss)
         c = field(iss, 15, 2) % self.nch
@@ -658,7 +805,7 @@ class Invariants:
             return
         slots = val(syn.i_upd_slot)
         his = val(syn.i_upd_hi)
-        vals = val(syn.i_upd_val)
+        vals = bits(syn.i_upd_val)
         chs = val(syn.i_upd_ch) if self.ports.upd_form == "bank" else None
         k = 0
         while valid:
@@ -666,7 +813,7 @@ class Invariants:
                 b = k % BANKS
                 c = field(chs, 2 * b, 2) if chs is not None else k // BANKS
                 self._update(c % self.nch, b, field(slots, 3 * k, 3), field(his, 4 * k, 4),
-                             field(vals, 30 * k, 30))
+                             field_of(vals, 30 * k, 30))
             valid >>= 1
             k += 1
 
@@ -713,7 +860,7 @@ class Invariants:
             return
         slots = val(mem.i_tog_slot)
         his = val(mem.i_tog_hi)
-        masks = val(mem.i_tog_mask)
+        masks = bits(mem.i_tog_mask)
         chs = val(mem.i_tog_ch) if self.ports.tog_form == "bank" else None
         k = 0
         while acc:
@@ -721,7 +868,7 @@ class Invariants:
                 b = k % BANKS
                 c = field(chs, 2 * b, 2) if chs is not None else k // BANKS
                 self._toggle(c % self.nch, field(slots, 3 * k, 3), b + BANKS * field(his, 4 * k, 4),
-                             field(masks, ROW_BITS * k, ROW_BITS))
+                             field_of(masks, ROW_BITS * k, ROW_BITS))
             acc >>= 1
             k += 1
 
@@ -802,7 +949,7 @@ class Invariants:
     # -------------------------------------------------------------------------
     def _readout(self):
         mem = self.ports.mem
-        if not mem.o_rd_tick.value:
+        if not val(mem.o_rd_tick):
             return
         valid = val(mem.o_rd_valid)
         if not valid:
@@ -849,7 +996,7 @@ class Invariants:
     # -------------------------------------------------------------------------
     def _issues(self):
         pool = self.ports.pool
-        if not pool.i_valid.value:
+        if not val(pool.i_valid):
             return
         iss = val(pool.i_iss)
         c = field(iss, 15, 2) % self.nch
@@ -1044,7 +1191,7 @@ class Invariants:
                                  "; ".join(late[:3]))
 
     def _abandon_count(self, c):
-        narrow = val(self.ports.csr.g_ch[c].u_cnt.narrow_r)
+        narrow = val(scope(self.ports.csr, "g_ch", c).u_cnt.narrow_r)
         return field(narrow, 32 * 6, 32)
 
     def _abandons(self):
@@ -1222,13 +1369,13 @@ class Invariants:
             mem = self.ports.mem
             halves = None
             # arrays per bank and channel, or per channel and bank
-            for path in (lambda: mem.g_tbank[b].u_tog.g_ch[c].g_half,
-                         lambda: mem.g_tch[c].g_tbank[b].u_tog.g_half):
+            for path in (lambda: scope(scope(mem, "g_tbank", b).u_tog, "g_ch", c),
+                         lambda: scope(scope(mem, "g_tch", c), "g_tbank", b).u_tog):
                 try:
                     found = path()
-                    halves = [found[h].u_ram for h in range(2)]
+                    halves = [scope(found, "g_half", h).u_ram for h in range(2)]
                     break
-                except (AttributeError, IndexError):
+                except (AttributeError, IndexError, InvariantError):
                     continue
             if halves is None:
                 halves = [find_below(mem, "u_ram", [f"[{b}]", f"[{c}]", f"g_half[{h}]"], 6)
@@ -1245,7 +1392,7 @@ class Invariants:
         data = [[0] * BLK_ROWS for _ in range(WIN)]
         tog = [[0] * BLK_ROWS for _ in range(WIN)]
         for b in range(DATA_BANKS):
-            words = ram_words(mem.g_dch[c].g_dbank[b].u_ram)
+            words = ram_words(scope(scope(mem, "g_dch", c), "g_dbank", b).u_ram)
             for s in range(WIN):
                 for q in range(DATA_ROWS):
                     data[s][b + DATA_BANKS * q] = words[s * DATA_ROWS + q]
@@ -1262,13 +1409,13 @@ class Invariants:
 
     def _read_store(self, c):
         """Stored syndromes of every group slot of a channel, [slot][codeword]."""
-        banks = self.ports.syn.u_store.g_ch[c].g_bank
+        store_ch = scope(self.ports.syn.u_store, "g_ch", c)
         store = [[0] * BLK_ROWS for _ in range(WIN)]
         for b in range(BANKS):
-            entries = banks[b].u_bank.syn_r.value
+            entries = scope(store_ch, "g_bank", b).u_bank.syn_r
             for s in range(WIN):
-                for e, v in enumerate(entries[s]):
+                for e, v in enumerate(array_ints(entries[s])):
                     cw = b + BANKS * e
                     if cw < BLK_ROWS:
-                        store[s][cw] = int(v.to_unsigned())
+                        store[s][cw] = v
         return store

@@ -26,6 +26,7 @@ import filelist  # noqa: E402
 BUILD = asb_paths.build_dir("top")
 COVER_SCOPE = ROOT / "dv" / "linecov" / "top_scope.vlt"
 COVER_POINTS = ROOT / "dv" / "linecov" / "asb_top_cover.sv"
+INV_TAPS = ROOT / "dv" / "inv" / "asb_inv_taps.sv"
 COVER_OPT_FAST = os.environ.get("ASB_COVER_OPT", "-O1")
 SEED = int(os.environ.get("ASB_SEED", "1"))
 # initial register state: 2 random (the default), 0 zeros, 1 ones
@@ -258,6 +259,10 @@ def top_setup(build):
         # make test runs the bound checkers, so the instrumented build takes
         # only the cover points and stays smaller
         binds = [COVER_POINTS]
+    else:
+        # delay taps that spare the invariant checkers a read of the nonzero
+        # flags on every cycle; they check nothing themselves
+        binds = binds + [INV_TAPS]
     options = dict(
         sources=[str(s) for s in srcs + binds],
         hdl_toplevel="asb_top",
