@@ -12,7 +12,7 @@ from pathlib import Path
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, Event, First, RisingEdge
 from cocotb.utils import get_sim_time
 from cocotb_bus.bus import Bus
 from cocotbext.axi import AxiStreamFrame, AxiStreamSink, AxiStreamSource
@@ -25,6 +25,9 @@ from inv.asb_invariants import Invariants
 
 # internal invariant checkers, on unless ASB_INV=0
 INVARIANTS = os.environ.get("ASB_INV", "1") != "0"
+# ASB_PROFILE=1 times the testbench components and logs their shares
+PROFILE = os.environ.get("ASB_PROFILE")
+TIMES = collections.defaultdict(float)
 
 CLK_PS = 2500
 PCLK_PS = 7300
@@ -88,6 +91,14 @@ def sim_cycle():
     return int(get_sim_time("ps")) // CLK_PS
 
 
+def read_int(handle):
+    """Value of a signal from its bit string, without a typed value on the way."""
+    try:
+        return int(handle._handle.get_signal_val_binstr(), 2)
+    except ValueError:
+        return handle.value.to_unsigned()
+
+
 @dataclass
 class Beat:
     cycle: int
@@ -145,20 +156,25 @@ class DemuxSink(AxiStreamSink):
         while True:
             pause_sample = bool(self.pause)
             await clock_edge_event
-            tready_sample = bool(self.bus.tready.value)
-            tvalid_sample = bool(self.bus.tvalid.value)
+            tready_sample = read_int(self.bus.tready)
+            tvalid_sample = read_int(self.bus.tvalid)
             if tready_sample and tvalid_sample:
-                self._beat()
+                if PROFILE:
+                    t0 = time.thread_time()
+                    self._beat()
+                    TIMES["sink beats"] += time.thread_time() - t0
+                else:
+                    self._beat()
             paused = self.full() or pause_sample
             self.paused |= paused
             self.bus.tready.value = int(not paused)
 
     def _beat(self):
-        keep = int(self.bus.tkeep.value)
-        dest = int(self.bus.tdest.value)
-        last = bool(self.bus.tlast.value)
-        user = bool(self.bus.tuser.value)
-        raw = self.bus.tdata.value.to_unsigned().to_bytes(BEAT_BYTES, "little")
+        keep = read_int(self.bus.tkeep)
+        dest = read_int(self.bus.tdest)
+        last = bool(read_int(self.bus.tlast))
+        user = bool(read_int(self.bus.tuser))
+        raw = read_int(self.bus.tdata).to_bytes(BEAT_BYTES, "little")
         nkeep = bin(keep).count("1")
         beat = Beat(sim_cycle(), dest, raw[:nkeep], keep, last, user)
         if keep != (1 << nkeep) - 1:
@@ -178,20 +194,37 @@ class DemuxSink(AxiStreamSink):
 
 
 class TxSymbolMonitor:
-    """Records o_tx_sym on every accepted transmit cycle."""
+    """Records o_tx_sym on every accepted transmit cycle while enabled.
+
+    The clocked process runs only while the monitor is enabled, so that a
+    run without transmit checks pays nothing for it.
+    """
 
     def __init__(self, dut, enabled=True):
         self.dut = dut
         self.cycles = []
         self.values = []
+        self._task = None
+        self._enabled = False
         self.enabled = enabled
-        self._task = cocotb.start_soon(self._run())
+
+    @property
+    def enabled(self):
+        return self._enabled
+
+    @enabled.setter
+    def enabled(self, on):
+        self._enabled = bool(on)
+        if self._enabled and (self._task is None or self._task.done()):
+            self._task = cocotb.start_soon(self._run())
 
     async def _run(self):
         edge = RisingEdge(self.dut.i_clk)
         while True:
             await edge
-            if not self.enabled or not self.dut.i_rst_n.value:
+            if not self._enabled:
+                return
+            if not self.dut.i_rst_n.value:
                 continue
             if self.dut.o_tx_valid.value and self.dut.i_tx_ready.value:
                 self.cycles.append(sim_cycle())
@@ -201,6 +234,34 @@ class TxSymbolMonitor:
         if not self.values:
             return np.zeros((0, 160, 4), dtype=np.int8)
         return np.stack([line.unpack_cycle(v) for v in self.values])
+
+
+class IdleSource(AxiStreamSource):
+    """AxiStreamSource whose clocked process starts with the first frame.
+
+    The stock source samples its handshake on every clock edge from the
+    start, which costs a Python call per cycle of runs that send nothing.
+    """
+
+    _armed = False
+
+    def _handle_reset(self, state):
+        if state or self._armed:
+            super()._handle_reset(state)
+
+    def _arm(self):
+        if not self._armed:
+            self._armed = True
+            if not self._reset_state:
+                self._handle_reset(False)
+
+    async def send(self, frame):
+        await super().send(frame)
+        self._arm()
+
+    def send_nowait(self, frame):
+        super().send_nowait(frame)
+        self._arm()
 
 
 class RxDriver:
@@ -217,6 +278,7 @@ class RxDriver:
         self.sent_cycles = []
         self.invalid = 0
         self.hold_invalid = False
+        self._kick = Event()
         dut.i_rx_valid.value = 0
         dut.i_rx_sym.value = 0
         self._task = cocotb.start_soon(self._run())
@@ -226,6 +288,7 @@ class RxDriver:
         False for an idle clock inserted before the next cycle."""
         if valid is None:
             self.queue.extend(packed)
+            self._kick.set()
             return
         it = iter(packed)
         for v in valid:
@@ -237,6 +300,7 @@ class RxDriver:
             else:
                 self.queue.append(None)
         self.queue.extend(it)
+        self._kick.set()
 
     def pending(self):
         return len(self.queue)
@@ -250,7 +314,10 @@ class RxDriver:
     async def _run(self):
         edge = RisingEdge(self.dut.i_clk)
         while True:
+            if not self.queue:
+                await self._idle()
             await edge
+            t0 = time.thread_time()
             item = self.queue.popleft() if (self.queue and not self.hold_invalid) else None
             if item is None:
                 self.dut.i_rx_valid.value = 0
@@ -260,6 +327,19 @@ class RxDriver:
                 self.dut.i_rx_sym.value = item
                 self.sent.append(item)
                 self.sent_cycles.append(sim_cycle())
+            if PROFILE:
+                TIMES["line driver"] += time.thread_time() - t0
+
+    async def _idle(self):
+        """Sleep while nothing is queued and the input stays idle.
+
+        A test may drive i_rx_valid high itself, expecting the driver to take
+        it low again at the next edge, so a rise of the input wakes it too.
+        """
+        self._kick.clear()
+        if self.dut.i_rx_valid.value:
+            return
+        await First(self._kick.wait(), RisingEdge(self.dut.i_rx_valid))
 
     def sent_samples(self, start=0):
         return np.stack([line.unpack_cycle(v) for v in self.sent[start:]])
@@ -280,7 +360,7 @@ class AsbEnv:
         cocotb.start_soon(Clock(dut.i_pclk, PCLK_PS, unit="ps").start(start_high=False))
         self.rx = RxDriver(dut)
         self.sink = DemuxSink(rx_stream_bus(dut), dut.i_clk)
-        self.source = AxiStreamSource(tx_stream_bus(dut), dut.i_clk)
+        self.source = IdleSource(tx_stream_bus(dut), dut.i_clk)
         self.source.log.setLevel(logging.WARNING)
         # reading the 5,120-bit symbol bus every cycle costs about a third of the run
         # time, so only the transmit tests record it
@@ -343,6 +423,8 @@ class AsbEnv:
         """Advance until done() holds; fail past max_cycles (the watchdog)."""
         start = sim_cycle()
         last_log = time.time()
+        last_cpu = time.process_time()
+        last_cycle = start
         while not done():
             await ClockCycles(self.dut.i_clk, poll)
             now = sim_cycle()
@@ -351,7 +433,25 @@ class AsbEnv:
                 raise TimeoutError(f"{what}: watchdog after {now - start} cycles, "
                                    f"packets received {counts}")
             if time.time() - last_log > 30:
-                rate = (now - start) / max(1e-3, time.time() - self.wall_start)
+                rate = (now - last_cycle) / max(1e-3, time.time() - last_log)
+                cpu = (now - last_cycle) / max(1e-3, time.process_time() - last_cpu)
                 counts = {ch: len(p) for ch, p in self.sink.packets.items()}
-                self.log.info("%s: cycle %d, packets %s, %.0f cycles/s", what, now, counts, rate)
+                self.log.info("%s: cycle %d, packets %s, %.0f cycles/s, %.0f cycles per CPU "
+                              "second", what, now, counts, rate, cpu)
                 last_log = time.time()
+                last_cpu = time.process_time()
+                last_cycle = now
+                if PROFILE:
+                    self.profile_report(now - start)
+
+    def profile_report(self, cycles):
+        """CPU seconds of the testbench components so far, and per cycle."""
+        import asb_stim
+        shares = dict(TIMES)
+        shares.update({k + " (CPU)": v for k, v in asb_stim.CPU.items()})
+        if self.invariants is not None and self.invariants.timing is not None:
+            for k, v in self.invariants.timing.items():
+                shares["invariants " + k] = v
+        text = ", ".join(f"{k} {v:.2f}" for k, v in sorted(shares.items(), key=lambda x: -x[1]))
+        self.log.info("profile: %d cycles, CPU %.1f s in the process, %.1f s in its main thread, "
+                      "%s", cycles, time.process_time(), time.thread_time(), text)

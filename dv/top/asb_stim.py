@@ -3,6 +3,7 @@
 # =============================================================================
 
 import math
+import time
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -19,6 +20,9 @@ SIGMA_MODERATE = 13.0          # line BER 6.4e-3, Chase output BER 6e-4
 SIGMA_FULL_BUDGET = 14.2
 SIGMA_TWICE_THRESHOLD = 16.5   # line BER 2.1e-2, twice that of the full-budget point
 SIGMA_SATURATE = 24.0          # far beyond threshold, every group decodes every pass
+
+# CPU seconds spent in the model and in building lines, for the run profile
+CPU = {"model": 0.0, "line": 0.0}
 
 
 @dataclass
@@ -56,6 +60,7 @@ def build_line(chmap, superframes, seed, sigma=None, rotation=0, start_cycle=0,
     the first superframe, so the design must find the symbol offset. sigma adds
     AWGN to every channel, or sigma_per_channel sets it channel by channel.
     """
+    start = time.thread_time()
     rng = np.random.default_rng(seed)
     tx = transmit.LineTx(chmap)
     transmit.feed_random(tx, rng, superframes + 1)
@@ -76,7 +81,9 @@ def build_line(chmap, superframes, seed, sigma=None, rotation=0, start_cycle=0,
         starts = np.nonzero(meta["sf_pos"] == 0)[0]
         noisy = channel.keep_clean(noisy, clean, starts, channel.marker_symbols())
     stim = LineStimulus(chmap, noisy, clean, meta, tx)
-    return offset(stim, start_cycle, rotation, seed)
+    stim = offset(stim, start_cycle, rotation, seed)
+    CPU["line"] += time.thread_time() - start
+    return stim
 
 
 def offset(stim, start_cycle, rotation, seed):
@@ -116,8 +123,11 @@ def model_expect(samples, chmap, build, scale=0x20, sync=(4, 2, 3), resets=None,
     """Model packets of every channel; max_packets bounds each lock segment."""
     cfg = RxConfig(chmap=chmap, scale_x=scale, scale_y=scale, sync_thr=sync[0],
                    sync_lock=sync[1], sync_unlock=sync[2], chase=build.get("chase", True))
+    start = time.thread_time()
     model = RxModel(cfg, max_packets=max_packets)
-    return model.run(samples, resets=resets), model
+    results = model.run(samples, resets=resets)
+    CPU["model"] += time.thread_time() - start
+    return results, model
 
 
 def client_block(stimulus, ch, sf, blk):
