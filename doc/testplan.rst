@@ -1272,3 +1272,143 @@ The unit runs took 179 s (demap), 689 s (chase), 588 s (frm_rx), 463 s
 1,070 s (tx) with ``JOBS=2``. The instrumented single build took 581 s with
 ``JOBS=3`` (98 s of it verilating), and the report 4 s. The default build
 verilated in 1,043 s, and its compile was stopped unfinished.
+
+16 Testbench throughput
+=======================
+
+16.1 Profile of a run
+---------------------
+
+A top-level run spends its time in one process, in which the simulator and
+the Python testbench take turns on one thread. ``ASB_PROFILE=1`` counts the
+CPU time of that thread in each testbench component and logs it with the
+progress line, which also gives cycles per second and per CPU second. The
+simulator's own share is what remains of the thread's time.
+
+The split below was measured on ``target_zero_drops`` in 4x100G with one
+block per channel, the testbench before and after the changes of section
+16.3 running side by side on the shared machine (load average 30 to 35 on
+8 cores). Times are CPU milliseconds per cycle over the first 6,599 cycles
+(before) and 7,199 cycles (after), which cover lock, the first decodes and
+the first block events of every channel.
+
+.. table:: CPU time per cycle of a 4x100G run
+
+   ==================================  ===========  ===========
+   Component                           Before (ms)  After (ms)
+   ==================================  ===========  ===========
+   Simulator and its clock callbacks   18.0         17.9
+   Invariant checkers, all             4.9          3.3
+   of which memory snapshots           2.6          1.9
+   of which toggle ports               1.0          0.8
+   of which nonzero flags              0.5          0.0
+   Symbol driver                       0.1          0.1
+   Receive sink                        0.0          0.0
+   Register polling                    0.0          0.0
+   Whole thread                        23.9         22.0
+   ==================================  ===========  ===========
+
+The model and the line took 5.2 s of CPU before the first cycle and are
+left out of the table. The receive sink saw no beat in this span, and in
+the 1x400G runs of section 16.4 it took 0.02 ms a cycle. The register
+master is idle between accesses, and a Python profile of a 4x100G run with
+two blocks per channel found 0.02 s in it.
+
+16.2 The simulator
+------------------
+
+The simulator runs a build that holds concurrent assertions and the VPI in
+its slowest program. The table below gives the cost of an idle ``asb_top``
+after reset and of the callbacks a testbench adds to each cycle, measured
+in one process (load average about 30).
+
+.. table:: Simulator costs per cycle
+
+   ==============================================  ==========
+   Item                                            CPU (ms)
+   ==============================================  ==========
+   Idle cycle, assertions on                       4.9
+   Wake on the rising clock edge                   0.6
+   Read-only phase after the edge                  0.7
+   Read of a 1-bit port                            0.006
+   Read of ``o_nz`` (14,280 bits)                  0.28
+   Write of ``i_rx_sym`` (5,120 bits)              0.08
+   ==============================================  ==========
+
+Under traffic a cycle costs 15 to 18 ms, three to four times an idle one.
+A build without assertions takes the simulator's fast program and ran
+idle cycles at 738 cycles per CPU second, against 116 with assertions on,
+measured side by side. The same build run without the VPI from a plain
+SystemVerilog bench, assertions on, was no faster (104 cycles per CPU
+second). Four simulator threads instead of one, and public access limited
+to the ports instead of every signal, changed the rate of a 4x100G run by
+less than the spread between runs (25.8 to 29.3 cycles per CPU second
+against 26.4). The assertions stay on in every run, so the simulator sets
+the pace of the long runs, and the testbench can remove at most the fifth
+of the time that Python takes.
+
+16.3 Changes
+------------
+
+The invariant checkers look up the element handles of each memory and of
+the syndrome store once, and read each element as a bit string, where a
+typed read built a typed array of typed values. They read the wide ports
+(toggle masks and update values) as bit strings and parse only the lanes
+that carry an operation. The nonzero flags of one to three cycles back come
+from delay taps bound into ``asb_top`` (``dv/inv/asb_inv_taps.sv``), read
+only at the start of a group decode and at a program verdict, instead of a
+read of all 14,280 bits on every cycle. The taps check nothing. Builds
+without them, such as the instrumented coverage build, fall back to the
+read on every cycle.
+
+Generate blocks are looked up by name where the build shows no array. The
+instrumented coverage build shows ``g_ch[2]`` as a scope of its own and
+answers a name past the last instance with an empty array object, so only a
+scope is taken. The lookup was run in a Verilator build with line coverage
+and in one with public signals.
+
+The symbol driver sleeps while its queue is empty and wakes on a load or
+on a rise of ``i_rx_valid`` driven by a test. The transmit monitor runs
+only while it is enabled, and the transmit source starts its clocked
+process with its first frame. The receive sink reads its ports as bit
+strings.
+
+A line player that plays the receive symbols from memory images was
+written and dropped. It needs a wrapper around ``asb_top``, and the
+simulator draws the random start state from the hierarchical names, which
+the wrapper changes. Under the wrapper, seed 1 started ``asb_csr_apb`` in a
+state that fails its assertion ``a_toggle_source`` at the first APB clock
+edge, as seeds 4 and 5 do without it. A module bound into ``asb_top``
+keeps the names, and seeds 1, 4 and 5 behaved as before with the delay
+taps bound in. The player would have saved the driver's 0.1 ms a cycle.
+
+16.4 Rates by map
+-----------------
+
+The table below gives the rate of ``target_zero_drops`` in each map before
+and after the changes, each pair run side by side with the same settings
+(``ASB_TOP_BLOCKS`` 1, 3 in 1x400G) while the machine ran at a load
+average of 33 to 37 on 8 cores, with the other jobs of the team. The wall
+rate is the mean of the progress lines, and the CPU rate is taken over the
+whole span, model time excluded.
+
+.. table:: Cycles per second of target_zero_drops
+
+   ==============  ===============  ======  =====  ============  ============
+   Map             Cycles before    Before  After  Before        After
+                   and after        (per    (per   (per CPU s)   (per CPU s)
+                                    s)      s)
+   ==============  ===============  ======  =====  ============  ============
+   1x400G          2,799 and 2,799  7.8     8.4    43.4          46.3
+   2x200G          1,399 and 1,799  7.8     7.6    42.1          42.8
+   1x200G+2x100G   2,399 and 2,799  9.2     9.4    44.7          47.3
+   4x100G          6,599 and 7,199  9.4     10.4   43.3          46.9
+   ==============  ===============  ======  =====  ============  ============
+
+The changes save 2 to 7% of the CPU time of a cycle. A 300-block run of
+4x100G or 1x200G+2x100G is about 262,000 cycles, which takes 1.6 hours of
+CPU at 47 cycles per CPU second, and 7 hours at the 10 cycles a second of
+this load. The isolation test of those maps runs five variants of 100
+blocks, about 490,000 cycles. ``make test-long`` therefore cannot end in
+three hours on this machine with the assertions on, and the time of a run
+is set by the simulator and by the share of the cores it gets.
