@@ -1344,8 +1344,8 @@ second). Four simulator threads instead of one, and public access limited
 to the ports instead of every signal, changed the rate of a 4x100G run by
 less than the spread between runs (25.8 to 29.3 cycles per CPU second
 against 26.4). The assertions stay on in every run, so the simulator sets
-the pace of the long runs, and the testbench can remove at most the fifth
-of the time that Python takes.
+the pace of the long runs, and a change of the testbench can save at most
+the 15 to 20% of the time that Python takes.
 
 16.3 Changes
 ------------
