@@ -3,6 +3,7 @@
 # =============================================================================
 
 import os
+import re
 
 import cocotb
 from cocotb.clock import Clock
@@ -16,6 +17,17 @@ def pairs(name):
     """NAME=VALUE words of an environment variable, as (name, int) pairs."""
     words = os.environ.get(name, "").split()
     return [(word.split("=")[0], int(word.split("=")[1], 0)) for word in words]
+
+
+def control_bits(dut, name):
+    """Value string of a control output, or of its bits NAME[HI:LO] or NAME[BIT]."""
+    match = re.fullmatch(r"(\w+)(?:\[(\d+)(?::(\d+))?\])?", name)
+    text = str(getattr(dut, match.group(1)).value)
+    if match.group(2) is None:
+        return text
+    high = int(match.group(2))
+    low = int(match.group(3)) if match.group(3) is not None else high
+    return text[len(text) - 1 - high:len(text) - low]
 
 
 # Every flop starts unknown. The inputs named in GLS_IDLE are held at their
@@ -45,8 +57,8 @@ async def reset_from_x(dut):
     for cycle in range(WATCH_CYCLES):
         await FallingEdge(main_clock)
         for name in controls:
-            value = getattr(dut, name).value
-            if not value.is_resolvable:
+            value = control_bits(dut, name)
+            if set(value) - set("01"):
                 unknown.append(f"cycle {cycle}: {name}={value}")
     for line in unknown[:10]:
         dut._log.error("unknown control output, %s", line)
