@@ -309,7 +309,7 @@ GLS_CELLS   = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/veri
 GLS_UNITS  ?= csr demap egress sched bch_pool chase tx syn flip frm_rx
 GLS_TIMEOUT ?= 5400
 GLS_PY      = $(CURDIR)/$(VPY)
-GLS_ENV     = TOPLEVEL_LANG=verilog PYGPI_PYTHON_BIN=$(GLS_PY) \
+GLS_ENV     = TOPLEVEL_LANG=verilog COCOTB_RANDOM_SEED=1 PYGPI_PYTHON_BIN=$(GLS_PY) \
               GPI_USERS="$$($(GLS_PY) -c 'import find_libpython; print(find_libpython.find_libpython())');$$($(GLS_PY) -c 'import cocotb_tools.config as c; print(c.pygpi_entry_point())')"
 
 # Per unit: size parameters (the layout list's by default), testbench top and
@@ -319,6 +319,7 @@ GLS_ENV     = TOPLEVEL_LANG=verilog PYGPI_PYTHON_BIN=$(GLS_PY) \
 gls_layout_params = $(shell grep '^-G' syn/pnr/asb_$(1).f)
 gls_params        = $(if $(filter undefined,$(origin GLS_$(1)_PARAMS)),$(call gls_layout_params,$(1)),$(GLS_$(1)_PARAMS))
 gls_top           = $(or $(GLS_$(1)_TOP),asb_$(1))
+gls_netlist       = $(or $(GLS_$(1)_NETLIST),$(GLS_DIR)/$(1)/netlist.v)
 # parameters for the simulator's top, where its wrapper lacks some of the size
 gls_sim_params    = $(if $(filter undefined,$(origin GLS_$(1)_SIM_PARAMS)),$(call gls_params,$(1)),$(GLS_$(1)_SIM_PARAMS))
 
@@ -377,25 +378,38 @@ GLS_syn_TB       = rtl/asb_pkg.sv rtl/asb_syn_pkg.sv rtl/lib/asb_ram_sp.sv rtl/l
                    rtl/asb_blk_mem_tog.sv rtl/asb_blk_mem.sv -F rtl/asb_sim_models.f dv/unit/syn/tb_syn.sv
 GLS_syn_IDLE     = i_valid=0 i_rx_rst=0 i_iss_valid=0 i_clr_valid=0 i_upd_valid=0 i_tog_valid=0 i_mem_direct=0
 GLS_syn_CONTROLS = o_arr_tick o_arr_row_valid o_arr_wr o_arr_rd o_evt o_srd_valid o_rd_tick o_rd_valid o_tog_ready
-# The test's model keeps all 48 banks, which the layout size leaves out, and
-# it needs about 6,000 cycles, so only the reset check runs on the netlist.
-GLS_syn_TESTS    = reset_from_x
+# The unit test needs about 6,000 cycles and a model of all 48 banks, so the
+# netlist runs a shorter arrival and readout test whose model holds the banks
+# that the layout size leaves out at zero.
+GLS_syn_MODULE   = gls_syn
+GLS_syn_TESTS    = test_arrival_layout
 # the harness has no BUILT_BANKS, which the netlist declares at its layout value
 GLS_syn_SIM_PARAMS = -GNUM_CH=1
 
-# The layout list builds four banks and drops the flips into the others, so
-# the unit test runs on a netlist with every bank at one channel.
-GLS_flip_PARAMS   = -GNUM_CH=1
+# The layout size builds four banks and drops the flips into the others.
+# The tests run with a model that drops them too, and the tests whose flips
+# all fall in the other banks are left out.
+GLS_flip_MODULE   = gls_flip
+GLS_flip_TB       = -F rtl/asb_sim_models.f
 GLS_flip_ENV      = ASB_NUM_CH=1
+GLS_flip_TESTS    = test_random_ops test_upd_order test_drain_bound test_sizing_drain test_epoch_discard
 GLS_flip_IDLE     = i_map=0 i_evt_ticks=0 i_iss_valid=0 i_res_valid=0 i_tog_ready=1
 GLS_flip_CONTROLS = o_clr_valid o_upd_valid o_tog_valid o_busy o_pend o_share_ok o_idle o_stall \
                     o_stale o_tail_reject o_late_reject o_dec_fail
 
-# The frm_rx testbench instantiates the four-channel and the one-channel
-# aligner side by side, so it needs both netlists under one module name and
-# is refused here.
-GLS_frm_rx_TOP    = tb_frm_rx
-GLS_frm_rx_REFUSE = its testbench holds two sizes of asb_frm_rx, and a netlist has one
+# The frm_rx testbench holds the four-channel and the one-channel aligner
+# side by side. Each size is synthesized on its own and renamed, and a
+# wrapper under the RTL's name picks the netlist by NUM_CH.
+GLS_frm_rx_TOP      = tb_frm_rx
+GLS_frm_rx_NETLIST  = $(GLS_DIR)/frm_rx/sizes.v
+GLS_frm_rx_TB       = rtl/asb_pkg.sv dv/gls/asb_frm_rx_sizes.sv dv/unit/frm_rx/tb_frm_rx.sv
+GLS_frm_rx_IDLE     = i_tb_single=0 i_tb_valid=0 i_tb_seed=0 i_tb_offset=0 i_ovl0_en=0 i_ovl1_en=0 \
+                      i_map=0 i_rx_rst=0 i_sync_thr=4 i_lock_cnt=2 i_unlock_cnt=3
+# valid, loss of frame, lock and locked of the status word
+GLS_frm_rx_CONTROLS = o_status[0] o_status[32:21]
+GLS_frm_rx_MODULE   = gls_frm_rx
+# The unit tests that run beyond a superframe would take hours on the netlist.
+GLS_frm_rx_TESTS    = test_search_past_reset test_false_markers test_single_lock
 
 .PHONY: gls gls-unit gls-top
 
@@ -407,7 +421,9 @@ gls-unit: venv sim-check
 	for u in $(GLS_UNITS); do cat $(GLS_DIR)/$$u/result.txt 2>/dev/null || echo "gls $$u: no result"; done; \
 	[ -z "$$failed" ] || { echo "gls failed:$$failed"; exit 1; }
 
-# the unit netlist at layout size, or the pnr netlist of the same size
+# The unit netlist at layout size, or the pnr netlist of the same size. A
+# reduced size is synthesized flat, as make pnr does: the modules that full
+# size keeps whole would triple the flip netlist at four banks.
 $(GLS_DIR)/%/netlist.v: syn/pnr/asb_%.f $$(call synth_sources,asb_$$*) syn/asb_unit.sdc
 	@mkdir -p $(@D); rm -f $@; start=$$(date +%s); \
 	pnr=$(BUILD_DIR)/pnr/asb_$*/netlist.v; full=$(SYNTH_DIR)/asb_$*/netlist.v; \
@@ -417,7 +433,8 @@ $(GLS_DIR)/%/netlist.v: syn/pnr/asb_%.f $$(call synth_sources,asb_$$*) syn/asb_u
 	  cp $$full $(@D)/partial.v; echo "gls $*: netlist of make synth"; \
 	else \
 	  { grep -v '^-G' syn/pnr/asb_$*.f; for g in $(call gls_params,$*); do echo $$g; done; } > $(@D)/sources.f; \
-	  $(GATESYN) --top asb_$* $(SYNTH_OPTS) $(call synth_keep,asb_$*) --sdc syn/asb_unit.sdc \
+	  $(GATESYN) --top asb_$* $(SYNTH_OPTS) $(if $(strip $(call gls_params,$*)),,$(call synth_keep,asb_$*)) \
+	    --sdc syn/asb_unit.sdc \
 	    -o $(@D)/partial.v -f $(@D)/sources.f \
 	    > $(@D)/synth.log 2>&1 || { tail -n 20 $(@D)/synth.log; exit 1; }; \
 	  echo "gls $*: synthesized at $(or $(call gls_params,$*),full size) in $$(( $$(date +%s) - start )) s"; \
@@ -427,15 +444,35 @@ $(GLS_DIR)/%/netlist.v: syn/pnr/asb_%.f $$(call synth_sources,asb_$$*) syn/asb_u
 	if [ -n "$$decl" ]; then sed -i "s/^module asb_$*(/module asb_$* #($$decl) (/" $(@D)/partial.v; fi; \
 	mv $(@D)/partial.v $@
 
+# the one-channel aligner beside the four-channel one, each under its own name
+$(GLS_DIR)/frm_rx/netlist_one.v: syn/pnr/asb_frm_rx.f $(call synth_sources,asb_frm_rx) syn/asb_unit.sdc
+	@mkdir -p $(@D); rm -f $@; start=$$(date +%s); \
+	{ grep -v '^-G' syn/pnr/asb_frm_rx.f; echo -GNUM_CH=1; } > $(@D)/sources_one.f; \
+	$(GATESYN) --top asb_frm_rx $(SYNTH_OPTS) --sdc syn/asb_unit.sdc \
+	  -o $(@D)/partial_one.v -f $(@D)/sources_one.f \
+	  > $(@D)/synth_one.log 2>&1 || { tail -n 20 $(@D)/synth_one.log; exit 1; }; \
+	echo "gls frm_rx: synthesized at -GNUM_CH=1 in $$(( $$(date +%s) - start )) s"; \
+	grep -h 'FLOW-040' $(@D)/synth_one.log; \
+	mv $(@D)/partial_one.v $@
+
+$(GLS_DIR)/frm_rx/sizes.v: $(GLS_DIR)/frm_rx/netlist.v $(GLS_DIR)/frm_rx/netlist_one.v
+	@{ sed 's/^module asb_frm_rx\b/module asb_frm_rx_four/' $<; \
+	  sed 's/^module asb_frm_rx\b/module asb_frm_rx_one/' $(@D)/netlist_one.v; } > $@.partial; \
+	dup=$$(grep -h '^module ' $@.partial | sed -E 's/^module ([A-Za-z0-9_$$]+).*/\1/' | sort | uniq -d); \
+	[ -z "$$dup" ] || { echo "gls frm_rx: modules defined in both netlists: $$dup"; exit 1; }; \
+	grep -q '^module asb_frm_rx_four\b' $@.partial && grep -q '^module asb_frm_rx_one\b' $@.partial \
+	  || { echo "gls frm_rx: a netlist lacks its module asb_frm_rx"; exit 1; }; \
+	mv $@.partial $@
+
 gls-unit-%: venv sim-check
 	@d=$(GLS_DIR)/$*; rm -f $$d/result.txt; \
 	if [ -n "$(GLS_$*_REFUSE)" ]; then mkdir -p $$d; \
 	  echo "gls $*: not run, $(GLS_$*_REFUSE)" | tee $$d/result.txt; exit 1; fi; \
-	$(MAKE) --no-print-directory $$d/netlist.v || { echo "gls $*: FAILED, no netlist" | tee $$d/result.txt; exit 1; }; \
+	$(MAKE) --no-print-directory $(call gls_netlist,$*) || { echo "gls $*: FAILED, no netlist" | tee $$d/result.txt; exit 1; }; \
 	$(or $(GLS_$*_PRE),true); \
-	rm -rf $$d/run; mkdir -p $$d/run; start=$$(date +%s); \
+	rm -rf $$d/run $$d/results.xml; mkdir -p $$d/run; start=$$(date +%s); \
 	( cd $$d/run && $(GLS_ENV) $(GLS_$*_ENV) \
-	  COCOTB_TEST_MODULES=gls_reset,test_$* COCOTB_TOPLEVEL=$(call gls_top,$*) \
+	  COCOTB_TEST_MODULES=gls_reset,$(or $(GLS_$*_MODULE),test_$*) COCOTB_TOPLEVEL=$(call gls_top,$*) \
 	  COCOTB_RESULTS_FILE=$(CURDIR)/$$d/results.xml \
 	  GLS_CLOCKS="$(or $(GLS_$*_CLOCKS),i_clk=2500)" GLS_RESETS="$(or $(GLS_$*_RESETS),i_rst_n)" \
 	  GLS_IDLE="$(GLS_$*_IDLE)" GLS_CONTROLS="$(GLS_$*_CONTROLS)" \
@@ -443,12 +480,14 @@ gls-unit-%: venv sim-check
 	  PYTHONPATH=$(CURDIR)/dv/gls:$(CURDIR)/dv/unit/$*:$(PYTHONPATH) \
 	  timeout $(GLS_TIMEOUT) $(POPPY) sim --timescale 1ns/1ps -nospecify --threads $(THREADS) \
 	    -vpi $$($(GLS_PY) -m cocotb_tools.config --lib-name-path vpi icarus) \
-	    $(call gls_sim_params,$*) $(GLS_CELLS) $(CURDIR)/$$d/netlist.v \
+	    $(call gls_sim_params,$*) $(GLS_CELLS) $(CURDIR)/$(call gls_netlist,$*) \
 	    $(foreach f,$(GLS_$*_TB),$(if $(filter -F,$(f)),-F,$(CURDIR)/$(f))) \
 	    --top $(call gls_top,$*) ) > $$d/sim.log 2>&1; rc=$$?; \
 	secs=$$(( $$(date +%s) - start )); \
 	if $(VPY) -c "import sys; sys.path.insert(0, 'dv'); from asb_paths import check_results; \
-	  check_results('$$d/results.xml', 'gls $*')" > $$d/check.log 2>&1; then \
+	  check_results('$$d/results.xml', 'gls $*')" > $$d/check.log 2>&1 \
+	  && { [ -z "$(GLS_$*_TESTS)" ] || [ $$(grep -o '<testcase' $$d/results.xml | wc -l) = $(words reset_from_x $(GLS_$*_TESTS)) ] \
+	       || { echo "gls $*: $$(grep -o '<testcase' $$d/results.xml | wc -l) tests ran of $(words reset_from_x $(GLS_$*_TESTS)) named" > $$d/check.log; false; }; }; then \
 	  echo "gls $*: passed in $$secs s, $$(grep -o '<testcase' $$d/results.xml | wc -l) tests" | tee $$d/result.txt; \
 	else tail -n 5 $$d/check.log; \
 	  echo "gls $*: FAILED in $$secs s, simulator exit $$rc" | tee $$d/result.txt; exit 1; fi
