@@ -341,8 +341,10 @@ GLS_egress_IDLE     = i_map=0 i_rx_rst=0 i_rd_tick=0 i_rd_valid=0 i_tready=1
 GLS_egress_CONTROLS = o_tvalid o_map_busy o_drop o_uncorr_blk
 # The netlist runs about two cycles a second, and the whole module (some
 # 17,000 cycles) would take over two hours, so one superframe of every block
-# phase and a core reset under traffic are run.
-GLS_egress_TESTS    = test_reset_quiet test_block_phases_1x400 test_core_reset
+# phase, a core reset under traffic, and the 1x400G and 2x200G maps with
+# invalid line cycles are run.
+GLS_egress_TESTS    = test_reset_quiet test_block_phases_1x400 test_core_reset test_map_1x400_gaps \
+                      test_map_2x200
 
 GLS_sched_ENV      = ASB_NUM_CH=4
 # The block state inputs come from reset registers of the syndrome unit, and
@@ -370,8 +372,9 @@ GLS_tx_RESETS   = rst_n
 GLS_tx_IDLE     = map=0 tx_rst=0 s_axis_tvalid=0 sym_ready=1
 GLS_tx_CONTROLS = s_axis_tready sym_valid space underrun discard
 # The whole module would take some hours on this netlist, so the run keeps
-# the test that checks the staircase parity over a superframe and a half.
-GLS_tx_TESTS    = map_1x400g
+# the test that checks the staircase parity over a superframe and a half and
+# the one that checks the interleaver over a hundred row groups.
+GLS_tx_TESTS    = map_1x400g interleaver_spread
 
 GLS_syn_TOP      = tb_syn
 GLS_syn_TB       = rtl/asb_pkg.sv rtl/asb_syn_pkg.sv rtl/lib/asb_ram_sp.sv rtl/lib/asb_ram_1r1w.sv \
@@ -387,12 +390,15 @@ GLS_syn_TESTS    = test_arrival_layout
 GLS_syn_SIM_PARAMS = -GNUM_CH=1
 
 # The layout size builds four banks and drops the flips into the others.
-# The tests run with a model that drops them too, and the tests whose flips
-# all fall in the other banks are left out.
+# The tests run with a model that drops them too. Left out are the row
+# burst, the column vector wait and the busy timing, whose flips all fall in
+# the other banks, and the block-event assertion, which a netlist lacks.
 GLS_flip_MODULE   = gls_flip
 GLS_flip_TB       = -F rtl/asb_sim_models.f
 GLS_flip_ENV      = ASB_NUM_CH=1
-GLS_flip_TESTS    = test_random_ops test_upd_order test_drain_bound test_sizing_drain test_epoch_discard
+GLS_flip_TESTS    = test_random_ops test_random_no_late test_epoch_discard test_generation_discard \
+                    test_sizing_drain test_sizing_drain_rmw test_sizing_drain_bound test_drain_bound \
+                    test_drain_worst test_upd_order
 GLS_flip_IDLE     = i_map=0 i_evt_ticks=0 i_iss_valid=0 i_res_valid=0 i_tog_ready=1
 GLS_flip_CONTROLS = o_clr_valid o_upd_valid o_tog_valid o_busy o_pend o_share_ok o_idle o_stall \
                     o_stale o_tail_reject o_late_reject o_dec_fail
@@ -492,10 +498,19 @@ gls-unit-%: venv sim-check
 	else tail -n 5 $$d/check.log; \
 	  echo "gls $*: FAILED in $$secs s, simulator exit $$rc" | tee $$d/result.txt; exit 1; fi
 
-# the netlist of make synth, reset from X, control outputs watched
+# The netlist of make synth, reset from X, control outputs watched. Poppy
+# took 7 to 9 kB a cell on the unit netlists (3.4 GB for the two aligner
+# netlists of 384,000 cells), so a larger netlist than GLS_TOP_MAX_CELLS is
+# refused before it can exhaust the memory of the machine.
+GLS_TOP_MAX_CELLS ?= 1000000
+
 gls-top: sim-check
 	@net=$(SYNTH_JOINED); d=$(GLS_DIR)/$(TOP); \
 	test -f $$net || { echo "gls $(TOP): no joined netlist, run make synth first"; exit 1; }; \
+	cells=$$(awk '$$1 == "cells" { print $$2; exit }' $(SYNTH_DIR)/$(TOP).timing 2>/dev/null); \
+	test -n "$$cells" || { echo "gls $(TOP): no cell count in $(SYNTH_DIR)/$(TOP).timing"; exit 1; }; \
+	[ $$cells -le $(GLS_TOP_MAX_CELLS) ] || { echo "gls $(TOP): not run, the joined netlist has $$cells cells," \
+	  "some $$(( cells * 8 / 1000000 )) GB in the simulator at 8 kB a cell (GLS_TOP_MAX_CELLS $(GLS_TOP_MAX_CELLS))"; exit 1; }; \
 	rm -rf $$d; mkdir -p $$d; start=$$(date +%s); rc=0; \
 	timeout $(GLS_TIMEOUT) $(POPPY) sim --timescale 1ns/1ps -nospecify --threads $(THREADS) $(GLS_CELLS) \
 	  -F rtl/asb_sim_models.f $$net dv/gls/tb_top_reset.sv --top tb_top_reset > $$d/sim.log 2>&1 || rc=$$?; \
