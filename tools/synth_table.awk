@@ -15,6 +15,8 @@ $1 == "flops"   { flops[name] = $2; next }
 $1 == "macro"   { macros[name] += $3; marea[name] += $4; next }
 $1 == "setup_ws_ps" { ws[name] = $2; next }
 $1 == "estimate_ps" { estimate[name] = $2; next }
+$1 == "joined"  { joined[name] = 1; next }
+$1 == "glue"    { glue_cells = $2; glue_area = $3; glue_flops = $4; next }
 
 END {
   row("unit", "cells", "area_um2", "flops", "macros", "macro_um2", "setup_ws", "estimate")
@@ -31,7 +33,12 @@ END {
     have++
   }
   row("units", sum_cells, sprintf("%.1f", sum_area), sum_flops, sum_macros, sprintf("%.1f", sum_marea), worst, "-")
-  if (top in missing) {
+  if ((top in missing) && (top in joined)) {
+    row("glue", glue_cells, sprintf("%.1f", glue_area), glue_flops, 0, "0.0", "-", estimate[top])
+    row(top, sum_cells + glue_cells, sprintf("%.1f", sum_area + glue_area), sum_flops + glue_flops, sum_macros,
+        sprintf("%.1f", sum_marea), "not timed", "-")
+    printf "%s joined but not timed as a whole: the sums above are of the unit and glue netlists\n", top
+  } else if (top in missing) {
     printf "%s not joined: %d of %d units have a netlist, glue estimate %s ps\n", top, have, count - 1,
            estimate[top]
   } else {

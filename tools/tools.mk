@@ -112,12 +112,28 @@ synth-glue: tools-check
 	[ $$rc = 0 ] && mv $$d/partial.v $$d/netlist.v
 
 # The unit netlists are built at their default parameters, so the
-# parameter values that the top gives each black box are dropped.
+# parameter values that the top gives each black box are dropped, and each
+# unit's ports at the top's values must match those of its netlist. The
+# joined netlist is timed as a whole only up to SYNTH_JOIN_MAX_CELLS: the
+# read-back of 9.2 million cells passed 9.3 GB while still parsing, and a
+# run that large is refused before it exhausts the memory of the machine.
+SYNTH_JOIN_MAX_CELLS ?= 4000000
+
 synth-join:
 	@rm -f $(SYNTH_JOINED) $(SYNTH_DIR)/$(TOP).timing; missing=; \
 	for u in $(TOP_UNITS); do test -f $(SYNTH_DIR)/$$u/netlist.v || missing="$$missing $$u"; done; \
 	test -f $(SYNTH_DIR)/glue/netlist.v || missing="$$missing glue"; \
 	[ -z "$$missing" ] || { echo "synthesis $(TOP): not joined, no netlist of$$missing"; exit 1; }; \
+	for u in $(TOP_UNITS); do \
+	  params=$$(sed -nE "s/^  $$u #\((.*)\) u_[a-z_0-9]+ \($$/\1/p" $(SYNTH_DIR)/glue/netlist.v \
+	    | tr ',' '\n' | sed -E "s/^ *\.([A-Za-z_0-9]+)\(32'sh([0-9a-fA-F]+)\)$$/\1 0x\2/; s/^ *\.([A-Za-z_0-9]+)\(1'b([01])\)$$/\1 \2/" \
+	    | while read name value; do printf -- '-G %s=%d ' $$name $$value; done); \
+	  $(GATESYN) ports --top $$u $$params -F rtl/asb_sim_models.f -f $(SYNTH_DIR)/$$u/sources.f \
+	    -o $(SYNTH_DIR)/$$u/ports.json \
+	    > $(SYNTH_DIR)/$$u/ports.log 2>&1 || { tail -n 5 $(SYNTH_DIR)/$$u/ports.log; exit 1; }; \
+	  $(PYTHON) tools/join_ports.py $$u $(SYNTH_DIR)/$$u/netlist.v $(SYNTH_DIR)/$$u/ports.json \
+	    || { echo "synthesis $(TOP): the ports of $$u differ from those the top expects ($$params)"; exit 1; }; \
+	done; \
 	{ for u in $(TOP_UNITS); do cat $(SYNTH_DIR)/$$u/netlist.v; done; \
 	  sed -E 's/^(  asb_[a-z_]+) #\(.*\) (u_[a-z_0-9]+ \()$$/\1 \2/' $(SYNTH_DIR)/glue/netlist.v; \
 	} > $(SYNTH_JOINED).partial; \
@@ -126,7 +142,13 @@ synth-join:
 	if grep -qE '^  asb_[a-z_]+ #\(' $(SYNTH_JOINED).partial; then \
 	  echo "synthesis $(TOP): a unit instance keeps its parameters"; exit 1; fi; \
 	mv $(SYNTH_JOINED).partial $(SYNTH_JOINED); \
-	echo "synthesis $(TOP): joined $(words $(TOP_UNITS)) units and the top"; \
+	echo "synthesis $(TOP): joined $(words $(TOP_UNITS)) units and the top, ports checked"; \
+	cells=0; for u in $(TOP_UNITS); do \
+	  n=$$(awk '$$1 == "cells" { print $$2; exit }' $(SYNTH_DIR)/$$u/timing 2>/dev/null); \
+	  [ -n "$$n" ] || { echo "synthesis $(TOP): no cell count of $$u"; exit 1; }; cells=$$(( cells + n )); done; \
+	if [ $$cells -gt $(SYNTH_JOIN_MAX_CELLS) ]; then \
+	  echo "synthesis $(TOP): not timed as a whole, $$cells cells in the units, over SYNTH_JOIN_MAX_CELLS $(SYNTH_JOIN_MAX_CELLS)"; \
+	  exit 1; fi; \
 	$(MAKE) --no-print-directory synth-report SYNTH_TOP=$(TOP) SYNTH_NETLIST=$(SYNTH_JOINED) \
 	  SYNTH_SDC=syn/asb_top.sdc SYNTH_REPORT=$(SYNTH_DIR)/$(TOP).timing
 
@@ -139,6 +161,9 @@ synth-table:
 	  [ $$u = $(TOP) ] && { r=$(SYNTH_DIR)/$(TOP).timing; l=$(SYNTH_DIR)/glue/synth.log; }; \
 	  if [ -f $$r ]; then sed -n '/^summary/,/^setup_ws_ps/p' $$r; \
 	  else echo "summary        $$u"; echo "missing        no report"; fi; \
+	  [ $$u = $(TOP) ] && [ -f $(SYNTH_JOINED) ] && echo "joined         yes"; \
+	  [ $$u = $(TOP) ] && grep -sh 'FLOW-040' $$l \
+	    | sed -E 's/.* ([0-9]+) cells, ([0-9]+) of them registers, area ([0-9.]+);.*/glue \1 \3 \2/'; \
 	  grep -sh 'FLOW-040' $$l | sed -E \
 	    -e 's/.* met with ([0-9.]+) ps .*/estimate_ps \1/' -e 's/.* missed by ([0-9.]+) ps.*/estimate_ps -\1/'; \
 	done | awk -f tools/synth_table.awk
