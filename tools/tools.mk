@@ -532,9 +532,10 @@ GLS_TOP_MAX_CELLS ?= 1000000
 gls-top: sim-check
 	@net=$(SYNTH_JOINED); d=$(GLS_DIR)/$(TOP); \
 	test -f $$net || { echo "gls $(TOP): no joined netlist, run make synth first"; exit 1; }; \
-	cells=$$(awk '$$1 == "cells" { print $$2; exit }' $(SYNTH_DIR)/$(TOP).timing 2>/dev/null); \
-	test -n "$$cells" || { echo "gls $(TOP): no cell count in $(SYNTH_DIR)/$(TOP).timing"; exit 1; }; \
-	[ $$cells -le $(GLS_TOP_MAX_CELLS) ] || { echo "gls $(TOP): not run, the joined netlist has $$cells cells," \
+	cells=0; for u in $(TOP_UNITS); do \
+	  n=$$(awk '$$1 == "cells" { print $$2; exit }' $(SYNTH_DIR)/$$u/timing 2>/dev/null); \
+	  [ -n "$$n" ] || { echo "gls $(TOP): no cell count of $$u"; exit 1; }; cells=$$(( cells + n )); done; \
+	[ $$cells -le $(GLS_TOP_MAX_CELLS) ] || { echo "gls $(TOP): not run, the units of the joined netlist have $$cells cells," \
 	  "some $$(( cells * 8 / 1000000 )) GB in the simulator at 8 kB a cell (GLS_TOP_MAX_CELLS $(GLS_TOP_MAX_CELLS))"; exit 1; }; \
 	rm -rf $$d; mkdir -p $$d; start=$$(date +%s); rc=0; \
 	timeout $(GLS_TIMEOUT) $(POPPY) sim --timescale 1ns/1ps -nospecify --threads $(THREADS) $(GLS_CELLS) \
