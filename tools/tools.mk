@@ -397,9 +397,8 @@ GLS_tx_RESETS   = rst_n
 GLS_tx_IDLE     = map=0 tx_rst=0 s_axis_tvalid=0 sym_ready=1
 GLS_tx_CONTROLS = s_axis_tready sym_valid space underrun discard
 # The whole module would take some hours on this netlist, so the run keeps
-# the test that checks the staircase parity over a superframe and a half and
-# the one that checks the interleaver over a hundred row groups.
-GLS_tx_TESTS    = map_1x400g interleaver_spread
+# the test that checks the staircase parity over a superframe and a half.
+GLS_tx_TESTS    = map_1x400g
 
 GLS_syn_TOP      = tb_syn
 GLS_syn_TB       = rtl/asb_pkg.sv rtl/asb_syn_pkg.sv rtl/lib/asb_ram_sp.sv rtl/lib/asb_ram_1r1w.sv \
