@@ -366,10 +366,9 @@ GLS_egress_IDLE     = i_map=0 i_rx_rst=0 i_rd_tick=0 i_rd_valid=0 i_tready=1
 GLS_egress_CONTROLS = o_tvalid o_map_busy o_drop o_uncorr_blk
 # The netlist runs two to five cycles a second, and the whole module (some
 # 17,000 cycles) would take over an hour, so one superframe of every block
-# phase, a core reset under traffic, and the 1x400G, 2x200G and
-# 1x200G+2x100G maps with invalid line cycles are run.
+# phase, a core reset under traffic, and the four maps are run.
 GLS_egress_TESTS    = test_reset_quiet test_block_phases_1x400 test_core_reset test_map_1x400_gaps \
-                      test_map_2x200 test_map_1x200_2x100
+                      test_map_2x200 test_map_1x200_2x100 test_map_4x100
 
 GLS_sched_ENV      = ASB_NUM_CH=4
 # The block state inputs come from reset registers of the syndrome unit, and
