@@ -112,12 +112,28 @@ synth-glue: tools-check
 	[ $$rc = 0 ] && mv $$d/partial.v $$d/netlist.v
 
 # The unit netlists are built at their default parameters, so the
-# parameter values that the top gives each black box are dropped.
+# parameter values that the top gives each black box are dropped, and each
+# unit's ports at the top's values must match those of its netlist. The
+# joined netlist is timed as a whole only up to SYNTH_JOIN_MAX_CELLS: the
+# read-back of 9.2 million cells passed 9.3 GB while still parsing, and a
+# run that large is refused before it exhausts the memory of the machine.
+SYNTH_JOIN_MAX_CELLS ?= 4000000
+
 synth-join:
 	@rm -f $(SYNTH_JOINED) $(SYNTH_DIR)/$(TOP).timing; missing=; \
 	for u in $(TOP_UNITS); do test -f $(SYNTH_DIR)/$$u/netlist.v || missing="$$missing $$u"; done; \
 	test -f $(SYNTH_DIR)/glue/netlist.v || missing="$$missing glue"; \
 	[ -z "$$missing" ] || { echo "synthesis $(TOP): not joined, no netlist of$$missing"; exit 1; }; \
+	for u in $(TOP_UNITS); do \
+	  params=$$(sed -nE "s/^  $$u #\((.*)\) u_[a-z_0-9]+ \($$/\1/p" $(SYNTH_DIR)/glue/netlist.v \
+	    | tr ',' '\n' | sed -E "s/^ *\.([A-Za-z_0-9]+)\(32'sh([0-9a-fA-F]+)\)$$/\1 0x\2/; s/^ *\.([A-Za-z_0-9]+)\(1'b([01])\)$$/\1 \2/" \
+	    | while read name value; do printf -- '-G %s=%d ' $$name $$value; done); \
+	  $(GATESYN) ports --top $$u $$params -F rtl/asb_sim_models.f -f $(SYNTH_DIR)/$$u/sources.f \
+	    -o $(SYNTH_DIR)/$$u/ports.json \
+	    > $(SYNTH_DIR)/$$u/ports.log 2>&1 || { tail -n 5 $(SYNTH_DIR)/$$u/ports.log; exit 1; }; \
+	  $(PYTHON) tools/join_ports.py $$u $(SYNTH_DIR)/$$u/netlist.v $(SYNTH_DIR)/$$u/ports.json \
+	    || { echo "synthesis $(TOP): the ports of $$u differ from those the top expects ($$params)"; exit 1; }; \
+	done; \
 	{ for u in $(TOP_UNITS); do cat $(SYNTH_DIR)/$$u/netlist.v; done; \
 	  sed -E 's/^(  asb_[a-z_]+) #\(.*\) (u_[a-z_0-9]+ \()$$/\1 \2/' $(SYNTH_DIR)/glue/netlist.v; \
 	} > $(SYNTH_JOINED).partial; \
@@ -126,7 +142,13 @@ synth-join:
 	if grep -qE '^  asb_[a-z_]+ #\(' $(SYNTH_JOINED).partial; then \
 	  echo "synthesis $(TOP): a unit instance keeps its parameters"; exit 1; fi; \
 	mv $(SYNTH_JOINED).partial $(SYNTH_JOINED); \
-	echo "synthesis $(TOP): joined $(words $(TOP_UNITS)) units and the top"; \
+	echo "synthesis $(TOP): joined $(words $(TOP_UNITS)) units and the top, ports checked"; \
+	cells=0; for u in $(TOP_UNITS); do \
+	  n=$$(awk '$$1 == "cells" { print $$2; exit }' $(SYNTH_DIR)/$$u/timing 2>/dev/null); \
+	  [ -n "$$n" ] || { echo "synthesis $(TOP): no cell count of $$u"; exit 1; }; cells=$$(( cells + n )); done; \
+	if [ $$cells -gt $(SYNTH_JOIN_MAX_CELLS) ]; then \
+	  echo "synthesis $(TOP): not timed as a whole, $$cells cells in the units, over SYNTH_JOIN_MAX_CELLS $(SYNTH_JOIN_MAX_CELLS)"; \
+	  exit 1; fi; \
 	$(MAKE) --no-print-directory synth-report SYNTH_TOP=$(TOP) SYNTH_NETLIST=$(SYNTH_JOINED) \
 	  SYNTH_SDC=syn/asb_top.sdc SYNTH_REPORT=$(SYNTH_DIR)/$(TOP).timing
 
@@ -139,6 +161,9 @@ synth-table:
 	  [ $$u = $(TOP) ] && { r=$(SYNTH_DIR)/$(TOP).timing; l=$(SYNTH_DIR)/glue/synth.log; }; \
 	  if [ -f $$r ]; then sed -n '/^summary/,/^setup_ws_ps/p' $$r; \
 	  else echo "summary        $$u"; echo "missing        no report"; fi; \
+	  [ $$u = $(TOP) ] && [ -f $(SYNTH_JOINED) ] && echo "joined         yes"; \
+	  [ $$u = $(TOP) ] && grep -sh 'FLOW-040' $$l \
+	    | sed -E 's/.* ([0-9]+) cells, ([0-9]+) of them registers, area ([0-9.]+);.*/glue \1 \3 \2/'; \
 	  grep -sh 'FLOW-040' $$l | sed -E \
 	    -e 's/.* met with ([0-9.]+) ps .*/estimate_ps \1/' -e 's/.* missed by ([0-9.]+) ps.*/estimate_ps -\1/'; \
 	done | awk -f tools/synth_table.awk
@@ -309,7 +334,7 @@ GLS_CELLS   = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/veri
 GLS_UNITS  ?= csr demap egress sched bch_pool chase tx syn flip frm_rx
 GLS_TIMEOUT ?= 5400
 GLS_PY      = $(CURDIR)/$(VPY)
-GLS_ENV     = TOPLEVEL_LANG=verilog PYGPI_PYTHON_BIN=$(GLS_PY) \
+GLS_ENV     = TOPLEVEL_LANG=verilog COCOTB_RANDOM_SEED=1 PYGPI_PYTHON_BIN=$(GLS_PY) \
               GPI_USERS="$$($(GLS_PY) -c 'import find_libpython; print(find_libpython.find_libpython())');$$($(GLS_PY) -c 'import cocotb_tools.config as c; print(c.pygpi_entry_point())')"
 
 # Per unit: size parameters (the layout list's by default), testbench top and
@@ -319,6 +344,7 @@ GLS_ENV     = TOPLEVEL_LANG=verilog PYGPI_PYTHON_BIN=$(GLS_PY) \
 gls_layout_params = $(shell grep '^-G' syn/pnr/asb_$(1).f)
 gls_params        = $(if $(filter undefined,$(origin GLS_$(1)_PARAMS)),$(call gls_layout_params,$(1)),$(GLS_$(1)_PARAMS))
 gls_top           = $(or $(GLS_$(1)_TOP),asb_$(1))
+gls_netlist       = $(or $(GLS_$(1)_NETLIST),$(GLS_DIR)/$(1)/netlist.v)
 # parameters for the simulator's top, where its wrapper lacks some of the size
 gls_sim_params    = $(if $(filter undefined,$(origin GLS_$(1)_SIM_PARAMS)),$(call gls_params,$(1)),$(GLS_$(1)_SIM_PARAMS))
 
@@ -338,10 +364,11 @@ GLS_egress_ENV      = ASB_NUM_CH=4
 GLS_egress_TB       = -F rtl/asb_sim_models.f
 GLS_egress_IDLE     = i_map=0 i_rx_rst=0 i_rd_tick=0 i_rd_valid=0 i_tready=1
 GLS_egress_CONTROLS = o_tvalid o_map_busy o_drop o_uncorr_blk
-# The netlist runs about two cycles a second, and the whole module (some
-# 17,000 cycles) would take over two hours, so one superframe of every block
-# phase and a core reset under traffic are run.
-GLS_egress_TESTS    = test_reset_quiet test_block_phases_1x400 test_core_reset
+# The netlist runs two to five cycles a second, and the whole module (some
+# 17,000 cycles) would take over an hour, so one superframe of every block
+# phase, a core reset under traffic, and the four maps are run.
+GLS_egress_TESTS    = test_reset_quiet test_block_phases_1x400 test_core_reset test_map_1x400_gaps \
+                      test_map_2x200 test_map_1x200_2x100 test_map_4x100
 
 GLS_sched_ENV      = ASB_NUM_CH=4
 # The block state inputs come from reset registers of the syndrome unit, and
@@ -377,25 +404,41 @@ GLS_syn_TB       = rtl/asb_pkg.sv rtl/asb_syn_pkg.sv rtl/lib/asb_ram_sp.sv rtl/l
                    rtl/asb_blk_mem_tog.sv rtl/asb_blk_mem.sv -F rtl/asb_sim_models.f dv/unit/syn/tb_syn.sv
 GLS_syn_IDLE     = i_valid=0 i_rx_rst=0 i_iss_valid=0 i_clr_valid=0 i_upd_valid=0 i_tog_valid=0 i_mem_direct=0
 GLS_syn_CONTROLS = o_arr_tick o_arr_row_valid o_arr_wr o_arr_rd o_evt o_srd_valid o_rd_tick o_rd_valid o_tog_ready
-# The test's model keeps all 48 banks, which the layout size leaves out, and
-# it needs about 6,000 cycles, so only the reset check runs on the netlist.
-GLS_syn_TESTS    = reset_from_x
+# The unit test needs about 6,000 cycles and a model of all 48 banks, so the
+# netlist runs a shorter arrival and readout test whose model holds the banks
+# that the layout size leaves out at zero.
+GLS_syn_MODULE   = gls_syn
+GLS_syn_TESTS    = test_arrival_layout
 # the harness has no BUILT_BANKS, which the netlist declares at its layout value
 GLS_syn_SIM_PARAMS = -GNUM_CH=1
 
-# The layout list builds four banks and drops the flips into the others, so
-# the unit test runs on a netlist with every bank at one channel.
-GLS_flip_PARAMS   = -GNUM_CH=1
+# The layout size builds four banks and drops the flips into the others.
+# The tests run with a model that drops them too. Left out are the row
+# burst, the column vector wait and the busy timing, whose flips all fall in
+# the other banks, and the block-event assertion, which a netlist lacks.
+GLS_flip_MODULE   = gls_flip
+GLS_flip_TB       = -F rtl/asb_sim_models.f
 GLS_flip_ENV      = ASB_NUM_CH=1
+GLS_flip_TESTS    = test_random_ops test_random_no_late test_epoch_discard test_generation_discard \
+                    test_sizing_drain test_sizing_drain_rmw test_sizing_drain_bound test_drain_bound \
+                    test_drain_worst test_upd_order
 GLS_flip_IDLE     = i_map=0 i_evt_ticks=0 i_iss_valid=0 i_res_valid=0 i_tog_ready=1
 GLS_flip_CONTROLS = o_clr_valid o_upd_valid o_tog_valid o_busy o_pend o_share_ok o_idle o_stall \
                     o_stale o_tail_reject o_late_reject o_dec_fail
 
-# The frm_rx testbench instantiates the four-channel and the one-channel
-# aligner side by side, so it needs both netlists under one module name and
-# is refused here.
-GLS_frm_rx_TOP    = tb_frm_rx
-GLS_frm_rx_REFUSE = its testbench holds two sizes of asb_frm_rx, and a netlist has one
+# The frm_rx testbench holds the four-channel and the one-channel aligner
+# side by side. Each size is synthesized on its own and renamed, and a
+# wrapper under the RTL's name picks the netlist by NUM_CH.
+GLS_frm_rx_TOP      = tb_frm_rx
+GLS_frm_rx_NETLIST  = $(GLS_DIR)/frm_rx/sizes.v
+GLS_frm_rx_TB       = rtl/asb_pkg.sv dv/gls/asb_frm_rx_sizes.sv dv/unit/frm_rx/tb_frm_rx.sv
+GLS_frm_rx_IDLE     = i_tb_single=0 i_tb_valid=0 i_tb_seed=0 i_tb_offset=0 i_ovl0_en=0 i_ovl1_en=0 \
+                      i_map=0 i_rx_rst=0 i_sync_thr=4 i_lock_cnt=2 i_unlock_cnt=3
+# valid, loss of frame, lock and locked of the status word
+GLS_frm_rx_CONTROLS = o_status[0] o_status[32:21]
+GLS_frm_rx_MODULE   = gls_frm_rx
+# The unit tests that run beyond a superframe would take hours on the netlist.
+GLS_frm_rx_TESTS    = test_search_past_reset test_false_markers test_single_lock
 
 .PHONY: gls gls-unit gls-top
 
@@ -407,7 +450,9 @@ gls-unit: venv sim-check
 	for u in $(GLS_UNITS); do cat $(GLS_DIR)/$$u/result.txt 2>/dev/null || echo "gls $$u: no result"; done; \
 	[ -z "$$failed" ] || { echo "gls failed:$$failed"; exit 1; }
 
-# the unit netlist at layout size, or the pnr netlist of the same size
+# The unit netlist at layout size, or the pnr netlist of the same size. A
+# reduced size is synthesized flat, as make pnr does: the modules that full
+# size keeps whole would triple the flip netlist at four banks.
 $(GLS_DIR)/%/netlist.v: syn/pnr/asb_%.f $$(call synth_sources,asb_$$*) syn/asb_unit.sdc
 	@mkdir -p $(@D); rm -f $@; start=$$(date +%s); \
 	pnr=$(BUILD_DIR)/pnr/asb_$*/netlist.v; full=$(SYNTH_DIR)/asb_$*/netlist.v; \
@@ -417,7 +462,8 @@ $(GLS_DIR)/%/netlist.v: syn/pnr/asb_%.f $$(call synth_sources,asb_$$*) syn/asb_u
 	  cp $$full $(@D)/partial.v; echo "gls $*: netlist of make synth"; \
 	else \
 	  { grep -v '^-G' syn/pnr/asb_$*.f; for g in $(call gls_params,$*); do echo $$g; done; } > $(@D)/sources.f; \
-	  $(GATESYN) --top asb_$* $(SYNTH_OPTS) $(call synth_keep,asb_$*) --sdc syn/asb_unit.sdc \
+	  $(GATESYN) --top asb_$* $(SYNTH_OPTS) $(if $(strip $(call gls_params,$*)),,$(call synth_keep,asb_$*)) \
+	    --sdc syn/asb_unit.sdc \
 	    -o $(@D)/partial.v -f $(@D)/sources.f \
 	    > $(@D)/synth.log 2>&1 || { tail -n 20 $(@D)/synth.log; exit 1; }; \
 	  echo "gls $*: synthesized at $(or $(call gls_params,$*),full size) in $$(( $$(date +%s) - start )) s"; \
@@ -427,15 +473,35 @@ $(GLS_DIR)/%/netlist.v: syn/pnr/asb_%.f $$(call synth_sources,asb_$$*) syn/asb_u
 	if [ -n "$$decl" ]; then sed -i "s/^module asb_$*(/module asb_$* #($$decl) (/" $(@D)/partial.v; fi; \
 	mv $(@D)/partial.v $@
 
+# the one-channel aligner beside the four-channel one, each under its own name
+$(GLS_DIR)/frm_rx/netlist_one.v: syn/pnr/asb_frm_rx.f $(call synth_sources,asb_frm_rx) syn/asb_unit.sdc
+	@mkdir -p $(@D); rm -f $@; start=$$(date +%s); \
+	{ grep -v '^-G' syn/pnr/asb_frm_rx.f; echo -GNUM_CH=1; } > $(@D)/sources_one.f; \
+	$(GATESYN) --top asb_frm_rx $(SYNTH_OPTS) --sdc syn/asb_unit.sdc \
+	  -o $(@D)/partial_one.v -f $(@D)/sources_one.f \
+	  > $(@D)/synth_one.log 2>&1 || { tail -n 20 $(@D)/synth_one.log; exit 1; }; \
+	echo "gls frm_rx: synthesized at -GNUM_CH=1 in $$(( $$(date +%s) - start )) s"; \
+	grep -h 'FLOW-040' $(@D)/synth_one.log; \
+	mv $(@D)/partial_one.v $@
+
+$(GLS_DIR)/frm_rx/sizes.v: $(GLS_DIR)/frm_rx/netlist.v $(GLS_DIR)/frm_rx/netlist_one.v
+	@{ sed 's/^module asb_frm_rx\b/module asb_frm_rx_four/' $<; \
+	  sed 's/^module asb_frm_rx\b/module asb_frm_rx_one/' $(@D)/netlist_one.v; } > $@.partial; \
+	dup=$$(grep -h '^module ' $@.partial | sed -E 's/^module ([A-Za-z0-9_$$]+).*/\1/' | sort | uniq -d); \
+	[ -z "$$dup" ] || { echo "gls frm_rx: modules defined in both netlists: $$dup"; exit 1; }; \
+	grep -q '^module asb_frm_rx_four\b' $@.partial && grep -q '^module asb_frm_rx_one\b' $@.partial \
+	  || { echo "gls frm_rx: a netlist lacks its module asb_frm_rx"; exit 1; }; \
+	mv $@.partial $@
+
 gls-unit-%: venv sim-check
 	@d=$(GLS_DIR)/$*; rm -f $$d/result.txt; \
 	if [ -n "$(GLS_$*_REFUSE)" ]; then mkdir -p $$d; \
 	  echo "gls $*: not run, $(GLS_$*_REFUSE)" | tee $$d/result.txt; exit 1; fi; \
-	$(MAKE) --no-print-directory $$d/netlist.v || { echo "gls $*: FAILED, no netlist" | tee $$d/result.txt; exit 1; }; \
+	$(MAKE) --no-print-directory $(call gls_netlist,$*) || { echo "gls $*: FAILED, no netlist" | tee $$d/result.txt; exit 1; }; \
 	$(or $(GLS_$*_PRE),true); \
-	rm -rf $$d/run; mkdir -p $$d/run; start=$$(date +%s); \
+	rm -rf $$d/run $$d/results.xml; mkdir -p $$d/run; start=$$(date +%s); \
 	( cd $$d/run && $(GLS_ENV) $(GLS_$*_ENV) \
-	  COCOTB_TEST_MODULES=gls_reset,test_$* COCOTB_TOPLEVEL=$(call gls_top,$*) \
+	  COCOTB_TEST_MODULES=gls_reset,$(or $(GLS_$*_MODULE),test_$*) COCOTB_TOPLEVEL=$(call gls_top,$*) \
 	  COCOTB_RESULTS_FILE=$(CURDIR)/$$d/results.xml \
 	  GLS_CLOCKS="$(or $(GLS_$*_CLOCKS),i_clk=2500)" GLS_RESETS="$(or $(GLS_$*_RESETS),i_rst_n)" \
 	  GLS_IDLE="$(GLS_$*_IDLE)" GLS_CONTROLS="$(GLS_$*_CONTROLS)" \
@@ -443,20 +509,32 @@ gls-unit-%: venv sim-check
 	  PYTHONPATH=$(CURDIR)/dv/gls:$(CURDIR)/dv/unit/$*:$(PYTHONPATH) \
 	  timeout $(GLS_TIMEOUT) $(POPPY) sim --timescale 1ns/1ps -nospecify --threads $(THREADS) \
 	    -vpi $$($(GLS_PY) -m cocotb_tools.config --lib-name-path vpi icarus) \
-	    $(call gls_sim_params,$*) $(GLS_CELLS) $(CURDIR)/$$d/netlist.v \
+	    $(call gls_sim_params,$*) $(GLS_CELLS) $(CURDIR)/$(call gls_netlist,$*) \
 	    $(foreach f,$(GLS_$*_TB),$(if $(filter -F,$(f)),-F,$(CURDIR)/$(f))) \
 	    --top $(call gls_top,$*) ) > $$d/sim.log 2>&1; rc=$$?; \
 	secs=$$(( $$(date +%s) - start )); \
 	if $(VPY) -c "import sys; sys.path.insert(0, 'dv'); from asb_paths import check_results; \
-	  check_results('$$d/results.xml', 'gls $*')" > $$d/check.log 2>&1; then \
+	  check_results('$$d/results.xml', 'gls $*')" > $$d/check.log 2>&1 \
+	  && { [ -z "$(GLS_$*_TESTS)" ] || [ $$(grep -o '<testcase' $$d/results.xml | wc -l) = $(words reset_from_x $(GLS_$*_TESTS)) ] \
+	       || { echo "gls $*: $$(grep -o '<testcase' $$d/results.xml | wc -l) tests ran of $(words reset_from_x $(GLS_$*_TESTS)) named" > $$d/check.log; false; }; }; then \
 	  echo "gls $*: passed in $$secs s, $$(grep -o '<testcase' $$d/results.xml | wc -l) tests" | tee $$d/result.txt; \
 	else tail -n 5 $$d/check.log; \
 	  echo "gls $*: FAILED in $$secs s, simulator exit $$rc" | tee $$d/result.txt; exit 1; fi
 
-# the netlist of make synth, reset from X, control outputs watched
+# The netlist of make synth, reset from X, control outputs watched. Poppy
+# took 7 to 9 kB a cell on the unit netlists (3.4 GB for the two aligner
+# netlists of 384,000 cells), so a larger netlist than GLS_TOP_MAX_CELLS is
+# refused before it can exhaust the memory of the machine.
+GLS_TOP_MAX_CELLS ?= 1000000
+
 gls-top: sim-check
 	@net=$(SYNTH_JOINED); d=$(GLS_DIR)/$(TOP); \
 	test -f $$net || { echo "gls $(TOP): no joined netlist, run make synth first"; exit 1; }; \
+	cells=0; for u in $(TOP_UNITS); do \
+	  n=$$(awk '$$1 == "cells" { print $$2; exit }' $(SYNTH_DIR)/$$u/timing 2>/dev/null); \
+	  [ -n "$$n" ] || { echo "gls $(TOP): no cell count of $$u"; exit 1; }; cells=$$(( cells + n )); done; \
+	[ $$cells -le $(GLS_TOP_MAX_CELLS) ] || { echo "gls $(TOP): not run, the units of the joined netlist have $$cells cells," \
+	  "some $$(( cells * 8 / 1000000 )) GB in the simulator at 8 kB a cell (GLS_TOP_MAX_CELLS $(GLS_TOP_MAX_CELLS))"; exit 1; }; \
 	rm -rf $$d; mkdir -p $$d; start=$$(date +%s); rc=0; \
 	timeout $(GLS_TIMEOUT) $(POPPY) sim --timescale 1ns/1ps -nospecify --threads $(THREADS) $(GLS_CELLS) \
 	  -F rtl/asb_sim_models.f $$net dv/gls/tb_top_reset.sv --top tb_top_reset > $$d/sim.log 2>&1 || rc=$$?; \
