@@ -142,19 +142,125 @@ async def assert_no_loss(env, chs):
     return counters
 
 
-def unlimited_figure(s, chmap, env, results, name, sync=FAST_SYNC):
-    """Residual errors of the fixed program and of the unlimited decoder.
+def bit_errors(reference, data):
+    if reference is None or len(reference) != len(data):
+        return None
+    return bin(int.from_bytes(reference, "little") ^ int.from_bytes(data, "little")).count("1")
 
-    A run where the fixed program is error-free and the unlimited decoder is
-    not is reported for the known-issues list; it does not fail the test.
+
+def transmit_offset(stimulus, packets, ch):
+    """Superframe offset from the model's count to the transmitter's.
+
+    The model counts superframes from the first marker it found, so the
+    offset taken is the one under which the most packets equal the
+    transmitted blocks.
+    """
+    best = None
+    for offset in range(3):
+        exact = sum(1 for p in packets if bit_errors(
+            stim.client_block(stimulus, ch, p.sf + offset, p.blk), p.data) == 0)
+        if exact and (best is None or exact > best[1]):
+            best = (offset, exact)
+    return None if best is None else best[0]
+
+
+def paired_packets(received, expected):
+    """(received, expected) in delivery order; a missing optional packet is passed over."""
+    pairs = []
+    k = 0
+    for pkt in received:
+        while (k < len(expected) and expected[k].optional
+               and (pkt.data, pkt.tuser) != (expected[k].data, expected[k].tuser)):
+            k += 1
+        if k >= len(expected):
+            break
+        pairs.append((pkt, expected[k]))
+        k += 1
+    return pairs
+
+
+def residual_blocks(s, ch, received, expected, unlimited):
+    """Residual bit errors of every delivered block of a channel.
+
+    Returns rows of (block index, design bits, design TUSER, model bits,
+    model TUSER, unlimited decoder bits), bits counted against the transmitted
+    client data, or None where the transmitter's block is not known.
+    """
+    offset = transmit_offset(s, expected, ch)
+    if offset is None:
+        return None
+    loose = {(p.segment, p.index): p for p in unlimited}
+    rows = []
+    for pkt, exp in paired_packets(received, expected):
+        reference = stim.client_block(s, ch, exp.sf + offset, exp.blk)
+        other = loose.get((exp.segment, exp.index))
+        rows.append((exp.index, bit_errors(reference, pkt.data), pkt.tuser,
+                     bit_errors(reference, exp.data), exp.tuser,
+                     None if other is None else bit_errors(reference, other.data)))
+    return rows
+
+
+def unlimited_figure(s, chmap, env, results, name, sync=FAST_SYNC):
+    """Residual errors of the design, of the fixed program and of the unlimited
+    decoder, block by block.
+
+    A residual bit error in a block delivered without TUSER is a silent error.
+    It fails the test when the model's fixed program leaves that block
+    error-free, and is otherwise counted and printed. A run where the fixed
+    program is error-free and the unlimited decoder is not is reported for the
+    known-issues list; it does not fail the test.
     """
     # the unlimited decoder must lock at the same marker as the run, or it
     # decodes other blocks than the fixed program it is compared with
-    errors = stim.unlimited_check(s, chmap, env.build, results, sync=sync,
-                                  max_packets=max(len(r.packets) for r in results.values()))
+    max_packets = max(len(r.packets) for r in results.values())
+    cfg = RxConfig(chmap=chmap, sync_thr=sync[0], sync_lock=sync[1], sync_unlock=sync[2],
+                   chase=env.build.get("chase", True), unlimited=True)
+    unlimited = RxModel(cfg, max_packets=max_packets).run(s.samples)
+    errors = {}
+    rows = {}
+    for ch in results:
+        n = len(results[ch].packets)
+        errors[ch] = (stim.residual_errors(s, results[ch].packets, ch),
+                      stim.residual_errors(s, unlimited[ch].packets[:n], ch))
+        rows[ch] = residual_blocks(s, ch, env.sink.packets[ch], results[ch].packets,
+                                   unlimited[ch].packets[:n])
     text = ", ".join(f"ch{ch} fixed {f} unlimited {u}" for ch, (f, u) in errors.items())
     misses = [ch for ch, (f, u) in errors.items() if f == 0 and u]
-    record_result(name + " residual", text + (f", UNLIMITED MISS on {misses}" if misses else ""))
+
+    # residual errors of delivered blocks, flagged or silent
+    unknown = [ch for ch, r in rows.items() if r is None]
+    missing = sum(1 for r in rows.values() for row in r or [] if row[1] is None)
+    flagged = []
+    silent = []
+    faults = []
+    for ch, r in rows.items():
+        for index, design, tuser, model, model_tuser, loose in r or []:
+            if design is None or not design:
+                continue
+            block = (f"ch{ch} B({index}) {design} bits, model {model} bits TUSER "
+                     f"{int(model_tuser)}, unlimited {loose}")
+            if tuser:
+                flagged.append(block)
+            elif model == 0:
+                faults.append(block)
+            else:
+                silent.append(block)
+    blocks = (f"; delivered blocks with residual errors: {len(flagged)} flagged with TUSER"
+              + (f" ({'; '.join(flagged)})" if flagged else "")
+              + f", {len(silent) + len(faults)} silent"
+              + (f" ({'; '.join(silent + faults)})" if silent or faults else ""))
+    if missing:
+        blocks += f", {missing} blocks past the transmitted data not counted"
+    if unknown:
+        blocks += f", channels {unknown} not counted (transmitted blocks not found)"
+    record_result(name + " residual", text + (f", UNLIMITED MISS on {misses}" if misses else "")
+                  + blocks)
+    record_result(name + " silent errors", f"{len(silent) + len(faults)} blocks delivered "
+                  f"without TUSER with residual errors, {len(faults)} of them where the model's "
+                  f"fixed program is error-free")
+    assert not unknown, f"residual errors not counted on channels {unknown}"
+    assert not faults, ("silent errors in blocks that the model's fixed program delivers "
+                        "error-free: " + "; ".join(faults[:6]))
     return errors
 
 
