@@ -6,7 +6,7 @@ import os
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+from cocotb.triggers import ClockCycles
 
 import asb_stim as stim
 from asb_env import record_result, sim_cycle, target_make
@@ -15,10 +15,9 @@ from asb_model.params import (BLK_ROWS, MAP_NAMES, SF_BLOCKS, SF_TICKS, SLOTS, c
                               weight)
 from asb_regs import COUNTERS, int_bit, sync_value
 from asb_scoreboard import check_beats, compare_channel, required_packets
-from target_tests import (LATE_REJECT, beat_record, exact_or_flagged, first_difference,
-                          own_cycles, read_counters)
-from top_tests import (FAST_SYNC, WATCHDOG_NS, bring_up, decode_tx_line, dump_packets, expect,
-                       infer_rows)
+from target_tests import (LATE_REJECT, Loopback, TxClients, beat_record, check_channel_line,
+                          exact_or_flagged, first_difference, own_cycles, read_counters)
+from top_tests import FAST_SYNC, WATCHDOG_NS, bring_up, dump_packets, expect
 
 SEED = int(os.environ.get("ASB_SEED", "1"))
 
@@ -40,115 +39,6 @@ LATE_BLOCKS     = 8
 LATE_VARIANTS   = ["clean", "chain", "bursts"]
 CHAIN_WIDTH     = 486            # tail codewords of the drain chain, 3 x 3 x 3 x 3 x 6
 BANK_ROWS       = list(range(0, BLK_ROWS, 48))
-
-
-# ---------------------------------------------------------------------------
-# Client driver
-# ---------------------------------------------------------------------------
-class TxClients:
-    """Client beats of every channel on i_tx_*, one transfer per cycle.
-
-    In every cycle the first channel of `order` whose client is active, holds
-    a whole beat and shows space on o_tx_space is driven. A transfer is taken
-    where TVALID and TREADY meet, TREADY being read once the new TDEST has
-    settled.
-    """
-
-    def __init__(self, dut, streams, order):
-        self.dut = dut
-        self.streams = streams
-        self.order = list(order)
-        self.position = {ch: 0 for ch in streams}
-        self.active = {ch: True for ch in streams}
-        self.beats = {ch: 0 for ch in streams}
-        self._task = cocotb.start_soon(self._run())
-
-    def stop(self):
-        self._task.cancel()
-        self.dut.i_tx_tvalid.value = 0
-
-    def _choose(self):
-        space = int(self.dut.o_tx_space.value)
-        for ch in self.order:
-            room = (space >> (4 * ch)) & 0xF
-            left = len(self.streams[ch]) - self.position[ch]
-            if self.active[ch] and room and left >= 160:
-                return ch
-        return None
-
-    async def _run(self):
-        d = self.dut
-        d.i_tx_tkeep.value = (1 << 160) - 1
-        d.i_tx_tlast.value = 0
-        while True:
-            await FallingEdge(d.i_clk)
-            ch = self._choose() if d.i_rst_n.value else None
-            if ch is None:
-                d.i_tx_tvalid.value = 0
-                continue
-            start = self.position[ch]
-            d.i_tx_tvalid.value = 1
-            d.i_tx_tdest.value = ch
-            d.i_tx_tdata.value = int.from_bytes(self.streams[ch][start:start + 160], "little")
-            await ReadOnly()
-            if d.o_tx_tready.value:
-                self.position[ch] += 160
-                self.beats[ch] += 1
-
-
-class Loopback:
-    """Feeds every accepted transmit cycle back to the receive input.
-
-    The loop adds no noise, so that any flag on the receive side comes from
-    the transmit line itself.
-    """
-
-    def __init__(self, env):
-        self.env = env
-        self.sent = 0
-        self._task = cocotb.start_soon(self._run())
-
-    def stop(self):
-        self._task.cancel()
-
-    async def _run(self):
-        env = self.env
-        while True:
-            await ClockCycles(env.dut.i_clk, 1)
-            while self.sent < len(env.tx_mon.values):
-                env.rx.load([env.tx_mon.values[self.sent]])
-                self.sent += 1
-
-
-def channel_line(samples, chmap, ch, superframes):
-    """Whole superframes of one channel on a recorded transmit line.
-
-    Returns (first marker cycle, stride, channel cycles as bits, symbols).
-    """
-    first, stride, cycles = decode_tx_line(samples, chmap, ch)
-    n_sf = min(superframes, cycles.shape[0] // SF_TICKS)
-    assert n_sf >= 1, f"channel {ch}: no whole superframe on o_tx_sym"
-    symbols = samples[first::stride][:n_sf * SF_TICKS]
-    return first, stride, cycles[:n_sf * SF_TICKS], symbols
-
-
-def check_channel_line(samples, chmap, ch, stream, superframes):
-    """Every whole superframe of a channel equals the model's with the rows that
-    carry no client byte taken as underruns. Returns (symbols, zero rows per
-    superframe, client bytes carried)."""
-    first, stride, cycles, symbols = channel_line(samples, chmap, ch, superframes)
-    n_sf = cycles.shape[0] // SF_TICKS
-    underrun, errors, carried = infer_rows(cycles, stream, 0)
-    assert not errors, f"channel {ch}: rows neither client bytes in order nor zero: {errors[:5]}"
-    ctx = transmit.ChannelTx(chmap, ch)
-    ctx.push(stream)
-    for s in range(n_sf):
-        _, expected = ctx.build_superframe(underrun=underrun[s])
-        got = symbols[s * SF_TICKS:(s + 1) * SF_TICKS]
-        bad = np.nonzero(np.any(line.map_bits(expected) != got, axis=(1, 2)))[0]
-        assert bad.size == 0, (f"channel {ch} superframe {s}: {bad.size} cycles differ from "
-                               f"the model, first at sf_pos {bad[0]}")
-    return symbols, underrun.sum(axis=1), carried
 
 
 async def underrun_run(env, chmap, streams, lag):

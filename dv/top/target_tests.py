@@ -6,15 +6,18 @@ import os
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 
 import asb_stim as stim
-from asb_env import record_result, sim_cycle, target_blocks, target_make
-from asb_model import channel, line
-from asb_model.params import MAP_NAMES, SF_TICKS, SLOTS, block_time_cycles, channels, weight
+from asb_env import AsbEnv, record_result, sim_cycle, target_blocks, target_make
+from asb_model import channel, line, transmit
+from asb_model.params import (MAP_NAMES, SF_BLOCKS, SF_TICKS, SLOTS, block_time_cycles,
+                              channels, weight)
 from asb_regs import COUNTER_BASE, COUNTER_STRIDE, COUNTERS, REGS, int_bit, sync_value
 from asb_scoreboard import check_beats, compare_channel, required_packets
-from top_tests import FAST_SYNC, assert_no_loss, bring_up, dump_packets, expect, run_and_check
+from top_tests import (FAST_SYNC, assert_no_loss, bring_up, decode_tx_line, dump_packets, expect,
+                       infer_rows, run_and_check)
 
 SEED = int(os.environ.get("ASB_SEED", "1"))
 LONG = bool(os.environ.get("ASB_LONG"))
@@ -42,6 +45,11 @@ NEIGHBOUR       = 1
 ISOLATION_SYNC  = (4, 1, 1)      # a single missed marker is a loss of frame
 VARIANTS        = ["clean", "lof", "twice_threshold", "rx_reset", "row_burst"]
 RESET_CYCLES    = 300
+WIDE_MAP        = 2              # 1x200G+2x100G
+WIDE_NEIGHBOUR  = 0              # its 200G channel
+WIDE_VARIANTS   = VARIANTS + ["beyond"]
+BEYOND_MAPS     = [1, 3]
+BEYOND_VARIANTS = ["clean", "beyond"]
 
 
 def line_cycles(chmap, blocks):
@@ -138,6 +146,11 @@ def neighbour_line(base, variant, neighbour, seed):
         n_sf = int(base.meta["sf"][own].max())
         hit = saturate_row_groups(s, neighbour, seed + 3, range(1, n_sf))
         note = f"{len(hit)} saturated row groups"
+    elif variant == "beyond":
+        s.samples[own] = channel.awgn(base.clean[own], stim.SIGMA_SATURATE, seed + 4)
+        marks = own[base.meta["sf_pos"][own] == 0]
+        s.samples = channel.keep_clean(s.samples, base.clean, marks, channel.marker_symbols())
+        note = f"sigma {stim.SIGMA_SATURATE}"
     s.packed = line.pack_cycles(s.samples)
     return s, note
 
@@ -212,23 +225,57 @@ async def pulse_rx_reset(env, ch, after_valid):
 ISOLATION_CYCLES = max(line_cycles(m, SCENARIO_BLOCKS) for m in ISOLATION_MAPS)
 
 
-@cocotb.test(timeout_time=watchdog_ns(len(VARIANTS) * ISOLATION_CYCLES), timeout_unit="ns")
-@cocotb.parametrize(chmap=ISOLATION_MAPS)
-async def isolation(dut, chmap):
-    """Neighbour clean, in loss of frame, at twice threshold BER, in receive soft
-    reset and hit by saturated row groups; every other channel at the
-    full-budget BER delivers the same beats in the same cycles."""
+async def isolation_variant(env, s, chmap, neighbour, variant, note, reference, name):
+    """One variant: the run checked against the model, the beats of the other
+    channels, and a note that the neighbour's condition took hold."""
     blocks = SCENARIO_BLOCKS
     sync = ISOLATION_SYNC
-    others = [ch for ch in channels(chmap) if ch != NEIGHBOUR]
+    others = [ch for ch in channels(chmap) if ch != neighbour]
+    check = channels(chmap) if variant == "clean" else others
+    resetter = None
+    if variant == "rx_reset":
+        half = len(s.packed) // 2
+        resetter = cocotb.start_soon(pulse_rx_reset(env, neighbour, half))
+        note = f"{RESET_CYCLES} cycles from valid input cycle {half}"
+    _, _, start = await run_and_check(env, s, chmap, blocks, sync=sync, check=check,
+                                      results=reference, name=f"{name}_{variant}")
+    if resetter is not None:
+        await resetter
+    await assert_no_loss(env, others)
+    beats = {ch: beat_record(env, ch, start, blocks) for ch in others}
+
+    # the neighbour condition took hold
+    status = await env.regs.read("INT_STATUS")
+    lof = bool(status & int_bit(neighbour, "LOF"))
+    assert variant == "rx_reset" or lof == (variant == "lof"), (
+        f"{variant}: INT_STATUS {status:#x}, neighbour loss of frame {int(lof)}")
+    stalls = await read_counters(env, [neighbour], {"FLIP_STALL": COUNTERS["FLIP_STALL"],
+                                                     "UNCORR": COUNTERS["UNCORR"]})
+    if variant == "row_burst":
+        assert stalls[neighbour]["FLIP_STALL"] > 0, (
+            "row bursts did not fill the neighbour's flip-path share (FLIP_STALL 0)")
+    if variant == "beyond":
+        assert stalls[neighbour]["UNCORR"] > 0, "no uncorrectable block on the neighbour"
+    note = (f"{note}, neighbour FLIP_STALL {stalls[neighbour]['FLIP_STALL']} "
+            f"UNCORR {stalls[neighbour]['UNCORR']}").lstrip(", ")
+    return beats, note
+
+
+async def isolation_flow(dut, chmap, neighbour, variants, name):
+    """Runs the variants of one neighbour from a core reset each and compares
+    every other channel's beats with those of the clean run."""
+    blocks = SCENARIO_BLOCKS
+    sync = ISOLATION_SYNC
+    others = [ch for ch in channels(chmap) if ch != neighbour]
     base = stim.build_line(chmap, stim.superframes_needed(blocks), SEED + 1200 + chmap,
                            sigma=stim.SIGMA_FULL_BUDGET, clean_markers=True)
     env = None
     reference = None
     runs = {}
     notes = {}
-    for variant in VARIANTS:
-        s, note = neighbour_line(base, variant, NEIGHBOUR, SEED + 1210 + chmap)
+    failed = {}
+    for variant in variants:
+        s, note = neighbour_line(base, variant, neighbour, SEED + 1210 + chmap)
         if env is None:
             env = await bring_up(dut, chmap, sync=sync)
         else:
@@ -240,34 +287,16 @@ async def isolation(dut, chmap):
         # the others' cycles are the same in every variant, so one model run serves
         if reference is None:
             reference, _ = expect(env, s, chmap, sync=sync, max_packets=blocks + 6)
-        check = channels(chmap) if variant == "clean" else others
-        resetter = None
-        if variant == "rx_reset":
-            half = len(s.packed) // 2
-            resetter = cocotb.start_soon(pulse_rx_reset(env, NEIGHBOUR, half))
-            note = f"{RESET_CYCLES} cycles from valid input cycle {half}"
-        _, _, start = await run_and_check(env, s, chmap, blocks, sync=sync, check=check,
-                                          results=reference, name=f"isolation_{variant}")
-        if resetter is not None:
-            await resetter
-        await assert_no_loss(env, others)
-        runs[variant] = {ch: beat_record(env, ch, start, blocks) for ch in others}
+        try:
+            runs[variant], notes[variant] = await isolation_variant(
+                env, s, chmap, neighbour, variant, note, reference, name)
+        except (AssertionError, TimeoutError) as err:
+            failed[variant] = str(err)
+            env.log.error("%s %s: %s", name, variant, err)
 
-        # the neighbour condition took hold
-        status = await env.regs.read("INT_STATUS")
-        lof = bool(status & int_bit(NEIGHBOUR, "LOF"))
-        assert variant == "rx_reset" or lof == (variant == "lof"), (
-            f"{variant}: INT_STATUS {status:#x}, neighbour loss of frame {int(lof)}")
-        stalls = await read_counters(env, [NEIGHBOUR], {"FLIP_STALL": COUNTERS["FLIP_STALL"],
-                                                         "UNCORR": COUNTERS["UNCORR"]})
-        if variant == "row_burst":
-            assert stalls[NEIGHBOUR]["FLIP_STALL"] > 0, (
-                "row bursts did not fill the neighbour's flip-path share (FLIP_STALL 0)")
-        notes[variant] = (f"{note}, neighbour FLIP_STALL {stalls[NEIGHBOUR]['FLIP_STALL']} "
-                          f"UNCORR {stalls[NEIGHBOUR]['UNCORR']}").lstrip(", ")
-
-    diffs = []
-    for variant in VARIANTS[1:]:
+    assert "clean" in runs, f"clean run: {failed.get('clean')}"
+    diffs = [f"{variant}: {text}" for variant, text in failed.items()]
+    for variant in [v for v in variants[1:] if v in runs]:
         for ch in others:
             d = first_difference(runs["clean"][ch], runs[variant][ch])
             if d is not None:
@@ -276,14 +305,321 @@ async def isolation(dut, chmap):
                 b = runs[variant][ch][k] if k < len(runs[variant][ch]) else None
                 diffs.append(f"{variant}: channel {ch} beat {k} differs in {fields} "
                              f"(clean cycle {a and a[0]}, {variant} cycle {b and b[0]})")
+    if diffs:
+        record_result(f"{name}[{MAP_NAMES[chmap]}] failed", "; ".join(diffs[:6]))
     assert not diffs, "; ".join(diffs[:6])
     beats = sum(len(runs["clean"][ch]) for ch in others)
-    record_result(f"isolation[{MAP_NAMES[chmap]}]",
+    record_result(f"{name}[{MAP_NAMES[chmap]}]",
                   f"{blocks} blocks and {beats} beats of channels {others} at sigma "
                   f"{stim.SIGMA_FULL_BUDGET} identical in data, TLAST, TUSER and cycle to the "
-                  f"clean run for neighbour {NEIGHBOUR} " +
-                  "; ".join(f"{v} ({notes[v]})" for v in VARIANTS[1:]) +
+                  f"clean run for neighbour {neighbour} " +
+                  "; ".join(f"{v} ({notes[v]})" for v in variants[1:]) +
                   f" ({target_make()})")
+
+
+@cocotb.test(timeout_time=watchdog_ns(len(VARIANTS) * ISOLATION_CYCLES), timeout_unit="ns")
+@cocotb.parametrize(chmap=ISOLATION_MAPS)
+async def isolation(dut, chmap):
+    """Neighbour clean, in loss of frame, at twice threshold BER, in receive soft
+    reset and hit by saturated row groups; every other channel at the
+    full-budget BER delivers the same beats in the same cycles."""
+    await isolation_flow(dut, chmap, NEIGHBOUR, VARIANTS, "isolation")
+
+
+@cocotb.test(timeout_time=watchdog_ns(len(WIDE_VARIANTS) * line_cycles(WIDE_MAP, SCENARIO_BLOCKS)),
+             timeout_unit="ns")
+@cocotb.parametrize(chmap=[WIDE_MAP])
+async def isolation_200g(dut, chmap):
+    """The same variants with the 200G channel of 1x200G+2x100G as the
+    neighbour, and that channel far beyond threshold; both 100G channels
+    deliver the same beats in the same cycles."""
+    await isolation_flow(dut, chmap, WIDE_NEIGHBOUR, WIDE_VARIANTS, "isolation_200g")
+
+
+@cocotb.test(timeout_time=watchdog_ns(len(BEYOND_VARIANTS) * ISOLATION_CYCLES),
+             timeout_unit="ns")
+@cocotb.parametrize(chmap=BEYOND_MAPS)
+async def isolation_beyond(dut, chmap):
+    """Neighbour far beyond threshold (sigma 24, markers clean); every other
+    channel delivers the same beats in the same cycles as with it clean."""
+    await isolation_flow(dut, chmap, NEIGHBOUR, BEYOND_VARIANTS, "isolation_beyond")
+
+
+# ---------------------------------------------------------------------------
+# Client driver
+# ---------------------------------------------------------------------------
+class TxClients:
+    """Client beats of every channel on i_tx_*, one transfer per cycle.
+
+    In every cycle the first channel of `order` whose client is active, holds
+    a whole beat and shows space on o_tx_space is driven. A transfer is taken
+    where TVALID and TREADY meet, TREADY being read once the new TDEST has
+    settled. A channel in `forced` is driven without space, as a client that
+    ignores the sideband would.
+    """
+
+    def __init__(self, dut, streams, order):
+        self.dut = dut
+        self.streams = streams
+        self.order = list(order)
+        self.position = {ch: 0 for ch in streams}
+        self.active = {ch: True for ch in streams}
+        self.beats = {ch: 0 for ch in streams}
+        self.accepted = {ch: [] for ch in streams}
+        self.forced = set()
+        self._task = cocotb.start_soon(self._run())
+
+    def stop(self):
+        self._task.cancel()
+        self.dut.i_tx_tvalid.value = 0
+
+    def _choose(self):
+        space = int(self.dut.o_tx_space.value)
+        for ch in self.order:
+            room = (space >> (4 * ch)) & 0xF
+            left = len(self.streams[ch]) - self.position[ch]
+            if self.active[ch] and (room or ch in self.forced) and left >= 160:
+                return ch
+        return None
+
+    async def _run(self):
+        d = self.dut
+        d.i_tx_tkeep.value = (1 << 160) - 1
+        d.i_tx_tlast.value = 0
+        while True:
+            await FallingEdge(d.i_clk)
+            ch = self._choose() if d.i_rst_n.value else None
+            if ch is None:
+                d.i_tx_tvalid.value = 0
+                continue
+            start = self.position[ch]
+            d.i_tx_tvalid.value = 1
+            d.i_tx_tdest.value = ch
+            d.i_tx_tdata.value = int.from_bytes(self.streams[ch][start:start + 160], "little")
+            await ReadOnly()
+            if d.o_tx_tready.value:
+                self.accepted[ch].append(sim_cycle())
+                self.position[ch] += 160
+                self.beats[ch] += 1
+
+
+class Loopback:
+    """Feeds every accepted transmit cycle back to the receive input.
+
+    The loop adds no noise, so that any flag on the receive side comes from
+    the transmit line itself.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.sent = 0
+        self._task = cocotb.start_soon(self._run())
+
+    def stop(self):
+        self._task.cancel()
+
+    async def _run(self):
+        env = self.env
+        while True:
+            await ClockCycles(env.dut.i_clk, 1)
+            while self.sent < len(env.tx_mon.values):
+                env.rx.load([env.tx_mon.values[self.sent]])
+                self.sent += 1
+
+
+def channel_line(samples, chmap, ch, superframes):
+    """Whole superframes of one channel on a recorded transmit line.
+
+    Returns (first marker cycle, stride, channel cycles as bits, symbols).
+    """
+    first, stride, cycles = decode_tx_line(samples, chmap, ch)
+    n_sf = min(superframes, cycles.shape[0] // SF_TICKS)
+    assert n_sf >= 1, f"channel {ch}: no whole superframe on o_tx_sym"
+    symbols = samples[first::stride][:n_sf * SF_TICKS]
+    return first, stride, cycles[:n_sf * SF_TICKS], symbols
+
+
+def check_channel_line(samples, chmap, ch, stream, superframes):
+    """Every whole superframe of a channel equals the model's with the rows that
+    carry no client byte taken as underruns. Returns (symbols, zero rows per
+    superframe, client bytes carried)."""
+    first, stride, cycles, symbols = channel_line(samples, chmap, ch, superframes)
+    n_sf = cycles.shape[0] // SF_TICKS
+    underrun, errors, carried = infer_rows(cycles, stream, 0)
+    assert not errors, f"channel {ch}: rows neither client bytes in order nor zero: {errors[:5]}"
+    ctx = transmit.ChannelTx(chmap, ch)
+    ctx.push(stream)
+    for s in range(n_sf):
+        _, expected = ctx.build_superframe(underrun=underrun[s])
+        got = symbols[s * SF_TICKS:(s + 1) * SF_TICKS]
+        bad = np.nonzero(np.any(line.map_bits(expected) != got, axis=(1, 2)))[0]
+        assert bad.size == 0, (f"channel {ch} superframe {s}: {bad.size} cycles differ from "
+                               f"the model, first at sf_pos {bad[0]}")
+    return symbols, underrun.sum(axis=1), carried
+
+
+# ---------------------------------------------------------------------------
+# Isolation from a neighbour's transmit soft reset
+# ---------------------------------------------------------------------------
+TX_MAPS         = [1, 2, 3]
+TX_NEIGHBOUR    = {1: 1, 2: 0, 3: 1}
+TX_VARIANTS     = ["clean", "tx_reset"]
+# both clocks start low at time 0 and meet again every 146 core and 50 APB cycles
+COMMON_PERIOD_PS = 365_000
+PHASE_PS         = 100
+
+
+def tx_isolation_cycles(chmap, blocks):
+    """Transmit cycles of a run: the blocks of the slowest channel and one
+    superframe of it ahead of them."""
+    return stim.cycles_for(chmap, -(-blocks // SF_BLOCKS) + 1)
+
+
+async def phase_aligned_reset(env):
+    """Core and APB reset from the same phase of both clocks.
+
+    Register writes reach the core after a clock crossing, so a run started
+    at another phase of the APB clock applies its configuration in other core
+    cycles. Returns the core cycle of the start.
+    """
+    now = int(get_sim_time("ps"))
+    await Timer((PHASE_PS - now) % COMMON_PERIOD_PS or COMMON_PERIOD_PS, "ps")
+    begin = sim_cycle()
+    env.tx_mon.values.clear()
+    env.tx_mon.cycles.clear()
+    await env.reset()
+    return begin
+
+
+async def tx_isolation_run(env, chmap, neighbour, streams, cycles, reset):
+    """One run of the transmit line from a core reset, the neighbour's transmit
+    path put in soft reset at mid-run when `reset` is set."""
+    env.tx_mon.enabled = True
+    begin = await phase_aligned_reset(env)
+    await env.configure(chmap, sync=sync_value(*FAST_SYNC))
+    order = [ch for ch in channels(chmap) if ch != neighbour] + [neighbour]
+    clients = TxClients(env.dut, streams, order)
+    started = sim_cycle() - begin
+
+    reset_at = cycles // 2
+    held = None
+    await ClockCycles(env.dut.i_clk, max(1, begin + reset_at - sim_cycle()))
+    if reset:
+        clients.forced.add(neighbour)
+        set_cycle = sim_cycle() - begin
+        await env.regs.write("TX_RST", 1 << neighbour)
+        await ClockCycles(env.dut.i_clk, RESET_CYCLES)
+        await env.regs.write("TX_RST", 0)
+        clients.forced.discard(neighbour)
+        held = (set_cycle, sim_cycle() - begin)
+    await env.run_until(lambda: len(env.tx_mon.values) >= cycles, 2 * cycles, what="tx line")
+    counters = await read_counters(env, channels(chmap), {
+        "TX_UNDERRUN": COUNTERS["TX_UNDERRUN"], "TX_DISCARD": COUNTERS["TX_DISCARD"]})
+    clients.stop()
+    env.tx_mon.enabled = False
+    origin = env.tx_mon.cycles[0]
+    return {
+        "values": list(env.tx_mon.values[:cycles]),
+        "cycles": [c - origin for c in env.tx_mon.cycles[:cycles]],
+        "origin": origin - begin,
+        "samples": env.tx_mon.samples()[:cycles],
+        "accepted": {ch: [c - begin for c in clients.accepted[ch]] for ch in channels(chmap)},
+        "sent": dict(clients.position),
+        "counters": counters,
+        "started": started,
+        "held": held,
+    }
+
+
+@cocotb.test(timeout_time=watchdog_ns(2 * tx_isolation_cycles(3, SCENARIO_BLOCKS)),
+             timeout_unit="ns")
+@cocotb.parametrize(chmap=TX_MAPS)
+async def isolation_tx_reset(dut, chmap):
+    """Transmit soft reset of one channel under client traffic on every channel
+    (the 200G channel in 1x200G+2x100G): every other channel's cycles on
+    o_tx_sym and its client transfers are identical, cycle by cycle, to a run
+    without the reset, and its line equals the model's."""
+    blocks = SCENARIO_BLOCKS
+    neighbour = TX_NEIGHBOUR[chmap]
+    others = [ch for ch in channels(chmap) if ch != neighbour]
+    cycles = tx_isolation_cycles(chmap, blocks)
+    nbytes = (-(-blocks // SF_BLOCKS) + 3) * transmit.SF_CLIENT_BYTES
+    rng = np.random.default_rng(SEED + 1700 + chmap)
+    streams = {ch: transmit.random_client(rng, nbytes) for ch in channels(chmap)}
+    env = AsbEnv(dut, SEED, tx_monitor=True)
+    runs = {}
+    for variant in TX_VARIANTS:
+        runs[variant] = await tx_isolation_run(env, chmap, neighbour, streams, cycles,
+                                               variant == "tx_reset")
+    clean = runs["clean"]
+    hit = runs["tx_reset"]
+
+    problems = []
+    for name in ("started", "origin"):
+        if clean[name] != hit[name]:
+            problems.append(f"runs start apart: {name} {clean[name]} and {hit[name]} cycles")
+    for variant, run in runs.items():
+        if len(run["values"]) < cycles or run["cycles"] != list(range(cycles)):
+            problems.append(f"{variant}: {len(run['values'])} transmit cycles recorded, not "
+                            f"one in every cycle from the reset")
+    assert not problems, "; ".join(problems)
+
+    # the others' cycles, by the calendar phase of their first marker
+    owner = np.full(cycles, -1)
+    compared = {}
+    for ch in others:
+        first, stride, _ = decode_tx_line(clean["samples"], chmap, ch)
+        owner[first % stride::stride] = ch
+        compared[ch] = (first, stride)
+    mine = owner < 0
+    differs = np.array([a != b for a, b in zip(clean["values"], hit["values"])])
+    for ch in others:
+        first, stride = compared[ch]
+        own = np.nonzero(owner == ch)[0]
+        bad = own[differs[own]]
+        if bad.size:
+            problems.append(f"channel {ch}: {bad.size} of its {own.size} cycles differ from the "
+                            f"clean run, the first at transmit cycle {bad[0]}")
+        ticks = int(np.count_nonzero(own >= first))
+        if ticks < blocks * SF_TICKS / SF_BLOCKS:
+            problems.append(f"channel {ch}: {ticks} cycles from its first marker, under "
+                            f"{blocks} blocks")
+        if clean["accepted"][ch] != hit["accepted"][ch]:
+            k = next((i for i, (x, y) in enumerate(zip(clean["accepted"][ch],
+                                                        hit["accepted"][ch])) if x != y),
+                     min(len(clean["accepted"][ch]), len(hit["accepted"][ch])))
+            problems.append(f"channel {ch}: client beat {k} taken in another cycle")
+        for variant, run in runs.items():
+            stream = streams[ch][:run["sent"][ch]]
+            try:
+                check_channel_line(run["samples"], chmap, ch, stream, cycles // SF_TICKS)
+            except AssertionError as err:
+                problems.append(f"{variant}: {err}")
+            if run["counters"][ch]["TX_DISCARD"]:
+                problems.append(f"{variant}: channel {ch} TX_DISCARD "
+                                f"{run['counters'][ch]['TX_DISCARD']}")
+        if clean["counters"][ch]["TX_UNDERRUN"] != hit["counters"][ch]["TX_UNDERRUN"]:
+            problems.append(f"channel {ch}: TX_UNDERRUN {clean['counters'][ch]['TX_UNDERRUN']} "
+                            f"clean and {hit['counters'][ch]['TX_UNDERRUN']} with the reset")
+
+    # the reset took hold under traffic
+    first_n, stride_n, _ = decode_tx_line(clean["samples"], chmap, neighbour)
+    set_cycle, release = hit["held"]
+    changed = np.nonzero(mine & differs)[0]
+    if first_n >= set_cycle - clean["origin"]:
+        problems.append(f"neighbour's first marker at transmit cycle {first_n}, after its reset")
+    if not changed.size:
+        problems.append("the neighbour's line is the same with its transmit path reset")
+    discarded = hit["counters"][neighbour]["TX_DISCARD"]
+    beats = sum(len(hit["accepted"][ch]) for ch in others)
+    record_result(f"isolation_tx_reset[{MAP_NAMES[chmap]}]",
+                  f"channel {neighbour} in transmit soft reset from cycle {set_cycle} to "
+                  f"{release} of {cycles}, {changed.size} of its cycles changed from cycle "
+                  f"{changed[0] if changed.size else '-'}, {discarded} beats discarded; "
+                  f"channels {others}: {int(np.count_nonzero(~mine))} transmit cycles and "
+                  f"{beats} client beats identical to the clean run "
+                  f"({target_make()})")
+    assert not problems, "; ".join(problems[:8])
 
 
 # ---------------------------------------------------------------------------
