@@ -71,6 +71,12 @@ LONG_TESTS = [
     "target_tests:fairness/chmap=3",
     "target_tests:landing/chmap=3",
     "fault_tests:late_reject",
+    "target_tests:isolation_200g/chmap=2",
+    "target_tests:isolation_beyond/chmap=1",
+    "target_tests:isolation_beyond/chmap=3",
+    "target_tests:isolation_tx_reset/chmap=1",
+    "target_tests:isolation_tx_reset/chmap=2",
+    "target_tests:isolation_tx_reset/chmap=3",
 ]
 SINGLE_CI_TESTS = ["smoke_1x400g"]
 
