@@ -600,6 +600,23 @@ simulator, with a core reset and a new configuration between them.
                                  the clean run in data, TLAST, TUSER and cycle,
                                  and the model's packets bit for bit; with the row
                                  groups, FLIP_STALL of channel 1 is above zero
+   ``isolation_200g``            1x200G+2x100G with the 200G channel 0 as the        long
+                                 neighbour, in the five runs of ``isolation`` and
+                                 a sixth at sigma 24; both 100G channels are
+                                 checked as in ``isolation``
+   ``isolation_beyond``          2x200G and 4x100G with channel 1 clean and then     long
+                                 at sigma 24, markers noiseless; every beat of the
+                                 other channels equals the clean run in data,
+                                 TLAST, TUSER and cycle, and UNCORR of channel 1
+                                 is above zero
+   ``isolation_tx_reset``        every map of more than one channel, client          long
+                                 traffic on every channel; channel 1 (channel 0 in
+                                 1x200G+2x100G) is put in transmit soft reset for
+                                 300 cycles at mid-run and its beats are offered
+                                 without space; every cycle of the other channels
+                                 on ``o_tx_sym`` and every client beat they take
+                                 equal a run without the reset, cycle for cycle,
+                                 and their lines equal the model's
    ``fairness``                  every channel at sigma 24; SLOT_USED snapshots      CI
                                  every half block time of the slowest channel; the   (1x200G+2x100G),
                                  share of every window of eight of its block times   long (2x200G,
@@ -633,15 +650,21 @@ The run lengths are given below.
 
 .. table:: Run lengths of the target tests
 
-   ===================  ===============  ==================
-   Test                 ``make test``    ``make test-long``
-   ===================  ===============  ==================
-   ``isolation``        12 blocks        100 blocks
-   ``landing``          12 blocks        100 blocks
-   ``sizing_1x400g``    12 blocks        300 blocks
-   ``fairness``         40 block times   40 block times
-   ``map_change``       3 blocks         3 blocks
-   ===================  ===============  ==================
+   ========================  ===============  ==================
+   Test                      ``make test``    ``make test-long``
+   ========================  ===============  ==================
+   ``isolation``             12 blocks        100 blocks
+   ``isolation_200g``        12 blocks        100 blocks
+   ``isolation_beyond``      12 blocks        100 blocks
+   ``isolation_tx_reset``    12 blocks        100 blocks
+   ``landing``               12 blocks        100 blocks
+   ``sizing_1x400g``         12 blocks        300 blocks
+   ``fairness``              40 block times   40 block times
+   ``map_change``            3 blocks         3 blocks
+   ========================  ===============  ==================
+
+The block counts of ``isolation_tx_reset`` are those of the slowest channel's
+line, which runs one superframe longer for the channels' first superframes.
 
 A saturated row group replaces every symbol of the three channel cycles of
 one row group by a full-scale sample of random sign. Its seven rows then
@@ -655,6 +678,26 @@ The model does not implement late rejections. A run in which records are
 rejected therefore cannot be expected to match it, and ``landing`` checks
 each delivered block of the overloaded channel as bit-exact with the model
 or flagged with TUSER. Every other check of the target tests is bit-exact.
+
+An isolation test runs every variant to its end, each from a core reset,
+and fails with the list of the variants that failed. The two runs of
+``isolation_tx_reset`` start their core reset at the same phase of the core
+and APB clocks, which meet every 146 core cycles, because a register write
+reaches the core through the crossing and would otherwise be applied in
+another core cycle. The clients of the other channels are served ahead of
+the neighbour's, so their beats are taken in the same cycles whatever the
+neighbour does. The line cycles of a channel are found from the calendar
+phase of its first marker.
+
+The residual figure of ``target_zero_drops`` and ``window_edges`` counts the
+bit errors of every delivered block against the client data that the
+transmitter put into it, for the design, the model's fixed program and the
+unlimited-iteration decoder. A block delivered without TUSER that holds
+residual errors is a silent error. Every silent error is counted and printed
+with its block. One in a block that the model's fixed program delivers
+error-free is a design fault and fails the test. One that the model makes
+too is a miscorrection under the fixed program and is reported for the
+known-issues list.
 
 The program length of ``sizing_1x400g`` counts the cycles from a block event
 to the last landing of an operation of the program, that is, the last own
