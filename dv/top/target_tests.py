@@ -523,7 +523,8 @@ async def tx_isolation_run(env, chmap, neighbour, streams, cycles, reset):
         "cycles": [c - origin for c in env.tx_mon.cycles[:cycles]],
         "origin": origin - begin,
         "samples": env.tx_mon.samples()[:cycles],
-        "accepted": {ch: [c - begin for c in clients.accepted[ch]] for ch in channels(chmap)},
+        "accepted": {ch: [c - begin for c in clients.accepted[ch] if c < origin + cycles]
+                     for ch in channels(chmap)},
         "sent": dict(clients.position),
         "counters": counters,
         "started": started,
