@@ -293,6 +293,15 @@ async def isolation_flow(dut, chmap, neighbour, variants, name):
         except (AssertionError, TimeoutError) as err:
             failed[variant] = str(err)
             env.log.error("%s %s: %s", name, variant, err)
+            continue
+
+        # each variant is logged as it ends, so that a stopped run still tells
+        if variant != "clean" and "clean" in runs:
+            same = [ch for ch in others
+                    if first_difference(runs["clean"][ch], runs[variant][ch]) is None]
+            env.log.info("%s %s: channels %s identical to the clean run, %s differ (%s)", name,
+                         variant, same, [ch for ch in others if ch not in same],
+                         notes[variant])
 
     assert "clean" in runs, f"clean run: {failed.get('clean')}"
     diffs = [f"{variant}: {text}" for variant, text in failed.items()]
