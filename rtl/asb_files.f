@@ -29,6 +29,8 @@ asb_egress_popcnt.sv
 asb_egress_row.sv
 asb_flip.sv
 asb_flip_adm.sv
+asb_flip_adm_a.sv
+asb_flip_adm_d.sv
 asb_flip_form.sv
 asb_flip_merge.sv
 asb_flip_sel.sv

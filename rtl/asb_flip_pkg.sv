@@ -42,6 +42,34 @@ package asb_flip_pkg;
   localparam int BLK_TICKS_MIN = 218;                    // ticks between two block events, at least
   localparam int DL_MARGIN = 8;                          // event tick and store lag, plus one
   localparam int E_MAX     = 3;                          // later events are checked as E3
+  localparam int K_W       = 9;                          // service cycles of one record in one bank
+
+  typedef logic signed [SLACK_W-1:0] slack_t;
+  typedef logic signed [SLACK_W:0]   thr_t;
+
+  // checks of one bank, formed in stage A and compared in stage D
+  typedef struct packed {
+    logic              tv;                               // toggle entries present
+    logic              uv;                               // update entries present
+    logic [5:0]        t3;                               // toggle service of the entries
+    logic [5:0]        t3m;                              // the same less one, where entries exist
+    logic [NKEY_W-1:0] nt;
+    logic [NKEY_W-1:0] nu;
+    logic [NKEY_W-1:0] num;                              // the same less one, where entries exist
+    logic [K_W-1:0]    kt;
+    logic [K_W-1:0]    kwt;
+    logic [K_W-1:0]    ku;
+    logic [K_W-1:0]    kwu;
+    slack_t            qt;                               // bound on the toggle horizon
+    slack_t            qu;
+    slack_t            r;                                // bound on the merge horizon
+    slack_t            rw;                               // the same when the record may wait
+    thr_t              rw_tog;                           // rw for the waits on gh, uh and the
+    thr_t              rw_upd;                           // column vectors, moved to the state side
+    thr_t              rw_cv;
+    logic signed [6:0] ft;                               // queue space left after the record
+    logic signed [6:0] fu;
+  } bank_chk_t;
 
   // Toggle service of n entries, ceil(5 n / 2) cycles: two a request and at
   // most two readout or clear cycles of the channel in any ten.

@@ -11,6 +11,8 @@ rtl/asb_flip_form.sv
 rtl/asb_flip_sel.sv
 rtl/lib/asb_ram_1r1w.sv
 rtl/asb_flip_merge.sv
+rtl/asb_flip_adm_a.sv
+rtl/asb_flip_adm_d.sv
 rtl/asb_flip_adm.sv
 rtl/asb_flip_syn_bank.sv
 rtl/asb_flip_tog_bank.sv

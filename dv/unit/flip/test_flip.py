@@ -1128,6 +1128,8 @@ def run_groups(select):
         rtl / "asb_flip_syn_bank.sv",
         rtl / "asb_flip_tog_bank.sv",
         rtl / "asb_flip_merge.sv",
+        rtl / "asb_flip_adm_a.sv",
+        rtl / "asb_flip_adm_d.sv",
         rtl / "asb_flip_adm.sv",
         rtl / "asb_flip.sv",
     ] + asb_paths.bind_sources("asb_flip")
