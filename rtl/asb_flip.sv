@@ -113,7 +113,11 @@ module asb_flip
   logic                    [CHX_W-1:0] res_ch;
   logic                    res_cur;
   logic                    res_live;
+  logic [BANKS-1:0]        act_raw;
   logic [BANKS-1:0]        act;
+  logic [FLIPS-1:0]        fv_raw;
+  logic [BANKS-1:0]        tv_raw;
+  logic                    col_raw;
   rec_t                    rec;
   logic                    rec_store;
   bank_keys_t [BANKS-1:0]  keys;
@@ -131,22 +135,31 @@ module asb_flip
     res_cur  = i_res_valid && (i_res_iss.epoch == i_epoch[chx(res_ch)]);
     res_live = res_cur && !gen_stale(i_res_iss.sf_cnt, i_res_iss.arr_blk, i_res_iss.slot,
                                      i_sf_cnt[chx(res_ch)], i_arr_blk[chx(res_ch)]);
-    act      = i_res_lane_valid & i_res_accept & ~i_res_fail & ~i_res_reject & {BANKS{res_live}};
+    act_raw  = i_res_lane_valid & i_res_accept & ~i_res_fail & ~i_res_reject;
+    act      = act_raw & {BANKS{res_live}};
 
+    // The generation check comes from the block counters at the input and
+    // settles late, so the flips are formed without it and gated last.
     rec         = '0;
     rec.iss     = i_res_iss;
     rec.lane_hi = i_res_lane_hi;
+    fv_raw      = '0;
+    tv_raw      = '0;
+    col_raw     = 1'b0;
     for (int l = 0; l < BANKS; l++) begin
       for (int k = 0; k < BCH_T; k++) begin
         flip                  = flip_decode(i_res_pos[l][k]);
         rec.flip[l*BCH_T + k] = flip;
-        rec.fv[l*BCH_T + k]   = act[l] && (2'(k) < i_res_nerr[l]) && built(l, flip.bank, flip.row);
-        if (rec.fv[l*BCH_T + k] && rec.flip[l*BCH_T + k].row) rec.tv[l] = 1'b1;
-        if (rec.fv[l*BCH_T + k] && !rec.flip[l*BCH_T + k].row) rec.has_col = 1'b1;
+        fv_raw[l*BCH_T + k]   = act_raw[l] && (2'(k) < i_res_nerr[l]) && built(l, flip.bank, flip.row);
+        if (fv_raw[l*BCH_T + k] && flip.row) tv_raw[l] = 1'b1;
+        if (fv_raw[l*BCH_T + k] && !flip.row) col_raw = 1'b1;
       end
     end
-    rec.has_row = |rec.tv;
-    rec_store   = |rec.fv;
+    rec.fv      = fv_raw & {FLIPS{res_live}};
+    rec.tv      = tv_raw & {BANKS{res_live}};
+    rec.has_col = col_raw && res_live;
+    rec.has_row = (|tv_raw) && res_live;
+    rec_store   = (|fv_raw) && res_live;
   end
 
   // A column key {0, hi} of bank b toggles row b + 48 hi and updates that
@@ -160,8 +173,8 @@ module asb_flip
   always_comb begin
     for (int f = 0; f < FLIPS; f++) begin
       for (int h = 0; h < HI_N; h++) begin
-        col_at[h][f] = rec.fv[f] && !rec.flip[f].row && (rec.flip[f].hi == CW_HI_W'(h));
-        row_at[h][f] = rec.fv[f] && rec.flip[f].row && (rec.flip[f].hi == CW_HI_W'(h));
+        col_at[h][f] = fv_raw[f] && !rec.flip[f].row && (rec.flip[f].hi == CW_HI_W'(h));
+        row_at[h][f] = fv_raw[f] && rec.flip[f].row && (rec.flip[f].hi == CW_HI_W'(h));
       end
       for (int b = 0; b < BANKS; b++) in_bank[b][f] = (rec.flip[f].bank == BANK_W'(b));
     end
@@ -171,8 +184,8 @@ module asb_flip
     always_comb begin
       keys[b].tog = rec.tv[b];
       for (int h = 0; h < HI_N; h++) begin
-        keys[b].col[h] = |(in_bank[b] & col_at[h]);
-        keys[b].row[h] = |(in_bank[b] & row_at[h]);
+        keys[b].col[h] = res_live && (|(in_bank[b] & col_at[h]));
+        keys[b].row[h] = res_live && (|(in_bank[b] & row_at[h]));
       end
     end
   end
@@ -188,6 +201,8 @@ module asb_flip
   logic                    a_ops_r;
   rec_t                    a_rec_r;
   bank_keys_t [BANKS-1:0]  a_keys_r;
+  pkeys_t [BANKS-1:0]      d_keys_r;
+  pkeys_t [BANKS-1:0]      m_keys_r;
   logic [BANKS-1:0]        a_act_r;
   logic [5:0]              a_cw_r;
   logic                    d_ops_r;
@@ -219,8 +234,10 @@ module asb_flip
       d_ops_r <= a_ops_r;
       d_rec_r <= a_rec_r;
       d_act_r <= a_act_r;
+      for (int b = 0; b < BANKS; b++) d_keys_r[b] <= '{col: a_keys_r[b].col, row: a_keys_r[b].row};
     end
-    m_rec_r <= d_rec_r;
+    m_rec_r  <= d_rec_r;
+    m_keys_r <= d_keys_r;
   end
 
   logic [NUM_CH-1:0][WIN_SLOTS-1:0] adm_pend;
@@ -237,9 +254,9 @@ module asb_flip
     .i_rst_n       (i_rst_n),
     .i_map         (map_r),
     .i_epoch       (i_epoch),
-    .i_arr_blk     (i_arr_blk),
-    .i_sf_cnt      (i_sf_cnt),
-    .i_evt_ticks   (i_evt_ticks),
+    .i_arr_blk     (adm_arr_blk_r),
+    .i_sf_cnt      (adm_sf_cnt_r),
+    .i_evt_ticks   (adm_ticks_r),
     .i_flush       (epoch_chg),
     .i_valid       (a_valid_r),
     .i_iss         (a_rec_r.iss),
@@ -258,6 +275,19 @@ module asb_flip
     .o_pend        (adm_pend),
     .o_busy        (adm_busy)
   );
+
+  // The event ticks and block counters are taken into stage A one cycle old,
+  // as a snapshot of the result cycle, so that no input port starts the long
+  // slack arithmetic. The deadline margin counts the extra cycle.
+  logic [NUM_CH-1:0][SLOT_W-1:0] adm_arr_blk_r;
+  logic [NUM_CH-1:0][1:0]        adm_sf_cnt_r;
+  logic [NUM_CH-1:0][7:0]        adm_ticks_r;
+
+  always_ff @(posedge i_clk) begin
+    adm_arr_blk_r <= i_arr_blk;
+    adm_sf_cnt_r  <= i_sf_cnt;
+    adm_ticks_r   <= i_evt_ticks;
+  end
 
   // the decision is registered, so the record and its clears leave one cycle on
   always_ff @(posedge i_clk) begin
@@ -336,7 +366,8 @@ module asb_flip
   logic [BANKS-1:0][NUM_CH-1:0][CV_W-1:0]    cv_pop_idx;
 
   asb_flip_merge #(
-    .NUM_CH (NUM_CH)
+    .NUM_CH      (NUM_CH),
+    .BUILT_BANKS (BUILT_BANKS)
   ) u_merge (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
@@ -347,6 +378,7 @@ module asb_flip
     .i_flush      (epoch_chg),
     .i_rec_valid  (m_valid_r),
     .i_rec        (m_rec_r),
+    .i_rec_keys   (m_keys_r),
     .o_rec_free   (rec_free),
     .o_rec_stale  (rec_stale),
     .o_pend       (merge_pend),
@@ -574,20 +606,35 @@ module asb_flip
     end else begin
       rec_free_r <= rec_free;
       for (int c = 0; c < NUM_CH; c++) begin
-        logic [RS_W:0] n;
+        logic [RS_W:0] n_keep;
+        logic [RS_W:0] n_drop;
         logic [RS_W:0] size;
         logic          take;
-        take = i_iss_valid && (chx(CHX_W'(i_iss.ch)) == CHX_W'(c)) && (i_iss.epoch == i_epoch[c]);
-        size = (RS_W+1)'(part_size(map_r, c, NUM_CH, RS_DEPTH));
-        n = resv_r[c]
-            + (RS_W+1)'(take)
-            - (RS_W+1)'(res_cur && (chx(res_ch) == CHX_W'(c)) && !rec_store)
-            - (RS_W+1)'(m_ops_r && adm_rej && (rej_ch_r == CHX_W'(c)))
-            - (RS_W+1)'(rec_free_r[c]);
-        if (epoch_chg[c]) n = (RS_W+1)'(take);
-        resv_r[c]     <= n;
-        o_share_ok[c] <= ((RS_W+2)'(n) + (RS_W+2)'(2) <= (RS_W+2)'(size));
-        o_stall[c]    <= (size != '0) && ((RS_W+2)'(n) + (RS_W+2)'(2) > (RS_W+2)'(size));
+        logic          drop;
+        logic          ok_keep;
+        logic          ok_drop;
+
+        // A result with nothing to merge is known late, after the
+        // generation check, so both counts and their checks are formed
+        // ahead and it picks between them.
+        take   = i_iss_valid && (chx(CHX_W'(i_iss.ch)) == CHX_W'(c)) && (i_iss.epoch == i_epoch[c]);
+        size   = (RS_W+1)'(part_size(map_r, c, NUM_CH, RS_DEPTH));
+        drop   = res_cur && (chx(res_ch) == CHX_W'(c)) && !rec_store;
+        n_keep = resv_r[c]
+                 + (RS_W+1)'(take)
+                 - (RS_W+1)'(m_ops_r && adm_rej && (rej_ch_r == CHX_W'(c)))
+                 - (RS_W+1)'(rec_free_r[c]);
+        n_drop = n_keep - 1'b1;
+        if (epoch_chg[c]) begin
+          n_keep = (RS_W+1)'(take);
+          n_drop = (RS_W+1)'(take);
+        end
+        ok_keep = ((RS_W+2)'(n_keep) + (RS_W+2)'(2) <= (RS_W+2)'(size));
+        ok_drop = ((RS_W+2)'(n_drop) + (RS_W+2)'(2) <= (RS_W+2)'(size));
+
+        resv_r[c]     <= drop ? n_drop : n_keep;
+        o_share_ok[c] <= drop ? ok_drop : ok_keep;
+        o_stall[c]    <= (size != '0) && !(drop ? ok_drop : ok_keep);
       end
     end
   end

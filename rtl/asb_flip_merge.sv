@@ -6,7 +6,8 @@ module asb_flip_merge
   import asb_pkg::*;
   import asb_flip_pkg::*;
 #(
-  parameter int NUM_CH = MAX_CH
+  parameter int NUM_CH      = MAX_CH,
+  parameter int BUILT_BANKS = BANKS
 ) (
   input  logic                                             i_clk,
   input  logic                                             i_rst_n,
@@ -19,6 +20,7 @@ module asb_flip_merge
   // accepted results, one record per issue cycle
   input  logic                                             i_rec_valid,
   input  rec_t                                             i_rec,
+  input  pkeys_t [BANKS-1:0]                               i_rec_keys,
 
   // result space
   output logic [NUM_CH-1:0]                                o_rec_free,
@@ -53,6 +55,7 @@ module asb_flip_merge
 
   localparam int CHX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
   localparam int REC_W = $bits(rec_t);
+  localparam int KEYS_W = BUILT_BANKS * $bits(pkeys_t);
 
   // Every use of a channel index goes through chx. The single-channel build
   // keeps a one-bit index, which would otherwise reach past its one-entry arrays
@@ -137,13 +140,34 @@ module asb_flip_merge
 
   assign nxt_rec = rec_t'(rd_data);
 
+  // Keys of every built bank, carried from the intake beside the record
+  pkeys_t [BUILT_BANKS-1:0] nxt_keys;
+  logic [KEYS_W-1:0]        rd_keys;
+
+  asb_ram_1r1w #(
+    .DEPTH (RS_DEPTH),
+    .WIDTH (KEYS_W)
+  ) u_rk (
+    .i_clk   (i_clk),
+    .i_we    (i_rec_valid),
+    .i_waddr (arr_idx),
+    .i_wdata (KEYS_W'(i_rec_keys[BUILT_BANKS-1:0])),
+    .i_re    (rd_en),
+    .i_raddr (rd_idx),
+    .o_rdata (rd_keys)
+  );
+
+  assign nxt_keys = rd_keys;
+
   // ---------------------------------------------------------------------------
   // Work record of the calendar owner of the cycle: the one in progress, else
   // its prefetched head, else a new arrival when nothing older waits. The
   // engine serves a channel in its own turns only and never lends them.
   // ---------------------------------------------------------------------------
-  logic             cur_valid_r;
-  logic             cur_same_r;                       // the next owner is this one
+  logic             cont_r;                           // the owner's record goes on
+  logic             pref_r;                           // the owner's prefetched head starts
+  logic             kept_r;                           // the owner's merge state is kept
+  logic [NUM_CH-1:0] own_r;                           // the owner, one-hot
   logic [CHX_W-1:0] cur_ch_r;
   rec_t             cur_r;
   logic             end_r;                            // the record of cur_ch_r has ended
@@ -174,12 +198,14 @@ module asb_flip_merge
     end
   end
 
-  // A prefetched record is always the owner's head, so its match is checked
-  // by assertion only. An epoch change leaves the selection alone: the old
-  // record is then not live, and nothing of it is kept past the cycle.
+  // The selects of the work record fan out to every bit of it, so they are
+  // formed one cycle ahead and come from registers. A prefetched record is
+  // always the owner's head, so its match is checked by assertion only. An
+  // epoch change leaves the selection alone: the old record is then not
+  // live, and nothing of it is kept past the cycle.
   always_comb begin
-    cur_ok = cur_valid_r && cur_same_r && !end_r;
-    nxt_ok = nxt_valid_r && !cur_ok;
+    cur_ok = cont_r;
+    nxt_ok = pref_r;
     arr_ok = i_rec_valid && !cur_ok && !nxt_ok && (chx(arr_ch) == m) && !any_eff[chx(m)];
     work_valid = cur_ok || nxt_ok || arr_ok;
     work_new   = !cur_ok;
@@ -196,7 +222,7 @@ module asb_flip_merge
   // Per-channel merge state of the head record
   // ---------------------------------------------------------------------------
   logic [NUM_CH-1:0]                  init_r;
-  logic [NUM_CH-1:0][FLIPS-1:0]       pflip_r;
+  pkeys_t [NUM_CH-1:0][BUILT_BANKS-1:0] pkey_r;
   logic [NUM_CH-1:0][POOL_LANES-1:0]  ptog_r;
   logic [NUM_CH-1:0]                  cv_asg_r;
   logic [NUM_CH-1:0][CV_W-1:0]        cv_idx_r;
@@ -234,22 +260,56 @@ module asb_flip_merge
 
   assign o_cv = cv_data_r;
 
+  // A record is live when it belongs to the epoch of the last cycle. In the
+  // cycle of an epoch change an old record still looks live, and the flush
+  // drops all that it does at the same edge. The epoch input then stays off
+  // the selection of the 48 banks.
+  epoch_t [NUM_CH-1:0] epoch_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_seen_r <= '0;
+    end else begin
+      epoch_seen_r <= i_epoch;
+    end
+  end
+
   logic              live;
   logic              init_eff;
   logic              cv_asg_eff;
-  logic [FLIPS-1:0]  pf;
+  pkeys_t [BUILT_BANKS-1:0] pk;
+  pkeys_t [BUILT_BANKS-1:0] pk_own;
   logic [POOL_LANES-1:0] pt;
+  logic [POOL_LANES-1:0] pt_own;
   logic              cv_need;
   logic              cv_alloc;
   logic              cv_ok;
   logic [CV_W-1:0]   cv_use;
 
   always_comb begin
-    live       = work_valid && (work.iss.epoch == i_epoch[chx(m)]);
+    live       = work_valid && (work.iss.epoch == epoch_seen_r[chx(m)]);
     init_eff   = init_r[chx(m)] && !end_c[chx(m)];
     cv_asg_eff = cv_asg_r[chx(m)] && !end_c[chx(m)];
-    pf         = init_eff ? pflip_r[chx(m)] : work.fv;
-    pt         = init_eff ? ptog_r[chx(m)] : work.tv;
+    // A record in progress always has its keys kept, so a new one comes
+    // from the prefetch or the arrival.
+    pk_own = '0;
+    pt_own = '0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (own_r[c]) begin
+        pk_own |= pkey_r[c];
+        pt_own |= ptog_r[c];
+      end
+    end
+    if (kept_r) begin
+      pk = pk_own;
+      pt = pt_own;
+    end else if (nxt_ok) begin
+      pk = nxt_keys;
+      pt = nxt_rec.tv;
+    end else begin
+      pk = i_rec_keys[BUILT_BANKS-1:0];
+      pt = i_rec.tv;
+    end
     cv_need    = work.has_col && !cv_asg_eff;
     cv_ok      = !work.has_col || cv_asg_eff || (cv_cnt_r[chx(m)] < cv_size[chx(m)]);
     cv_alloc   = live && cv_need && cv_ok;
@@ -257,24 +317,25 @@ module asb_flip_merge
   end
 
   // ---------------------------------------------------------------------------
-  // Per-bank selection: the keys {half, hi} of the first and the last pending
-  // flip that lands in the bank, each merged with every other pending flip of
-  // the same key. A column key needs a toggle and an update entry, a row key
-  // an update entry, and a lane's own row-half toggle a toggle entry.
+  // Per-bank selection: the lowest and the highest pending key {half, hi} of
+  // the bank, each with every flip of the record that carries it. A column
+  // key needs a toggle and an update entry, a row key an update entry, and a
+  // lane's own row-half toggle a toggle entry.
   // ---------------------------------------------------------------------------
   logic [BANKS-1:0]                  sel_tog;
   logic [BANKS-1:0][1:0]             sel_push;
   logic [BANKS-1:0][1:0][KEY_W-1:0]  sel_key;
   logic [BANKS-1:0][1:0][POOL_LANES-1:0] sel_lm;
-  logic [BANKS-1:0][FLIPS-1:0]       sel_clr;
+  pkeys_t [BUILT_BANKS-1:0]          pk_nxt;
   logic [BANKS-1:0]                  sel_drained;
 
-  for (genvar b = 0; b < BANKS; b++) begin : g_sel
+  for (genvar b = 0; b < BUILT_BANKS; b++) begin : g_sel
     asb_flip_sel u_sel (
       .i_bank     (BANK_W'(b)),
       .i_live     (live),
       .i_cv_ok    (cv_ok),
-      .i_pend     (pf),
+      .i_pend     (pk[b]),
+      .i_fv       (work.fv),
       .i_flip     (work.flip),
       .i_tog_pend (pt[b]),
       .i_tog_room (i_tog_room[b][chx(m)]),
@@ -283,26 +344,32 @@ module asb_flip_merge
       .o_push     (sel_push[b]),
       .o_key      (sel_key[b]),
       .o_lm       (sel_lm[b]),
-      .o_clr      (sel_clr[b]),
+      .o_pend     (pk_nxt[b]),
       .o_tog_rsv  (o_tog_rsv[b]),
       .o_syn_rsv  (o_syn_rsv[b]),
       .o_drained  (sel_drained[b])
     );
   end
 
+  // A bank left out of the build holds no key and no toggle of the record.
+  for (genvar b = BUILT_BANKS; b < BANKS; b++) begin : g_no_sel
+    assign sel_tog[b]     = 1'b0;
+    assign sel_push[b]    = '0;
+    assign sel_key[b]     = '0;
+    assign sel_lm[b]      = '0;
+    assign o_tog_rsv[b]   = '0;
+    assign o_syn_rsv[b]   = '0;
+    assign sel_drained[b] = 1'b1;
+  end
+
   assign o_rsv_ch = ch_t'(chx(m));
 
-  logic [FLIPS-1:0]      pf_nxt;
   logic [POOL_LANES-1:0] pt_nxt;
   logic                  done;
 
   always_comb begin
-    logic [FLIPS-1:0] clr;
-    clr = '0;
-    for (int b = 0; b < BANKS; b++) clr |= sel_clr[b];
-    pf_nxt   = pf & ~clr;
-    pt_nxt   = pt & ~sel_tog;
-    done     = work_valid && (!live || ((&sel_drained) && (pt_nxt == '0)));
+    pt_nxt = pt & ~sel_tog;
+    done   = work_valid && (!live || ((&sel_drained) && (pt_nxt == '0)));
   end
 
   // ---------------------------------------------------------------------------
@@ -325,6 +392,21 @@ module asb_flip_merge
     rd_idx = rs_base[chx(pick)] + pick_rel;
   end
 
+  // selects of the next cycle's work record
+  logic cont_nxt;
+  logic pref_nxt;
+  logic kept_nxt;
+
+  always_comb begin
+    cont_nxt = work_valid && !i_flush[chx(m)] && (m == pick) && !done;
+    pref_nxt = rd_en && !cont_nxt;
+    if (work_valid && (m == pick)) begin
+      kept_nxt = !done && !i_flush[chx(pick)];
+    end else begin
+      kept_nxt = init_r[chx(pick)] && !end_c[chx(pick)] && !i_flush[chx(pick)];
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Engine state
   // ---------------------------------------------------------------------------
@@ -339,8 +421,10 @@ module asb_flip_merge
       rs_cnt_r    <= '0;
       rs_ge_r     <= '0;
       st_valid_r  <= '0;
-      cur_valid_r <= 1'b0;
-      cur_same_r  <= 1'b0;
+      cont_r      <= 1'b0;
+      pref_r      <= 1'b0;
+      kept_r      <= 1'b0;
+      own_r       <= '0;
       end_r       <= 1'b0;
       end_stale_r <= 1'b0;
       nxt_valid_r <= 1'b0;
@@ -377,7 +461,7 @@ module asb_flip_merge
 
       // merge progress of the work record
       if (work_valid) begin
-        pflip_r[chx(m)] <= pf_nxt;
+        pkey_r[chx(m)]  <= pk_nxt;
         ptog_r[chx(m)]  <= pt_nxt;
         init_r[chx(m)]  <= 1'b1;
         if (cv_alloc) begin
@@ -386,8 +470,10 @@ module asb_flip_merge
           cv_tail_r[chx(m)] <= cv_inc(cv_tail_r[chx(m)], cv_size[chx(m)]);
         end
       end
-      cur_valid_r <= work_valid && !i_flush[chx(m)];
-      cur_same_r  <= (m == pick);
+      cont_r      <= cont_nxt;
+      pref_r      <= pref_nxt;
+      kept_r      <= kept_nxt;
+      own_r       <= NUM_CH'(1) << chx(pick);
       end_r       <= done && !i_flush[chx(m)];
       end_stale_r <= done && !live;
 
@@ -493,8 +579,9 @@ module asb_flip_merge
     end
   end
 
-  // Entries formed in the cycle of an epoch change belong to the old epoch
-  // and are not written.
+  // Entries formed in the cycle of an epoch change belong to the old epoch.
+  // They reach the queues, which empty the channel's share at the same edge,
+  // so the flush stays off the entry formation and the pending counts.
   assign e3_flush   = i_flush[chx(e3_ch_r)];
   assign e3_cv_live = !e3_flush;
 
@@ -543,7 +630,7 @@ module asb_flip_merge
 
   for (genvar b = 0; b < BANKS; b++) begin : g_ent
     asb_flip_form u_form (
-      .i_valid    (e3_valid_r && !e3_flush),
+      .i_valid    (e3_valid_r),
       .i_slot     (e3_slot_r),
       .i_stamp    (e3_stamp_r),
       .i_cv       (e3_cv_r),
@@ -623,9 +710,67 @@ module asb_flip_merge
   a_rec_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rec_valid |-> (rs_held[chx(arr_ch)] < rs_size[chx(arr_ch)]));
 
-  // the per-bank drain flags agree with the cleared flip vector
+  // The flips still to merge are tracked here from the record itself,
+  // independently of the carried keys. A record ends exactly when the last
+  // of its flips leaves with a pushed key.
+  logic [NUM_CH-1:0][FLIPS-1:0] chk_pf_r;
+  logic [FLIPS-1:0]             chk_pf;
+  logic [FLIPS-1:0]             chk_clr;
+  logic [BANKS-1:0][1:0]        chk_empty;
+
+  always_comb begin
+    chk_pf    = init_eff ? chk_pf_r[chx(m)] : work.fv;
+    chk_clr   = '0;
+    chk_empty = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      for (int j = 0; j < 2; j++) begin
+        logic [FLIPS-1:0] take;
+        for (int f = 0; f < FLIPS; f++) begin
+          take[f] = sel_push[b][j] && chk_pf[f] && (work.flip[f].bank == BANK_W'(b))
+                    && ({work.flip[f].row, work.flip[f].hi} == sel_key[b][j]);
+        end
+        chk_empty[b][j] = sel_push[b][j] && (take == '0);
+        chk_clr |= take;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (work_valid) chk_pf_r[chx(m)] <= chk_pf & ~chk_clr;
+  end
+
   a_drained : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    work_valid && live |-> ((&sel_drained) == (pf_nxt == '0)));
+    work_valid && live |-> ((&sel_drained) == ((chk_pf & ~chk_clr) == '0)));
+
+  // a record in progress keeps its keys
+  a_cur_init : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cur_ok |-> init_eff);
+
+  // The registered selects equal their definitions from the state: the
+  // record goes on when the owner's record of the last cycle did not end,
+  // and the owner is the calendar's except in the cycle of a map change,
+  // which comes only while the flip path is idle.
+  logic chk_valid_r;
+  logic chk_same_r;
+  map_e chk_map_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_valid_r <= 1'b0;
+      chk_same_r  <= 1'b0;
+    end else begin
+      chk_valid_r <= work_valid && !i_flush[chx(m)];
+      chk_same_r  <= (m == pick);
+    end
+    chk_map_r <= i_map;
+  end
+
+  a_sel_regs : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (cont_r == (chk_valid_r && chk_same_r && !end_r)) && (pref_r == (nxt_valid_r && !cont_r))
+    && (kept_r == init_eff));
+
+  a_own : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    kept_r && (i_map == chk_map_r) |-> (own_r == (NUM_CH'(1) << chx(m))));
 
   // a prefetched record belongs to the owner and is the head of its share
   a_nxt_ch : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -673,9 +818,9 @@ module asb_flip_merge
   a_owner : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     work_valid |-> (CHX_W'(work.iss.ch) == m));
 
-  // a pushed key always takes at least one flip with it
+  // a pushed key always takes at least one pending flip with it
   a_progress : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    work_valid && (|sel_push) |-> (pf_nxt != pf));
+    work_valid |-> (chk_empty == '0));
 
   // a lane mask entry always refers to the column vector of its record
   a_cv_asg : assert property (@(posedge i_clk) disable iff (!i_rst_n)

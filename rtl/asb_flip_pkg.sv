@@ -40,7 +40,7 @@ package asb_flip_pkg;
   localparam int TURN_W    = 4;                          // merge turns of one record
   localparam int TOG_LAT   = 5;
   localparam int BLK_TICKS_MIN = 218;                    // ticks between two block events, at least
-  localparam int DL_MARGIN = 8;                          // event tick and store lag, plus one
+  localparam int DL_MARGIN = 9;                          // event tick, store lag, input age, plus one
   localparam int E_MAX     = 3;                          // later events are checked as E3
   localparam int K_W       = 9;                          // service cycles of one record in one bank
 
@@ -140,6 +140,14 @@ package asb_flip_pkg;
     logic [HI_N-1:0] row;                                // row keys: an update each
     logic            tog;                                // the lane's own row-half toggle
   } bank_keys_t;
+
+  // keys of one record in one bank still to be merged
+  typedef struct packed {
+    logic [HI_N-1:0] col;
+    logic [HI_N-1:0] row;
+  } pkeys_t;
+
+  localparam int KEY_N     = 2 ** KEY_W;                 // key values {half, hi}
 
   // ---------------------------------------------------------------------------
   // Partitions: each channel owns a share of a pool of depth entries in
@@ -312,61 +320,6 @@ package asb_flip_pkg;
       int last;
       last = part_base(map_e'(m), ch, num_ch, depth) + part_size(map_e'(m), ch, num_ch, depth);
       if (last > part_end) part_end = last;
-    end
-  endfunction
-
-  // ---------------------------------------------------------------------------
-  // Key selection of one bank: the keys of the first and the last pending
-  // flip that land in the bank, and the flips that share each key
-  // ---------------------------------------------------------------------------
-  typedef struct packed {
-    logic                  v1;
-    logic                  v2;
-    logic [KEY_W-1:0]      key1;
-    logic [KEY_W-1:0]      key2;
-    logic [FLIPS-1:0]      hit;
-    logic [FLIPS-1:0]      m1;
-    logic [FLIPS-1:0]      m2;
-  } keys_t;
-
-  localparam int KEY_LEAVES = 2 ** $clog2(FLIPS);
-
-  function automatic keys_t bank_keys(logic [BANK_W-1:0] bank, logic [FLIPS-1:0] pend,
-                                      flip_t [FLIPS-1:0] flip);
-    /* verilator no_inline_task */
-    logic [FLIPS-1:0]                       hit;
-    logic [KEY_LEAVES-1:0]                  any;
-    logic [KEY_LEAVES-1:0][KEY_W-1:0]       first;
-    logic [KEY_LEAVES-1:0][KEY_W-1:0]       last;
-    for (int f = 0; f < FLIPS; f++) hit[f] = pend[f] && (flip[f].bank == bank);
-
-    // Keys of the first and the last hit by a tree of pairwise picks, so
-    // that no one-hot vector has to be formed and reduced first.
-    any   = '0;
-    first = '0;
-    last  = '0;
-    for (int f = 0; f < FLIPS; f++) begin
-      any[f]   = hit[f];
-      first[f] = {flip[f].row, flip[f].hi};
-      last[f]  = {flip[f].row, flip[f].hi};
-    end
-    for (int w = KEY_LEAVES / 2; w >= 1; w = w / 2) begin
-      for (int i = 0; i < w; i++) begin
-        first[i] = any[2*i] ? first[2*i] : first[2*i+1];
-        last[i]  = any[2*i+1] ? last[2*i+1] : last[2*i];
-        any[i]   = any[2*i] || any[2*i+1];
-      end
-    end
-
-    bank_keys      = '0;
-    bank_keys.key1 = first[0];
-    bank_keys.key2 = last[0];
-    bank_keys.hit  = hit;
-    bank_keys.v1   = any[0];
-    bank_keys.v2   = bank_keys.v1 && (bank_keys.key2 != bank_keys.key1);
-    for (int f = 0; f < FLIPS; f++) begin
-      bank_keys.m1[f] = hit[f] && ({flip[f].row, flip[f].hi} == bank_keys.key1);
-      bank_keys.m2[f] = hit[f] && ({flip[f].row, flip[f].hi} == bank_keys.key2);
     end
   endfunction
 

@@ -9,7 +9,8 @@ module asb_flip_sel
   input  logic [BANK_W-1:0]                i_bank,
   input  logic                             i_live,
   input  logic                             i_cv_ok,
-  input  logic [FLIPS-1:0]                 i_pend,
+  input  pkeys_t                           i_pend,
+  input  logic [FLIPS-1:0]                 i_fv,
   input  flip_t [FLIPS-1:0]                i_flip,
   input  logic                             i_tog_pend,
   input  logic [1:0]                       i_tog_room,
@@ -19,35 +20,96 @@ module asb_flip_sel
   output logic [1:0]                       o_push,
   output logic [1:0][KEY_W-1:0]            o_key,
   output logic [1:0][POOL_LANES-1:0]       o_lm,
-  output logic [FLIPS-1:0]                 o_clr,
+  output pkeys_t                           o_pend,
   output logic [1:0]                       o_tog_rsv,
   output logic [1:0]                       o_syn_rsv,
   output logic                             o_drained
 );
 
   // ---------------------------------------------------------------------------
-  // First and last pending flip of the bank, and every flip sharing their keys
+  // Lowest and highest pending key of the bank
   // ---------------------------------------------------------------------------
-  keys_t             keys;
+  // The pending keys are kept as a bitmap indexed by the key value, so the
+  // selection is a priority pick over 22 bits and never compares the flips.
+  // The turn itself needs only the one-hot picks, the number of keys and
+  // their halves. The key values go to the entries and the lane masks.
+  logic [KEY_N-1:0]  pend;
+  logic [KEY_N-1:0]  lo;
+  logic [KEY_N-1:0]  hi;
   logic [KEY_W-1:0]  key1;
   logic [KEY_W-1:0]  key2;
-  logic [FLIPS-1:0]  m1;
-  logic [FLIPS-1:0]  m2;
   logic              v1;
   logic              v2;
-
-  assign keys = bank_keys(i_bank, i_pend, i_flip);
-  assign key1 = keys.key1;
-  assign key2 = keys.key2;
-  assign m1   = keys.m1;
-  assign m2   = keys.m2;
-  assign v1   = keys.v1;
-  assign v2   = keys.v2;
+  logic              v3;
 
   always_comb begin
+    pend = '0;
+    for (int h = 0; h < HI_N; h++) begin
+      pend[h]           = i_pend.col[h];
+      pend[KEY_N/2 + h] = i_pend.row[h];
+    end
+  end
+
+  // one-hot picks by log-depth prefix OR
+  always_comb begin
+    logic [KEY_N-1:0] below;
+    logic [KEY_N-1:0] above;
+    below = pend;
+    above = pend;
+    for (int s = 1; s < KEY_N; s = s * 2) begin
+      below = below | (below << s);
+      above = above | (above >> s);
+    end
+    lo = pend & ~(below << 1);
+    hi = pend & ~(above >> 1);
+  end
+
+  // tree of pairwise picks, with counts of two and three or more beside it
+  always_comb begin
+    logic [KEY_N-1:0]             any;
+    logic [KEY_N-1:0]             two;
+    logic [KEY_N-1:0]             three;
+    logic [KEY_N-1:0][KEY_W-1:0]  first;
+    logic [KEY_N-1:0][KEY_W-1:0]  last;
+    for (int k = 0; k < KEY_N; k++) begin
+      any[k]   = pend[k];
+      two[k]   = 1'b0;
+      three[k] = 1'b0;
+      first[k] = KEY_W'(k);
+      last[k]  = KEY_W'(k);
+    end
+    for (int w = KEY_N / 2; w >= 1; w = w / 2) begin
+      for (int i = 0; i < w; i++) begin
+        first[i] = any[2*i] ? first[2*i] : first[2*i+1];
+        last[i]  = any[2*i+1] ? last[2*i+1] : last[2*i];
+        three[i] = three[2*i] || three[2*i+1] || (two[2*i] && any[2*i+1])
+                   || (any[2*i] && two[2*i+1]);
+        two[i]   = two[2*i] || two[2*i+1] || (any[2*i] && any[2*i+1]);
+        any[i]   = any[2*i] || any[2*i+1];
+      end
+    end
+    key1 = first[0];
+    key2 = last[0];
+    v1   = any[0];
+    v2   = two[0];
+    v3   = three[0];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lane masks of the two keys
+  // ---------------------------------------------------------------------------
+  always_comb begin
     for (int l = 0; l < POOL_LANES; l++) begin
-      o_lm[0][l] = |m1[l*BCH_T +: BCH_T];
-      o_lm[1][l] = |m2[l*BCH_T +: BCH_T];
+      o_lm[0][l] = 1'b0;
+      o_lm[1][l] = 1'b0;
+      for (int k = 0; k < BCH_T; k++) begin
+        logic             hit;
+        logic [KEY_W-1:0] key;
+        hit = i_fv[l*BCH_T + k] && (i_flip[l*BCH_T + k].bank == i_bank);
+        key = {i_flip[l*BCH_T + k].row, i_flip[l*BCH_T + k].hi};
+        o_lm[0][l] |= hit && (key == key1);
+        o_lm[1][l] |= hit && (key == key2);
+      end
     end
   end
 
@@ -63,9 +125,11 @@ module asb_flip_sel
   logic       room2;
   logic [1:0] t_used;
 
+  // The lowest key is a column key while any is pending, and the highest
+  // one while no row key is.
   always_comb begin
-    col1       = !key1[KEY_W-1];
-    col2       = !key2[KEY_W-1];
+    col1       = |i_pend.col;
+    col2       = ~|i_pend.row;
     o_push_tog = i_live && i_tog_pend && i_tog_room[0];
     push1      = i_live && v1 && i_syn_room[0]
                  && (!col1 || (i_cv_ok && (o_push_tog ? i_tog_room[1] : i_tog_room[0])));
@@ -76,16 +140,24 @@ module asb_flip_sel
     push2      = v2 && room2;
   end
 
-  // Every pending flip of the bank leaves in this cycle. The merge ends a
-  // record on the AND of these, which is shallower than a test of the
-  // cleared flip vector.
-  assign o_drained = !v1 || (push1 && (!v2 || push2) && ((keys.hit & ~m1 & ~m2) == '0));
+  // ---------------------------------------------------------------------------
+  // Keys left after this turn
+  // ---------------------------------------------------------------------------
+  logic [KEY_N-1:0] left;
 
+  always_comb begin
+    left = pend & ~({KEY_N{push1}} & lo) & ~({KEY_N{push2}} & hi);
+    for (int h = 0; h < HI_N; h++) begin
+      o_pend.col[h] = left[h];
+      o_pend.row[h] = left[KEY_N/2 + h];
+    end
+  end
+
+  // The bank is drained when the turn takes its last keys. This follows the
+  // counts and the pushes, not the bitmap left behind.
+  assign o_drained = !v1 || (push1 && (!v2 || (push2 && !v3)));
   assign o_push    = {push2, push1};
   assign o_key     = {key2, key1};
-  // The clears skip the compare of the two keys. With one key, m2 equals m1
-  // and room2 never holds without push1, so the result is the same.
-  assign o_clr     = (push1 ? m1 : '0) | (room2 ? m2 : '0);
   assign o_tog_rsv = 2'(o_push_tog) + 2'(push1 && col1) + 2'(push2 && col2);
   assign o_syn_rsv = 2'(push1) + 2'(push2);
 

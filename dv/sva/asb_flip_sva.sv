@@ -141,23 +141,26 @@ module asb_flip_bank_sva
   endfunction
 
   // Merge stage: reserves within the room shown and writes the reservation a
-  // cycle later. A channel flushed in the write cycle writes nothing, because
-  // the merge engine drops its entries with the share.
+  // cycle later. A channel flushed in the cycle of its reservation writes
+  // nothing. Reservations and writes in the cycle of a flush are allowed,
+  // because the flush empties the share at the same edge, and the token
+  // counts below restart without them.
   logic [1:0] rsv_r;
   ch_t        rsv_ch_r;
+  logic       rsv_flush_r;
   logic [1:0] wr_n;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) rsv_r <= '0;
     else          rsv_r <= i_rsv;
-    rsv_ch_r <= i_rsv_ch;
+    rsv_ch_r    <= i_rsv_ch;
+    rsv_flush_r <= i_flush[chi(i_rsv_ch)];
   end
 
-  assign wr_n = i_flush[chi(rsv_ch_r)] ? 2'd0 : rsv_r;
+  assign wr_n = rsv_flush_r ? 2'd0 : rsv_r;
 
   a_rsv_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_rsv <= 2'd2) && ((i_rsv == 2'd0) || (o_room[chi(i_rsv_ch)][i_rsv - 2'd1] && (chi(i_rsv_ch) < NUM_CH)
-                                             && !i_flush[chi(i_rsv_ch)])));
+    (i_rsv <= 2'd2) && ((i_rsv == 2'd0) || (o_room[chi(i_rsv_ch)][i_rsv - 2'd1] && (chi(i_rsv_ch) < NUM_CH))));
   a_wr_rsv   : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_wr == ((wr_n == 2'd0) ? 2'b00 : ((wr_n == 2'd1) ? 2'b01 : 2'b11)))
     && ((wr_n == 2'd0) || (i_wr_ch == rsv_ch_r)));
