@@ -47,7 +47,7 @@ UNITS = {
     "syn": (["rtl/asb_syn*.sv"], "dv/unit/syn"),
     "blk_mem": (["rtl/asb_blk_mem*.sv"], "dv/unit/syn"),
     "flip": (["rtl/asb_flip*.sv"], "dv/unit/flip"),
-    "flip_adm": (["rtl/asb_flip.sv", "rtl/asb_flip_adm.sv"], "dv/unit/flip"),
+    "flip_adm": (["rtl/asb_flip.sv", "rtl/asb_flip_adm*.sv"], "dv/unit/flip"),
     "flip_tog": (["rtl/asb_flip_tog_bank.sv"], "dv/unit/flip"),
     "flip_syn": (["rtl/asb_flip_syn_bank.sv"], "dv/unit/flip"),
     "flip_merge": (["rtl/asb_flip_merge.sv", "rtl/asb_flip_sel.sv", "rtl/asb_flip_form.sv"], "dv/unit/flip"),
