@@ -41,9 +41,13 @@ and not yet applied. The unit is built from the modules below.
    ==========================  =========================================================
    ``asb_flip``                result intake and key bitmaps, clears, busy and pending
                                counts, shares, idle flags, statistics
-   ``asb_flip_adm``            landing-time admission and the channels' backlog
+   ``asb_flip_adm``            landing-time admission, its two stages joined
+   ``asb_flip_adm_a``          admission stage A: key counts, merge turns, deadlines
+                               and slacks of every bank
+   ``asb_flip_adm_d``          admission stage D: decision, the channels' backlog,
+                               pending flags of the two stages
    ``asb_flip_merge``          result space, merge engine, column vectors
-   ``asb_flip_sel`` (48)       key selection of one bank
+   ``asb_flip_sel`` (48)       key selection of one bank from its pending keys
    ``asb_flip_form`` (48)      toggle and update entries of one bank
    ``asb_flip_syn_bank`` (48)  update queues and per-channel update ports of one bank
    ``asb_flip_tog_bank`` (48)  toggle queues and per-channel requests of one bank
@@ -148,9 +152,8 @@ of their own.
 
 Cycle ``t`` belongs to the channel of calendar slot ``t mod 4`` under the map,
 and the engine works only on that channel's oldest record. In each turn every
-bank takes the key of its first pending flip and the key of its last pending
-flip, each with all flips that share it, and writes up to two toggle entries
-and two update entries. A bank with ``u`` update keys and its own row toggle
+bank takes its lowest and its highest pending key, each with all flips that
+carry it, and writes up to two toggle entries and two update entries. A bank with ``u`` update keys and its own row toggle
 ``r`` (0 or 1) therefore needs at most ``ceil((u + r) / 2)`` turns, since only
 its first turn can hold a second column key back for lack of a third toggle
 write. A key whose queue share is full waits. Records of one channel are
@@ -159,17 +162,32 @@ engine reads the next turn's record one cycle ahead, so a record that arrives
 in a cycle that is not an own turn is merged from the third cycle after its
 arrival on.
 
+The merge state of a record is kept as keys, not as flips. The key bitmaps
+that the intake forms for the admission (22 bits a bank, one bit for each
+column and row key) travel with the record through stages A and D and are
+written beside it in a second record RAM. Each channel keeps the bitmaps
+of its head record still to be merged. A turn in a bank is then a pick over
+22 bits: the one-hot lowest and highest pending keys, whether two or three
+keys are pending, and whether a column or a row key is pending, which gives
+the halves of the two picks. The bank is drained when its pushes take its
+last keys, so the end of a record follows the counts and the pushes of the
+48 banks and never a compare of the flips. The flips are compared with the
+picked key values only to form the lane masks, which go to the entry stage
+and not back into the loop.
+
 The end of a record is known only after the selection of all 48 banks, so it
 is registered, and the channel's head pointer, record flags and merge state
 are updated one cycle later. In that cycle the engine reads them through
 selects between values formed ahead, so a channel of weight 4 starts its
 next record in the cycle after the last turn of the one before and no turn
-is lost. The work record is chosen from registered flags and the arrival
-alone. A prefetched record is the owner's head by construction, which an
-assertion checks, and an epoch change takes no part in the choice, because
-a record of the old epoch is not live and nothing of it is kept. The clears
-of a bank skip the compare of its two keys. With a single key both masks
-are equal, and the second write never has room without the first.
+is lost. The selects of the work record (the record in progress, the
+prefetched head or the arrival, and the owner's kept keys) drive every bit
+of the record and its keys, so they are formed one cycle ahead from the end
+of the turn and registered, as is the owner as a one-hot vector. Assertions
+check them against their definitions from the state. A prefetched record is
+the owner's head by construction, which an assertion checks, and an epoch
+change takes no part in the choice, because a record of the old epoch is
+not live and nothing of it is kept.
 
 The update value of a key is the XOR of ``P(c)`` (row half) or ``P(510 + c)``
 (column half) over the lanes of its mask. ``P`` is a constant table built at
@@ -178,37 +196,42 @@ elaboration from the field arithmetic of ``asb_pkg``.
 The slowest register-to-register paths of ``asb_flip_merge`` are given
 below. Each figure comes from ``make synth-module MODULE=asb_flip_merge``
 (with ``MODULE_PARAMS=-GNUM_CH=1`` for one channel) under the conditions of
-section 7.4. The merge also has paths through its ports (the queue room in,
-the reservations out), which only the synthesis of the whole unit times.
-The figures with the end applied in its own cycle were taken the same way
-from the structure before. In that synthesis the input to release path
-missed by far, so synthesis relaxed its effort on every path, and those
-figures are less comparable.
+section 7.4, with the worst endpoint of each register read from the same
+netlist. The figures before are those of the structure that kept the merge
+state as flips, with the end of a record applied one cycle late. The merge
+also has paths through its ports (the queue room in, the reservations out),
+which only the synthesis of the whole unit times.
 
 .. table:: Merge loop timing after synthesis (slow corner, 2.5 ns)
 
-   ==========  ================================  ================================  ================
-   Build       End applied in its own cycle      End applied one cycle late        Cells
-   ==========  ================================  ================================  ================
-   4 channels  -462.6 ps, ``pflip`` from         -333.1 ps, record end from the    739,779
-               ``rs_head`` through the           work select through the           (718,391 before)
-               selection, ``rs_head`` -332.7     selection, ``pflip`` -170.2 ps,
-               ps                                ``rs_head`` +1,474.4 ps
-   1 channel   -794.6 ps, record flags from      -395.5 ps, record end from        693,928
-               ``rs_head`` through the           ``end_r``, ``pflip`` -147.7 ps,   (686,215 before)
-               selection, ``pflip`` -537.9 ps    ``rs_head`` +2,063.2 ps
-   ==========  ================================  ================================  ================
+   ==========  ===========================  ==============================  =====================
+   Build       Before                       Pending keys                    Cells
+   ==========  ===========================  ==============================  =====================
+   4 channels  -333.1 ps, record end;       ``end_r`` +696.6 ps,            537,149
+               ``pflip`` -170.2 ps          ``pkey_r`` +764.7 ps, selects   (739,779 before)
+                                            +627.5 ps, lane masks
+                                            ``e3_lm_r`` +409.6 ps
+   1 channel   -395.5 ps, record end;       ``end_r`` +519.5 ps,            510,715
+               ``pflip`` -147.7 ps          ``pkey_r`` +562.7 ps, selects   (693,928 before)
+                                            +515.9 ps, lane masks
+                                            ``e3_lm_r`` +247.6 ps
+   ==========  ===========================  ==============================  =====================
 
-The head pointer and the record flags now meet with more than 1.4 ns to
-spare, so the end of a record has left the loop. The record end itself and
-the cleared flip vector still miss 2.5 ns, because they follow the compare
-of every pending flip against the two keys that the 48-bank selection
-picks. In the four-channel read-backs of both structures the worst path
-between registers ends at the read address of the result-space macros
-(-4,134.3 ps before, -4,075.0 ps after), where one adder output drives 32
-macro pins of 174 fF without buffers. The table leaves those paths out. Synthesis
-estimates the module with buffers at -301 ps with four channels and -113 ps
-with one, on paths through the ports.
+Every register of the merge loop now meets 2.5 ns with more than 500 ps to
+spare, and so do the lane masks. The paths between registers that still
+miss each run through one net that synthesis leaves without buffers. Those
+are the addresses and the read enable of the 49 record macros (one gate
+drives about 50 macro pins of 266 fF) and the entry-stage registers that
+feed all 48 entry formations (``e3_slot_r`` and ``e3_hi_r``, fanout about
+340). With four channels they give -8,062.0 ps (the write address into the
+record flags beside the RAM), -700.0 ps (the read enable into ``pref_r``),
+-680.0 ps (``e3_hi_r``) and -386.0 ps (``e3_slot_r``). With one channel they
+give -924.1 ps (``e3_slot_r``), -538.9 ps (``pref_r``) and -256.4 ps (the
+read address). Synthesis estimates the module with buffers at -36 ps with
+four channels and -6 ps with one, on paths from its ports to the
+reservations, which are internal paths of the unit. The four-channel
+figures were taken before the merge took its live check from the epoch of
+the last cycle, and were not taken again after that change.
 
 5 Entries
 =========
@@ -326,16 +349,20 @@ every operation.
 Events from E3 on are checked as E3. A record with an operation whose event
 has already passed (a target recycled since the issue) is rejected.
 
-The check converts ticks to cycles conservatively. With ``T`` ticks shown on
-``i_evt_ticks`` in the cycle before the decision, a channel of weight ``w``
+The check converts ticks to cycles conservatively. Stage A takes
+``i_evt_ticks`` and the block counters as registered in the result cycle,
+two cycles before the decision, so that its slack arithmetic starts at
+registers. With ``T`` ticks shown in that cycle, a channel of weight ``w``
 gets its ticks at least ``4 / w`` cycles apart, and the store shows a tick
 five cycles after it arrives, so the event tick of ``E(k)`` arrives no
 earlier than ``(T - 1 + 218 (k - 1)) × 4 / w - 4`` cycles after that cycle.
 An update must be applied two cycles before the event tick, and a toggle
 must be accepted before the readout of row 0 starts. The latest landing
 cycle counted from the decision is therefore taken as
-``(T - 1 + 218 (k - 1)) × 4 / w - 8``, which leaves one cycle for updates and
-three for toggles.
+``(T - 1 + 218 (k - 1)) × 4 / w - 9``, which leaves one cycle for updates and
+three for toggles. The distance of the target slot is taken from the same
+snapshot, so a block event in the cycle after it is covered by the tick
+count, which is then at most 1.
 
 7.2 Service figures
 -------------------
@@ -481,6 +508,9 @@ structure before.
 
 Every path between registers of the module meets 2.5 ns in both builds, and
 the largest horizon reaches its register with more than 200 ps to spare.
+The figures were taken before the module was split into its two stages.
+The split moved the logic into ``asb_flip_adm_a`` and ``asb_flip_adm_d``
+unchanged, and the figures were not taken again.
 
 8 Epochs and stale operations
 =============================
@@ -488,7 +518,9 @@ the largest horizon reaches its register with more than 200 ps to spare.
 An epoch change flushes the channel's partition in the same cycle: the
 records in the admission stages, the result space and the merge engine, the
 column vectors, the queue pointers and the held requests and updates, and
-the admission backlog. Old-epoch results still in the pool are discarded at
+the admission backlog. Entries of the channel formed in that cycle are
+written and dropped at the same edge with the queue pointers, so the flush
+stays off the entry formation and the pending counts. Old-epoch results still in the pool are discarded at
 intake and counted in ``o_stale``. The flush is counted as the
 Specification's section on epochs and generations states. The live results
 in stages A and D count one each, and so does every held toggle request and
@@ -639,31 +671,34 @@ The unit is synthesized at full size (four channels, 48 banks) by
 ``make synth-units SYNTH_UNITS=asb_flip``. The toggle bank, the update bank
 and the entry formation are each built once with the ports of their text and
 instantiated 48 times, and the rest is built flat. Built in each of its 48
-places, the unit did not finish synthesis. The run gave the figures below.
+places, the unit did not finish synthesis. The figures below are given for
+the structure of the merge on flips and for the one on pending keys of
+section 4, with two threads on a shared machine.
 
 .. table:: Full-size synthesis (``make synth-units SYNTH_UNITS=asb_flip``)
 
-   ==============================  ==============================================
-   Figure                          Value
-   ==============================  ==============================================
-   run time                        411 s on two threads
-   cells                           2,121,549
-   area                            284,487 um2, of which 7,338 um2 in 32
-                                   ``fakeregfile_64x64`` macros of the result
-                                   space
-   flops                           187,032
-   setup slack, synthesis          -586 ps, from ``i_epoch`` through the
-   estimate                        channel's flush and the entry modules to
-                                   ``pend_r``
-   setup slack, read back          -10,503 ps, from ``map_r`` through a net of
-   without buffers                 fanout 1,588 into the merge state
-   ==============================  ==============================================
+   ==========================  ===========================  ==============================
+   Figure                      Merge on flips               Merge on pending keys
+   ==========================  ===========================  ==============================
+   run time                    411 s                        1,546 s, on a loaded machine
+   cells                       2,121,549                    2,034,667
+   area                        284,487 um2, of which 7,338  279,812 um2, of which 11,237
+                               um2 in 32 macros             um2 in 49 macros
+   flops                       187,032                      192,815
+   setup slack, synthesis      -586 ps, from ``i_epoch``    -90 ps, from ``i_sf_cnt``
+   estimate                    through the flush and the    through the generation check
+                               entry modules to ``pend_r``  and the share count to
+                                                            ``o_stall``
+   setup slack, read back      -10,503 ps, from ``map_r``   -14,613 ps, through the
+   without buffers             through a net of fanout      unbuffered nets of section 4
+                               1,588 into the merge state
+   ==========================  ===========================  ==============================
 
 The read-back slack runs through nets of high fanout that layout buffers, as
-in the other units. The synthesis estimate, which counts those buffers,
-gives each module that is built once a guessed share of the period, and is
-set by the merge loop, whose selection over the 48 banks misses 2.5 ns
-(section 4).
+in the other units. The 17 added macros hold the key bitmaps beside the
+records. The estimate with pending keys was taken before the intake gated
+its flips with the generation check last and before the share count was
+formed as two counts ahead of the pick (section 6).
 
 Each module was also synthesized alone at the parameters of the default
 build, with the libraries, cells and constraints of ``make synth-units``
@@ -688,7 +723,8 @@ load of the machine.
    ``asb_flip`` own logic  1      148,965  18,316.5  401   124,665  16,644.6  306
    ======================  =====  =======================  =======================
 
-Summed over the instances, the unit comes to about 2,456,000 cells and
+These module figures predate the merge on pending keys and were not taken
+again. Summed over the instances, the unit comes to about 2,456,000 cells and
 336,000 um2 before and 2,165,000 cells and 294,000 um2 after. Each bank
 module alone takes seconds. The unit's own logic took longest, because its
 key bitmaps were written as a chain of conditional ORs over the 144 flips
@@ -701,8 +737,9 @@ requests and the reads limited to the own share of section 5 take it to
 2,060 flops and 23% less area. The update bank gains the same read limit.
 
 The layout build (one channel, four banks, ``make pnr-asb_flip``) gave the
-figures below. Every net was routed with no router violation, setup and hold
-are met at both corners, and the sign-off passed.
+figures below for the merge on flips. Every net was routed with no router
+violation, setup and hold are met at both corners, and the sign-off passed.
+The layout and the equivalence check have not been run with pending keys.
 
 .. table:: Layout at one channel and four banks
 
