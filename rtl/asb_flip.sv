@@ -240,6 +240,19 @@ module asb_flip
     m_keys_r <= d_keys_r;
   end
 
+  // The event ticks and block counters are taken into stage A one cycle old,
+  // as a snapshot of the result cycle, so that no input port starts the long
+  // slack arithmetic. The deadline margin counts the extra cycle.
+  logic [NUM_CH-1:0][SLOT_W-1:0] adm_arr_blk_r;
+  logic [NUM_CH-1:0][1:0]        adm_sf_cnt_r;
+  logic [NUM_CH-1:0][7:0]        adm_ticks_r;
+
+  always_ff @(posedge i_clk) begin
+    adm_arr_blk_r <= i_arr_blk;
+    adm_sf_cnt_r  <= i_sf_cnt;
+    adm_ticks_r   <= i_evt_ticks;
+  end
+
   logic [NUM_CH-1:0][WIN_SLOTS-1:0] adm_pend;
   logic [NUM_CH-1:0]                adm_busy;
   logic [BANKS-1:0][NUM_CH-1:0]     tog_pop;
@@ -275,19 +288,6 @@ module asb_flip
     .o_pend        (adm_pend),
     .o_busy        (adm_busy)
   );
-
-  // The event ticks and block counters are taken into stage A one cycle old,
-  // as a snapshot of the result cycle, so that no input port starts the long
-  // slack arithmetic. The deadline margin counts the extra cycle.
-  logic [NUM_CH-1:0][SLOT_W-1:0] adm_arr_blk_r;
-  logic [NUM_CH-1:0][1:0]        adm_sf_cnt_r;
-  logic [NUM_CH-1:0][7:0]        adm_ticks_r;
-
-  always_ff @(posedge i_clk) begin
-    adm_arr_blk_r <= i_arr_blk;
-    adm_sf_cnt_r  <= i_sf_cnt;
-    adm_ticks_r   <= i_evt_ticks;
-  end
 
   // the decision is registered, so the record and its clears leave one cycle on
   always_ff @(posedge i_clk) begin
