@@ -680,25 +680,30 @@ section 4, with two threads on a shared machine.
    ==========================  ===========================  ==============================
    Figure                      Merge on flips               Merge on pending keys
    ==========================  ===========================  ==============================
-   run time                    411 s                        1,546 s, on a loaded machine
-   cells                       2,121,549                    2,034,667
-   area                        284,487 um2, of which 7,338  279,812 um2, of which 11,237
+   run time                    411 s                        1,981 s, on a loaded machine
+   cells                       2,121,549                    2,026,629
+   area                        284,487 um2, of which 7,338  279,443 um2, of which 11,237
                                um2 in 32 macros             um2 in 49 macros
    flops                       187,032                      192,815
-   setup slack, synthesis      -586 ps, from ``i_epoch``    -90 ps, from ``i_sf_cnt``
-   estimate                    through the flush and the    through the generation check
-                               entry modules to ``pend_r``  and the share count to
-                                                            ``o_stall``
+   setup slack, synthesis      -586 ps, from ``i_epoch``    -154 ps, from ``a_keys_r``
+   estimate                    through the flush and the    through the slack arithmetic
+                               entry modules to ``pend_r``  of stage A to ``d_chk_r``
    setup slack, read back      -10,503 ps, from ``map_r``   -14,613 ps, through the
    without buffers             through a net of fanout      unbuffered nets of section 4
-                               1,588 into the merge state
+                               1,588 into the merge state   (run before the last)
    ==========================  ===========================  ==============================
 
 The read-back slack runs through nets of high fanout that layout buffers, as
 in the other units. The 17 added macros hold the key bitmaps beside the
-records. The estimate with pending keys was taken before the intake gated
-its flips with the generation check last and before the share count was
-formed as two counts ahead of the pick (section 6).
+records. The flush, the epoch input and the merge loop have left the worst
+paths. The run before the last, without the late gating of the generation
+check at the intake and the share count formed ahead (section 6), was
+estimated at -90 ps, from ``i_sf_cnt`` through the generation check and the
+share count to ``o_stall``. The last run misses by 154 ps between registers
+in stage A of the admission, from the key bitmaps through the counts, the
+turns and the slack subtractions to the registered bank checks. Synthesis
+reports that the clock is out of its reach in both runs, so the other paths
+may miss by as much as the worst.
 
 Each module was also synthesized alone at the parameters of the default
 build, with the libraries, cells and constraints of ``make synth-units``
