@@ -688,9 +688,9 @@ section 4, with two threads on a shared machine.
    setup slack, synthesis      -586 ps, from ``i_epoch``    -154 ps, from ``a_keys_r``
    estimate                    through the flush and the    through the slack arithmetic
                                entry modules to ``pend_r``  of stage A to ``d_chk_r``
-   setup slack, read back      -10,503 ps, from ``map_r``   -14,613 ps, through the
+   setup slack, read back      -10,503 ps, from ``map_r``   -11,834 ps, through the
    without buffers             through a net of fanout      unbuffered nets of section 4
-                               1,588 into the merge state   (run before the last)
+                               1,588 into the merge state
    ==========================  ===========================  ==============================
 
 The read-back slack runs through nets of high fanout that layout buffers, as
