@@ -159,10 +159,10 @@ def weights(map_code, num_ch):
 # -----------------------------------------------------------------------------
 def bank_key_order(res, bank):
     """Update keys of one result in one syndrome bank in queue order. Each
-    merge turn takes the key of the first and of the last pending flip of the
-    bank (flip index 3 lane + k), first one first, when the queue has room."""
+    merge turn takes the lowest and the highest pending key {half, hi} of the
+    bank, column half below row half, lowest first, when the queue has room."""
     s = res.iss.slot
-    flips = []
+    rank = {}
     for l in sorted(res.lanes):
         ln = res.lanes[l]
         if not ln.active:
@@ -171,18 +171,20 @@ def bank_key_order(res, bank):
             if i >= ROW_BITS:
                 cw = i - ROW_BITS
                 key = (slot_add(s, 1), cw)
+                half = 1
             else:
                 cw = i
                 key = (slot_sub(s, 1), cw)
+                half = 0
             if cw % LANES == bank:
-                flips.append(key)
+                rank[key] = (half, cw // LANES)
+    pending = sorted(rank, key=lambda k: rank[k])
     order = []
-    while flips:
-        first, last = flips[0], flips[-1]
-        order.append(first)
-        if last != first:
-            order.append(last)
-        flips = [k for k in flips if k not in (first, last)]
+    while pending:
+        order.append(pending[0])
+        if len(pending) > 1:
+            order.append(pending[-1])
+        pending = pending[1:-1]
     return order
 
 
