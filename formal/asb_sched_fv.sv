@@ -123,7 +123,7 @@ module asb_sched_fv
     role_e             role;
     logic              snap_ok;
 
-    assign start[c] = u_dut.grant[c] && !u_dut.g_prog[c].u_prog.active_r;
+    assign start[c] = u_dut.grant[c] && !u_dut.g_prog[c].u_prog.active;
     assign s        = u_dut.cand_slot[c];
     assign role     = u_dut.cand_role[c];
 
@@ -158,7 +158,7 @@ module asb_sched_fv
     logic work_left;
 
     always_comb begin
-      work_left = u_dut.g_prog[c].u_prog.active_r;
+      work_left = u_dut.g_prog[c].u_prog.active;
       for (int v = 0; v < PASSES * GROUPS_DEC; v++) begin
         logic [2:0]        r;
         logic [SLOT_W-1:0] gs;

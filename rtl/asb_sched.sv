@@ -96,8 +96,6 @@ module asb_sched
   logic                          owner_ok;
   logic [NUM_CH-1:0]             borrow_ok;
   logic [NUM_CH-1:0]             credit;
-  logic [NUM_CH-1:0]             borrow_rot;
-  logic [NUM_CH-1:0]             credit_rot;
   logic                          refill;
   logic                          lend;
   logic [CHX_W-1:0]              lend_ch;
@@ -111,38 +109,63 @@ module asb_sched
     rotate = NUM_CH'({v, v} >> by);
   endfunction
 
+  // grant for one set of candidates: the owner if it can issue, otherwise
+  // the first borrower from the pointer on, among those with credit left
+  // unless none has
+  function automatic logic [NUM_CH-1:0] grant_for(logic [NUM_CH-1:0]        cand,
+                                                  logic [NUM_CH-1:0]        own,
+                                                  logic [NUM_CH-1:0][2:0]   deficit,
+                                                  logic [CHX_W-1:0]         ptr);
+    logic [NUM_CH-1:0] borrow;
+    logic [NUM_CH-1:0] funded;
+    logic [NUM_CH-1:0] pool;
+    grant_for = '0;
+    borrow    = SCHED_EN ? (cand & ~own) : '0;
+    for (int c = 0; c < NUM_CH; c++) funded[c] = borrow[c] && (deficit[c] != '0);
+    pool = rotate((funded == '0) ? borrow : funded, ptr);
+    if ((own & cand) != '0) begin
+      grant_for = own;
+    end else begin
+      for (int k = NUM_CH - 1; k >= 0; k--) begin
+        if (pool[k]) grant_for = NUM_CH'(1) << ((int'(ptr) + k) % NUM_CH);
+      end
+    end
+  endfunction
+
+  // The grant is formed for every set of candidates from the calendar state
+  // and selected by the candidates, which arrive late from the program scans.
+  localparam int CAND_SETS = 1 << NUM_CH;
+
+  logic [CAND_SETS-1:0][NUM_CH-1:0] grant_set;
+
   always_comb begin
     owner = SCHED_EN ? slot_owner(i_map, cal_r) : '0;
+    for (int c = 0; c < NUM_CH; c++) owner_oh[c] = (owner == ch_t'(c));
+    for (int m = 0; m < CAND_SETS; m++) grant_set[m] = grant_for(NUM_CH'(m), owner_oh, deficit_r, ptr_r);
+  end
+
+  always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
-      owner_oh[c]  = (owner == ch_t'(c));
       borrow_ok[c] = SCHED_EN && can[c] && !owner_oh[c];
       credit[c]    = borrow_ok[c] && (deficit_r[c] != '0);
     end
-    owner_ok   = |(owner_oh & can);
-    refill     = (credit == '0);
-    borrow_rot = rotate(borrow_ok, ptr_r);
-    credit_rot = rotate(credit, ptr_r);
+    owner_ok = |(owner_oh & can);
+    refill   = (credit == '0);
+    grant    = grant_set[can];
+    lend_oh  = owner_ok ? '0 : grant;
+    lend     = (lend_oh != '0);
 
-    lend    = 1'b0;
-    lend_ch = '0;
-    if (!owner_ok) begin
-      for (int k = NUM_CH - 1; k >= 0; k--) begin
-        if (refill ? borrow_rot[k] : credit_rot[k]) begin
-          lend    = 1'b1;
-          lend_ch = CHX_W'((int'(ptr_r) + k) % NUM_CH);
-        end
+    lend_ch      = '0;
+    lend_deficit = '0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (lend_oh[c]) begin
+        lend_ch      = CHX_W'(c);
+        lend_deficit = refill ? ch_weight(i_map, ch_t'(c)) : deficit_r[c];
       end
     end
 
-    lend_deficit = '0;
-    for (int c = 0; c < NUM_CH; c++) begin
-      lend_oh[c] = lend && (lend_ch == CHX_W'(c));
-      if (lend_oh[c]) lend_deficit = refill ? ch_weight(i_map, ch_t'(c)) : deficit_r[c];
-    end
-
-    any_grant = owner_ok || lend;
+    any_grant = (grant != '0);
     gch       = owner_ok ? CHX_W'(owner) : lend_ch;
-    grant     = owner_ok ? owner_oh : lend_oh;
   end
 
   always_ff @(posedge i_clk) begin

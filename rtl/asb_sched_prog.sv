@@ -56,7 +56,7 @@ module asb_sched_prog
   // State
   // ---------------------------------------------------------------------------
   logic [VISIT_W-1:0]  visit_r;                          // next visit; VISITS when finished
-  logic                active_r;                         // group decode in progress
+  logic                active;                           // group decode in progress
   role_e               role_r;
   logic [BLK_ROWS-1:0] work_r;                           // codewords not yet issued
   logic [BLK_ROWS-1:0] snap_zero_r;
@@ -78,6 +78,7 @@ module asb_sched_prog
   logic [SLOT_N-1:0]               busy_eff;
   logic [SLOT_N-1:0]               pend_pad;
   logic [SLOT_N-1:0][BLK_ROWS-1:0] nz_pad;
+  logic [SLOT_N-1:0]               slot_any;
   logic [ROLE_N-1:0]               decodable;
   logic [ROLE_N-1:0]               rule;
   logic [ROLE_N-1:0]               nonempty;
@@ -85,6 +86,12 @@ module asb_sched_prog
 
   assign pend_pad = {{(SLOT_N-WIN_SLOTS){1'b1}}, i_pend};
   assign nz_pad   = (SLOT_N*BLK_ROWS)'(i_nz);
+
+  // Each slot is reduced before the role select, so that the block index
+  // selects single bits rather than the rows of a slot.
+  for (genvar s = 0; s < SLOT_N; s++) begin : g_slot_any
+    assign slot_any[s] = |nz_pad[s];
+  end
 
   always_comb begin
     busy_eff = {{(SLOT_N-WIN_SLOTS){1'b1}}, i_busy};
@@ -105,7 +112,7 @@ module asb_sched_prog
       decodable[r] = (i_nblk >= 3'(r + 1));
       rule[r]      = !busy_eff[s] && !busy_eff[slot_add(s, SLOT_W'(1))]
                      && !busy_eff[slot_sub(s, SLOT_W'(1))] && !pend_pad[s] && snap_ok;
-      nonempty[r]  = |nz_pad[s];
+      nonempty[r]  = slot_any[s];
       skip[r]      = !decodable[r] || (rule[r] && !nonempty[r]);
     end
   end
@@ -114,70 +121,135 @@ module asb_sched_prog
   // Program scan: skip undecodable and empty groups, stop at the first group
   // that has work or must wait for the issue rule
   // ---------------------------------------------------------------------------
-  logic [VISIT_W-1:0] stop;
-  logic               stop_found;
-  role_e              stop_role;
-  logic               start_ok;
+  // The scan result is kept one-hot, by visit, by role and by slot, so that
+  // no encoder, modulo or slot subtraction follows it on the way to the
+  // start-slot select.
+  logic [VISITS-1:0]              hit;
+  logic [VISITS-1:0]              first;
+  logic [VISIT_W-1:0]             stop;
+  logic                           stop_found;
+  logic [ROLE_N-1:0]              stop_oh;
+  role_e                          stop_role;
+  logic                           start_ok;
+  logic [ROLE_N-1:0][SLOT_N-1:0]  role_slot;
+  logic [SLOT_N-1:0]              start_oh;
 
   always_comb begin
-    stop       = VISIT_W'(VISITS);
-    stop_found = 1'b0;
+    logic seen;
+    seen       = 1'b0;
+    stop       = '0;
+    stop_oh    = '0;
+    start_ok   = 1'b0;
     for (int v = 0; v < VISITS; v++) begin
-      if (!stop_found && (VISIT_W'(v) >= visit_r) && !skip[int'(visit_role(v))]) begin
-        stop       = VISIT_W'(v);
-        stop_found = 1'b1;
-      end
+      hit[v]   = (VISIT_W'(v) >= visit_r) && !skip[int'(visit_role(v))];
+      first[v] = hit[v] && !seen;
+      seen     = seen || hit[v];
+      if (first[v]) stop |= VISIT_W'(v);
+      stop_oh[int'(visit_role(v))] |= first[v];
+      start_ok |= first[v] && rule[int'(visit_role(v))];
     end
-    stop_role = visit_role(int'(stop));
-    start_ok  = stop_found && rule[stop_role];
+    stop_found = seen;
+
+    // nothing found: visit VISITS, whose role is that of visit 0
+    if (!stop_found) begin
+      stop                         = VISIT_W'(VISITS);
+      stop_oh[int'(visit_role(0))] = 1'b1;
+    end
+
+    stop_role = role_e'(0);
+    for (int r = 0; r < ROLE_N; r++) begin
+      if (stop_oh[r]) stop_role = role_e'(r);
+    end
+  end
+
+  always_comb begin
+    role_slot = '0;
+    start_oh  = '0;
+    for (int r = 1; r <= GROUPS_DEC; r++) begin
+      role_slot[r][slot_sub(i_arr_blk, SLOT_W'(r))] = 1'b1;
+      start_oh |= role_slot[r] & {SLOT_N{stop_oh[r]}};
+    end
   end
 
   // ---------------------------------------------------------------------------
   // Issue candidate: lane l takes its lowest remaining codeword l + 48 hi
   // ---------------------------------------------------------------------------
-  logic [BLK_ROWS-1:0] src;
-  logic [BLK_ROWS-1:0] taken;
-  logic [SLOT_W-1:0]   start_slot;
+  // The lane search is made for every slot and for the work register beside
+  // the scan, which splits each codeword set into the lowest codeword of every
+  // lane and the rest. Only the start-slot select follows the scan.
+  function automatic logic [BLK_ROWS-1:0] lane_rest(logic [BLK_ROWS-1:0] rows);
+    logic [POOL_LANES-1:0] seen;
+    seen      = '0;
+    lane_rest = '0;
+    for (int i = 0; i < BLK_ROWS; i++) begin
+      lane_rest[i]          = rows[i] && seen[i % POOL_LANES];
+      seen[i % POOL_LANES] |= rows[i];
+    end
+  endfunction
 
-  assign start_slot = slot_sub(i_arr_blk, SLOT_W'(stop_role));
+  logic [SLOT_N-1:0][BLK_ROWS-1:0] slot_rest;
+  logic [SLOT_N-1:0][BLK_ROWS-1:0] slot_first;
+  logic [BLK_ROWS-1:0]             work_rest;
+  logic [BLK_ROWS-1:0]             pick;
+  logic [BLK_ROWS-1:0]             left;
+  logic [SLOT_W-1:0]               start_slot;
+
+  for (genvar s = 0; s < SLOT_N; s++) begin : g_slot_split
+    assign slot_rest[s]  = lane_rest(nz_pad[s]);
+    assign slot_first[s] = nz_pad[s] & ~slot_rest[s];
+  end
+
+  assign work_rest = lane_rest(work_r);
 
   always_comb begin
-    src   = active_r ? work_r : nz_pad[start_slot];
-    taken = '0;
+    pick = '0;
+    left = '0;
+    for (int t = 0; t < SLOT_N; t++) begin
+      pick |= slot_first[t] & {BLK_ROWS{start_oh[t]}};
+      left |= slot_rest[t] & {BLK_ROWS{start_oh[t]}};
+    end
+    if (active) begin
+      pick = work_r & ~work_rest;
+      left = work_rest;
+    end
+  end
+
+  // a lane holds at most one picked codeword, so its index is an OR
+  always_comb begin
     for (int l = 0; l < POOL_LANES; l++) begin
       o_lane_valid[l] = 1'b0;
       o_lane_hi[l]    = '0;
-      for (int h = HI_N - 1; h >= 0; h--) begin
-        if ((l + h * POOL_LANES < BLK_ROWS) && src[l + h * POOL_LANES]) begin
-          o_lane_valid[l] = 1'b1;
-          o_lane_hi[l]    = CW_HI_W'(h);
-        end
-      end
       for (int h = 0; h < HI_N; h++) begin
         if (l + h * POOL_LANES < BLK_ROWS) begin
-          taken[l + h * POOL_LANES] = o_lane_valid[l] && (o_lane_hi[l] == CW_HI_W'(h));
+          o_lane_valid[l] |= pick[l + h * POOL_LANES];
+          o_lane_hi[l]    |= CW_HI_W'(h) & {CW_HI_W{pick[l + h * POOL_LANES]}};
         end
       end
     end
   end
 
-  assign o_can  = i_en && !restart && i_share_ok && (active_r || start_ok);
-  assign o_role = active_r ? role_r : stop_role;
-  assign o_slot = active_r ? slot_sub(i_arr_blk, SLOT_W'(role_r)) : start_slot;
+  assign start_slot = slot_sub(i_arr_blk, SLOT_W'(stop_role));
+
+  // A decode is in progress while codewords of its group wait in the work
+  // register. The flag is reduced from the register rather than kept beside
+  // it, because its next value would follow the scan, the select and the lane
+  // search in one cycle.
+  assign active = (work_r != '0);
+
+  assign o_can  = i_en && !restart && i_share_ok && (active || start_ok);
+  assign o_role = active ? role_r : stop_role;
+  assign o_slot = active ? slot_sub(i_arr_blk, SLOT_W'(role_r)) : start_slot;
 
   // ---------------------------------------------------------------------------
   // State update
   // ---------------------------------------------------------------------------
-  logic [BLK_ROWS-1:0] left;
-  logic                unfinished;
+  logic unfinished;
 
-  assign left       = src & ~taken;
-  assign unfinished = active_r || (visit_r != VISIT_W'(VISITS));
+  assign unfinished = active || (visit_r != VISIT_W'(VISITS));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       visit_r      <= '0;
-      active_r     <= 1'b0;
       role_r       <= ROLE_G1;
       work_r       <= '0;
       snap_zero_r  <= '0;
@@ -194,18 +266,13 @@ module asb_sched_prog
 
       if (restart) begin
         visit_r  <= '0;
-        active_r <= 1'b0;
         work_r   <= '0;
-      end else if (active_r) begin
-        if (i_grant) begin
-          work_r   <= left;
-          active_r <= (left != '0);
-        end
+      end else if (active) begin
+        if (i_grant) work_r <= left;
       end else if (i_grant) begin
         visit_r  <= stop + 1'b1;
         role_r   <= stop_role;
         work_r   <= left;
-        active_r <= (left != '0);
         if (stop_role == ROLE_G1) snap_zero_r <= ~nz_pad[slot_sub(i_arr_blk, SLOT_W'(ROLE_FROZEN))];
         if (stop_role == ROLE_G2) snap_zero_r <= ~nz_pad[slot_sub(i_arr_blk, SLOT_W'(ROLE_G1))];
       end else if (i_en) begin
@@ -232,7 +299,7 @@ module asb_sched_prog
 
   // a decode starts only under the issue rule
   a_rule : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_grant && !active_r |-> rule[stop_role] && decodable[stop_role]);
+    i_grant && !active |-> rule[stop_role] && decodable[stop_role]);
 `endif
 
 endmodule

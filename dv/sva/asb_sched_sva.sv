@@ -26,7 +26,7 @@ module asb_sched_prog_sva
   input  logic [SLOT_W-1:0]                  o_slot,
   input  role_e                              o_role,
   input  logic                               i_grant,
-  input  logic                               active_r,
+  input  logic                               active,
   input  logic [3:0]                         visit_r,
   input  epoch_t                             epoch_r
 );
@@ -37,7 +37,7 @@ module asb_sched_prog_sva
   logic                 snap_ok;
   logic                 rule_open;
 
-  assign start = i_grant && !active_r;
+  assign start = i_grant && !active;
 
   always_comb begin
     busy_seen = i_busy;
@@ -60,7 +60,7 @@ module asb_sched_prog_sva
   logic work_left;
 
   always_comb begin
-    work_left = active_r;
+    work_left = active;
     for (int v = 0; v < PASSES * GROUPS_DEC; v++) begin
       logic [2:0]        r;
       logic [SLOT_W-1:0] gs;
@@ -140,7 +140,7 @@ bind asb_sched_prog asb_sched_prog_sva u_sva (
   .o_slot      (o_slot),
   .o_role      (o_role),
   .i_grant     (i_grant),
-  .active_r    (active_r),
+  .active      (active),
   .visit_r     (visit_r),
   .epoch_r     (epoch_r)
 );

@@ -109,7 +109,7 @@ module asb_sched_prog_miter
   // the state of both copies stays equal, which makes the proof inductive
   logic same_state;
 
-  assign same_state = (u_gold.visit_r == u_fault.visit_r) && (u_gold.active_r == u_fault.active_r)
+  assign same_state = (u_gold.visit_r == u_fault.visit_r)
                       && (u_gold.role_r == u_fault.role_r) && (u_gold.work_r == u_fault.work_r)
                       && (u_gold.snap_zero_r == u_fault.snap_zero_r) && (u_gold.epoch_r == u_fault.epoch_r)
                       && (u_gold.hist_r == u_fault.hist_r);
