@@ -104,15 +104,15 @@ module asb_syn
   /* verilator lint_off UNUSEDSIGNAL */
   syn_tick_t                                   sy_tick;                 // rows and tag are spent by now
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [MAX_ROWS_TICK-1:0][SYN_W-1:0]         sy_syn;
+  logic [MAX_ROWS_TICK-1:0][SYN_W-1:0]         em_syn;
 
   asb_syn_calc u_calc (
     .i_clk   (i_clk),
     .i_rst_n (i_rst_n),
     .i_tick  (em_tick),
     .i_rows  (em_rows),
-    .o_tick  (sy_tick),
-    .o_syn   (sy_syn)
+    .o_syn   (em_syn),
+    .o_tick  (sy_tick)
   );
 
   // restart wipes of the syndrome stage, checked against the bank copies
@@ -132,7 +132,7 @@ module asb_syn
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
     .i_tick           (em_tick),
-    .i_syn            (sy_syn),
+    .i_syn            (em_syn),
     .i_wipe           (wipe),
     .i_acc            (em_acc),
     .i_acc_rows       (em_rows),

@@ -52,6 +52,21 @@ module asb_syn_bank
   logic [SYN_W-1:0] acc_r   [ENTRIES];
 
   // ---------------------------------------------------------------------------
+  // Reset copies, one per group slot and one for the accumulator and flags
+  // ---------------------------------------------------------------------------
+  // Each copy resets some 330 flops. The entries leave reset one cycle after
+  // the bank input, before any operation can reach them.
+  logic [WIN_SLOTS:0] rst_n;
+
+  for (genvar s = 0; s <= WIN_SLOTS; s++) begin : g_rst
+    (* keep *) logic rst_n_r;
+
+    always_ff @(posedge i_clk) rst_n_r <= i_rst_n;
+
+    assign rst_n[s] = rst_n_r;
+  end
+
+  // ---------------------------------------------------------------------------
   // Group slots: clear, then XOR; a wipe or a load replaces the entry
   // ---------------------------------------------------------------------------
   always_comb begin
@@ -70,7 +85,7 @@ module asb_syn_bank
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < WIN_SLOTS; s++) begin
       for (int e = 0; e < ENTRIES; e++) begin
-        syn_r[s][e] <= i_rst_n ? syn_nxt[s][e] : '0;
+        syn_r[s][e] <= rst_n[s] ? syn_nxt[s][e] : '0;
       end
     end
   end
@@ -91,7 +106,7 @@ module asb_syn_bank
 
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < ENTRIES; e++) begin
-      if (!i_rst_n) begin
+      if (!rst_n[WIN_SLOTS]) begin
         acc_r[e] <= '0;
       end else begin
         acc_r[e] <= (i_acc_clr ? '0 : acc_r[e]) ^ acc_term[e];
@@ -114,7 +129,7 @@ module asb_syn_bank
 
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < WIN_SLOTS; s++) begin
-      o_nzany_r[s] <= i_rst_n && (|o_nz[s]);
+      o_nzany_r[s] <= rst_n[WIN_SLOTS] && (|o_nz[s]);
     end
   end
 

@@ -13,38 +13,30 @@ module asb_syn_calc
   input  syn_tick_t                                i_tick,
   input  logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0]   i_rows,
 
-  // row syndromes, one cycle later
-  output syn_tick_t                                o_tick,
-  output logic [MAX_ROWS_TICK-1:0][SYN_W-1:0]      o_syn
+  // row syndromes of the emitted rows, and the tick one cycle later
+  output logic [MAX_ROWS_TICK-1:0][SYN_W-1:0]      o_syn,
+  output syn_tick_t                                o_tick
 );
 
   // ---------------------------------------------------------------------------
-  // Row syndromes, partial sums then final sum
+  // Row syndromes
   // ---------------------------------------------------------------------------
-  logic [MAX_ROWS_TICK-1:0][SYN_W-1:0][SYN_CHUNKS-1:0] part;
-  logic [MAX_ROWS_TICK-1:0][SYN_W-1:0][SYN_CHUNKS-1:0] part_r;
-  syn_tick_t                                           tick_r;
-
+  // The syndromes are registered in the store, one copy for each bank, which
+  // selects the lane of its bank ahead of its register.
   always_comb begin
     for (int k = 0; k < MAX_ROWS_TICK; k++) begin
-      for (int j = 0; j < SYN_W; j++) begin
-        for (int h = 0; h < SYN_CHUNKS; h++) begin
-          part[k][j][h] = ^(i_rows[k][CHUNK_BITS*h +: CHUNK_BITS] & ROW_MASK[j][CHUNK_BITS*h +: CHUNK_BITS]);
-        end
-      end
+      for (int j = 0; j < SYN_W; j++) o_syn[k][j] = ^(i_rows[k] & ROW_MASK[j]);
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Tick of the syndrome stage
+  // ---------------------------------------------------------------------------
+  syn_tick_t tick_r;
 
   always_ff @(posedge i_clk) begin
-    part_r <= part;
     tick_r <= i_tick;
     if (!i_rst_n) tick_r.valid <= 1'b0;
-  end
-
-  always_comb begin
-    for (int k = 0; k < MAX_ROWS_TICK; k++) begin
-      for (int j = 0; j < SYN_W; j++) o_syn[k][j] = ^part_r[k][j];
-    end
   end
 
   assign o_tick = tick_r;

@@ -33,7 +33,10 @@ module asb_syn_emit
   // ---------------------------------------------------------------------------
   // Input register, info bits in group order (bit 10 j + l is bit j of word l)
   // ---------------------------------------------------------------------------
+  // The channel resets are registered with the tick, so that a tick is idle
+  // when its channel is in reset in the cycle in which it is presented.
   logic                  in_valid_r;
+  logic [NUM_CH-1:0]     rx_rst_r;
   /* verilator lint_off UNUSEDSIGNAL */
   rx_tag_t               in_tag_r;                                      // calendar slot unused
   /* verilator lint_on UNUSEDSIGNAL */
@@ -51,8 +54,10 @@ module asb_syn_emit
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_valid_r <= 1'b0;
+      rx_rst_r   <= '0;
     end else begin
       in_valid_r <= i_valid;
+      rx_rst_r   <= i_rx_rst;
     end
   end
 
@@ -136,7 +141,7 @@ module asb_syn_emit
     for (int c = 0; c < NUM_CH; c++) begin
       chsel[c] = (NUM_CH == 1) || (in_tag_r.ch == ch_t'(c));
       if (chsel[c]) begin
-        rst_ch     = i_rx_rst[c];
+        rst_ch     = rx_rst_r[c];
         chain_cur  = chain_r[c];
         drain_cur  = drain_r[c];
         cepoch_cur = cepoch_r[c];
@@ -257,7 +262,7 @@ module asb_syn_emit
           evtc_r[c]   <= evtc_nxt;
           uncorr_r[c] <= uncorr_nxt;
         end
-        if (i_rx_rst[c]) begin
+        if (rx_rst_r[c]) begin
           chain_r[c] <= 1'b0;
           drain_r[c] <= 1'b0;
         end

@@ -19,8 +19,6 @@ package asb_syn_pkg;
   localparam int DELIVER_FROM  = 9;                      // first arriving block whose exiting block is delivered
   localparam int FIRST_TICKS   = 219;                    // restart tick to the event of B(0)
   localparam int BANK_ENTRIES  = (BLK_ROWS + BANKS - 1) / BANKS;    // 11
-  localparam int SYN_CHUNKS    = 6;                      // row syndrome split over two stages
-  localparam int CHUNK_BITS    = ROW_BITS / SYN_CHUNKS;  // 85
 
   // ticks from the event of block k-1 to the event of block k (entry 7 unused)
   localparam logic [7:0][EVT_TICKS_W-1:0] BLK_TICKS = {
@@ -62,7 +60,7 @@ package asb_syn_pkg;
     logic [MAX_ROWS_TICK-1:0][SYN_W-1:0]    pos;         // P(r) of each lane
   } acc_ctl_t;
 
-  // store operations of a tick in the syndrome stage, one copy per bank
+  // store operations of a tick in the syndrome stage, one copy per channel and bank
   typedef struct packed {
     logic                                   wipe;
     logic                                   load;
@@ -70,7 +68,6 @@ package asb_syn_pkg;
     logic [SLOT_W-1:0]                      slot;        // arriving block slot
     logic [SLOT_W-1:0]                      load_slot;   // FROZEN slot
     logic                                   arr;         // a written row falls in this bank
-    logic [MAX_ROWS_TICK-1:0]               arr_lane;
     logic [CW_HI_W-1:0]                     arr_hi;
   } bank_ctl_t;
 

@@ -12,7 +12,7 @@ module asb_syn_store
   input  logic                                            i_clk,
   input  logic                                            i_rst_n,
 
-  // tick in the emission stage, and its row syndromes one cycle later
+  // tick in the emission stage and the syndromes of its rows
   /* verilator lint_off UNUSEDSIGNAL */
   input  syn_tick_t                                       i_tick,      // rows, tag and state unused
   /* verilator lint_on UNUSEDSIGNAL */
@@ -57,15 +57,16 @@ module asb_syn_store
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Store operations of the syndrome stage, one register copy per bank
+  // Store operations of the syndrome stage, decoded per bank
   // ---------------------------------------------------------------------------
-  // The operations of a tick are decoded for each bank in the emission stage
-  // and registered in that bank's own copy, kept apart in synthesis. One tick
-  // register would drive every entry of the 192 banks.
+  // The operations of a tick and the row syndrome of the lane that falls in a
+  // bank are decoded in the emission stage and registered in the syndrome
+  // stage, one copy for each channel and bank. One register would drive the
+  // entries of every channel.
   logic [MAX_ROWS_TICK-1:0]            lane_wr;
   logic [SLOT_W-1:0]                   load_slot;
-  bank_ctl_t [BUILT_BANKS-1:0]         ctl;
-  logic [BUILT_BANKS-1:0][SYN_W-1:0]   arr_val;
+  bank_ctl_t [BUILT_BANKS-1:0]         ctl_nxt;
+  logic [BUILT_BANKS-1:0][SYN_W-1:0]   arr_val_nxt;
 
   always_comb begin
     for (int k = 0; k < MAX_ROWS_TICK; k++) lane_wr[k] = i_tick.valid && i_tick.wr && i_tick.row_valid[k];
@@ -73,44 +74,21 @@ module asb_syn_store
   end
 
   for (genvar b = 0; b < BUILT_BANKS; b++) begin : g_ctl
-    bank_ctl_t ctl_nxt;
-
     always_comb begin
-      ctl_nxt.wipe      = i_tick.valid && i_tick.wipe;
-      ctl_nxt.load      = i_tick.valid && i_tick.evt;
-      ctl_nxt.ch        = i_tick.ch;
-      ctl_nxt.slot      = i_tick.slot;
-      ctl_nxt.load_slot = load_slot;
-      ctl_nxt.arr       = 1'b0;
-      ctl_nxt.arr_lane  = '0;
-      ctl_nxt.arr_hi    = '0;
+      ctl_nxt[b].wipe      = i_tick.valid && i_tick.wipe;
+      ctl_nxt[b].load      = i_tick.valid && i_tick.evt;
+      ctl_nxt[b].ch        = i_tick.ch;
+      ctl_nxt[b].slot      = i_tick.slot;
+      ctl_nxt[b].load_slot = load_slot;
+      ctl_nxt[b].arr       = 1'b0;
+      ctl_nxt[b].arr_hi    = '0;
+      arr_val_nxt[b]       = '0;
       for (int k = 0; k < MAX_ROWS_TICK; k++) begin
         if (lane_wr[k] && (i_tick.bank[k] == CW_BANK_W'(b))) begin
-          ctl_nxt.arr      = 1'b1;
-          ctl_nxt.arr_lane = MAX_ROWS_TICK'(1) << k;
-          ctl_nxt.arr_hi   = i_tick.hi[k];
+          ctl_nxt[b].arr      = 1'b1;
+          ctl_nxt[b].arr_hi   = i_tick.hi[k];
+          arr_val_nxt[b]      = i_syn[k];
         end
-      end
-    end
-
-    (* keep *) bank_ctl_t ctl_r;
-
-    always_ff @(posedge i_clk) begin
-      ctl_r <= ctl_nxt;
-      if (!i_rst_n) begin
-        ctl_r.wipe <= 1'b0;
-        ctl_r.load <= 1'b0;
-        ctl_r.arr  <= 1'b0;
-      end
-    end
-
-    assign ctl[b] = ctl_r;
-
-    // row syndrome of the lane that falls in this bank
-    always_comb begin
-      arr_val[b] = '0;
-      for (int k = 0; k < MAX_ROWS_TICK; k++) begin
-        if (ctl[b].arr_lane[k]) arr_val[b] = i_syn[k];
       end
     end
   end
@@ -134,6 +112,22 @@ module asb_syn_store
     for (genvar b = 0; b < BUILT_BANKS; b++) begin : g_bank
       localparam int NE = bank_entries(b);
 
+      // syndrome stage copies, and the bank's own copy of the reset
+      (* keep *) logic             rst_n_r;
+      (* keep *) bank_ctl_t        ctl_r;
+      (* keep *) logic [SYN_W-1:0] arr_val_r;
+
+      always_ff @(posedge i_clk) begin
+        rst_n_r   <= i_rst_n;
+        ctl_r     <= ctl_nxt[b];
+        arr_val_r <= arr_val_nxt[b];
+        if (!i_rst_n) begin
+          ctl_r.wipe <= 1'b0;
+          ctl_r.load <= 1'b0;
+          ctl_r.arr  <= 1'b0;
+        end
+      end
+
       logic                             own;
       logic                             wipe;
       logic                             load;
@@ -141,9 +135,9 @@ module asb_syn_store
       logic [NE-1:0][MAX_ROWS_TICK-1:0] acc_bits;
       logic [WIN_SLOTS-1:0][NE-1:0]     nz;
 
-      assign own     = (ctl[b].ch == ch_t'(c));
-      assign wipe    = ctl[b].wipe && own;
-      assign load    = ctl[b].load && own;
+      assign own     = (ctl_r.ch == ch_t'(c));
+      assign wipe    = ctl_r.wipe && own;
+      assign load    = ctl_r.load && own;
       assign acc_add = i_acc[b].add && (i_acc[b].ch == ch_t'(c));
 
       for (genvar e = 0; e < NE; e++) begin : g_acc
@@ -156,10 +150,10 @@ module asb_syn_store
         .ENTRIES (NE)
       ) u_bank (
         .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
+        .i_rst_n      (rst_n_r),
         .i_wipe       (wipe),
         .i_load       (load),
-        .i_load_slot  (ctl[b].load_slot),
+        .i_load_slot  (ctl_r.load_slot),
         .i_acc_add    (acc_add),
         .i_acc_clr    (wipe || load),
         .i_acc_row_en (i_acc[b].row_en),
@@ -172,10 +166,10 @@ module asb_syn_store
         .i_upd_slot   (i_upd_slot[c][b]),
         .i_upd_hi     (i_upd_hi[c][b]),
         .i_upd_val    (i_upd_val[c][b]),
-        .i_arr        (ctl[b].arr && own),
-        .i_arr_slot   (ctl[b].slot),
-        .i_arr_hi     (ctl[b].arr_hi),
-        .i_arr_val    (arr_val[b]),
+        .i_arr        (ctl_r.arr && own),
+        .i_arr_slot   (ctl_r.slot),
+        .i_arr_hi     (ctl_r.arr_hi),
+        .i_arr_val    (arr_val_r),
         .i_rd         (ch_rd),
         .i_rd_slot    (i_iss.slot),
         .i_rd_hi      (i_iss_lane_hi[b]),
@@ -274,7 +268,7 @@ module asb_syn_store
     // every bank copy wipes exactly the channels that the stage tick restarts
     for (genvar b = 0; b < BUILT_BANKS; b++) begin : g_chk_copy
       a_wipe_copy : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (ctl[b].wipe && (ctl[b].ch == ch_t'(c))) == i_wipe[c]);
+        g_ch[c].g_bank[b].wipe == i_wipe[c]);
     end
   end
 `endif
