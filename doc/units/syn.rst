@@ -27,7 +27,7 @@ not it emits rows.
    =====================  ==============================================================
    ``asb_syn_emit``       input register, channel state, row group double buffers,
                           row emission, position syndrome lookup
-   ``asb_syn_calc``       row syndromes over two stages, column terms
+   ``asb_syn_calc``       row syndromes of the emitted rows
    ``asb_syn_store``      bank instances, issue read, nonzero flags
    ``asb_syn_bank``       one channel and one bank: seven group slots and the
                           accumulator entries of that bank
@@ -42,13 +42,15 @@ tick is presented at ``i_valid``.
    =====  ==========  ===========================================================
    Stage  Cycle       Work
    =====  ==========  ===========================================================
-   S0     ``n``       input register; info bits permuted into group order
+   S0     ``n``       input register, receive soft resets registered with the
+                      tick; info bits permuted into group order
    S1     ``n + 1``   channel state, buffer write, row schedule, block event
    S2     ``n + 2``   row select from the buffer, P(r) lookup, accumulator
                       controls copied per bank
-   S3     ``n + 3``   ``o_arr_*`` valid; partial row syndromes; accumulator terms;
-                      store operations decoded and copied per bank
-   S4     ``n + 4``   final row syndromes; store update at the end of the cycle
+   S3     ``n + 3``   ``o_arr_*`` valid; row syndromes; accumulator terms; store
+                      operations and row syndromes decoded and copied per
+                      channel and bank
+   S4     ``n + 4``   store update at the end of the cycle
    \-     ``n + 5``   store, ``o_nz`` and channel state outputs show the tick
    =====  ==========  ===========================================================
 
@@ -122,9 +124,10 @@ the same for every row of the tick. Blocks read during the arrival of
 
 For every written row ``r`` the unit adds the row's own syndrome, the sum of
 ``P(510 + k)`` over its set columns ``k``, to codeword ``r`` of the finishing
-group (slot ``a``). Each syndrome bit is a fixed parity of the row, split into
-six parities of 85 bits in S3 and summed in S4. The rows of a tick are
-consecutive, so their codewords fall in three different banks.
+group (slot ``a``). Each syndrome bit is a fixed parity of the row, formed
+in S3. The rows of a tick are consecutive, so their codewords fall in three
+different banks, and each bank registers the syndrome of its own row at the
+end of S3.
 
 The column terms go to the accumulator: ``P(r)`` is added to codeword ``c``
 for every set column ``c``. S3 broadcasts the three rows, and each bank forms
@@ -158,10 +161,17 @@ left out, read as zero and flag nothing.
 
 The arrival syndromes, the block event load and the restart wipe of a tick
 are decoded for each bank in S3 and registered in a copy of their own per
-bank (``ctl_r`` in ``g_ctl``), so the channel compare and the slot decode of
-S4 are local to the bank. The copies of S2 and S3 carry the ``keep``
-attribute, because synthesis would otherwise merge them back into one
-register that drives the entries of all 192 banks.
+channel and bank (``ctl_r`` and ``arr_val_r`` in ``g_ch[c].g_bank[b]``), so
+the channel compare, the slot decode and the row syndrome of S4 are local to
+the bank instance and drive its 77 entries only. The copies of S2 and S3
+carry the ``keep`` attribute, because synthesis would otherwise merge them
+back into one register that drives the entries of all 192 banks.
+
+The synchronous reset reaches the entries through two registered copies:
+one per bank instance in ``asb_syn_store`` (``rst_n_r``) and, inside the
+bank, one per group slot and one for the accumulator and the flags, each for
+some 330 flops. The entries therefore enter and leave reset two cycles after
+``i_rst_n``, before any operation can reach them after the reset.
 
 Crossing updates arrive on one port per channel and bank
 (``i_upd_valid[c][b]``, with ``i_upd_slot``, ``i_upd_hi`` and ``i_upd_val``
@@ -248,7 +258,7 @@ The fixed latencies of the unit are listed below.
    issue in cycle ``m``                          ``o_rd_*`` in cycle ``m + 1``
    clear or update in cycle ``m``                store and ``o_nz`` in cycle ``m + 1``
    ``i_rx_rst`` in cycle ``m``                   ``o_nblk`` 0 in cycle ``m + 1``; the
-                                                 tick in S1 in cycle ``m`` is already idle
+                                                 tick presented in cycle ``m`` is idle
    ============================================  =====================================
 
 With ``asb_blk_mem`` the last rows of a block are written at the end of the
@@ -342,41 +352,40 @@ given below.
    ==============================  ================================
    Quantity                        asb_syn
    ==============================  ================================
-   Run time                        117 s on 2 threads
-   Cells                           3,807,436
-   Registers                       530,422
-   Cell area                       520,910 um2
+   Run time                        557 s on 2 threads
+   Cells                           3,820,424
+   Registers                       539,390
+   Cell area                       523,921 um2
    Macros                          none
-   Slack, synthesis estimate       -26 ps
-   Slack, netlist read back        -5,641.8 ps
-   Same, from registers            -882.3 ps
-   Same, from the other inputs     -1,764.1 ps
+   Slack, synthesis estimate       +397 ps
+   Slack, netlist read back        -4,920.5 ps
+   Same, from registers            -796.0 ps
+   Same, from the other inputs     -4,920.5 ps
    ==============================  ================================
 
-The syndrome store holds 489,600 of the registers, and the copies of the
-store controls 114 bits per bank (96 of accumulator controls and 18 of store
-operations). The slack of the netlist read
-back is timed without buffers, so its paths are listed below by their start.
+The syndrome store holds 489,600 of the registers. The copies of the
+accumulator controls take 96 bits per bank, and each of the 192 bank
+instances holds 46 bits of store operations, row syndrome and reset, and
+eight reset copies of its own. The slack of the netlist read back is timed
+without buffers, so its paths are listed below by their start.
 
 .. table:: Worst paths of the netlist read back
 
    ========================  ==========================================================
    Start                     Path
    ========================  ==========================================================
-   ``i_rst_n``               the synchronous reset of every store entry, 10,398 loads
-                             on the port buffer and about 300 on each slot decode of a
-                             bank
-   ``i_iss``                 the issue channel decode, 264 loads, into the read
-                             select of every bank
-   register ``ctl_r``        the row syndrome of a bank, selected by its lane and
-                             broadcast to the 77 entries of each of the four channel
-                             instances (308 loads)
+   ``i_iss``                 the issue slot and channel decode, 266 and 264 loads,
+                             into the read select of every bank
+   register ``t3_r``         the block slot and channel of the emission stage tick,
+                             copied into the store operations of the 192 bank
+                             instances (197 and 192 loads)
    ========================  ==========================================================
 
-The layout buffers these nets, as it does for the reset of every unit. On
-the ten worst paths from registers, the nets ahead of the row syndrome
-broadcast drive at most 60 loads. The synthesis estimate misses by 26 ps on
-the path from ``i_rx_rst`` into the channel state of S1.
+The layout buffers these nets. The reset of the store reaches the entries
+through the registered copies of section 5, and each row syndrome and store
+operation drives the 77 entries of one bank instance, so neither heads the
+list. The issue read has no register ahead of its select,
+because the read must reach the pool in the cycle after the issue.
 
 The layout build has one channel and four store banks (``syn/pnr/asb_syn.f``).
 It was placed and routed at both corners with the unit constraints
