@@ -129,3 +129,37 @@ and lending.
                                channel's share of issue cycles within 3% of its
                                weight
    ==========================  ======================================================
+
+5 Resources and Timing
+======================
+
+The scan of a program and the grant of the calendar fall in the same cycle as
+the select of the start slot, so the unit keeps the select last. Each program
+splits the flags of every slot into the lowest codeword of each lane and the
+rest beside the scan, and the scan result stays one-hot by visit, role and
+slot, so that the select of the start slot follows the scan directly. A
+decode is in progress while its work register holds a codeword, so no flag
+is formed from the lanes after the select. The calendar forms the grant for
+each of the 16 sets of candidates from its own registers, and the
+candidates of the cycle pick one.
+
+The unit was synthesized at full size (``make synth-units
+SYNTH_UNITS=asb_sched``) and laid out at full size at both corners with the
+unit constraints (``make pnr-asb_sched``), with the results below.
+
+.. table:: Synthesis and layout of the full size
+
+   ==============================  ================================
+   Quantity                        Value
+   ==============================  ================================
+   Cells after synthesis           83,710
+   Registers                       4,306
+   Slack, synthesis estimate       0 ps
+   Slack, netlist read back        -147.9 ps
+   Cells after layout              111,980
+   Cell area after layout          11,554 um2
+   Setup slack, WC / BC            +97.7 ps / +917.2 ps
+   Hold slack, WC / BC             +64.3 ps / +34.9 ps
+   Hold buffers                    0
+   Unrouted nets, router DRC       0, 0
+   ==============================  ================================
