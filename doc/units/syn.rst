@@ -396,12 +396,11 @@ It was placed and routed at both corners with the unit constraints
    ==============================  ================================
    Quantity                        Value
    ==============================  ================================
-   Cells                           142,620
-   Cell area                       19,381 um2
-   Setup slack, WC / BC            +923.4 ps / +1,398.9 ps
-   Hold slack, WC / BC             +24.4 ps / +23.8 ps
-   Hold buffers                    859
+   Cells                           147,076
+   Cell area                       19,570 um2
+   Setup slack, WC / BC            +775.3 ps / +1,363.8 ps
+   Hold slack, WC / BC             +22.4 ps / +22.2 ps
+   Hold buffers                    1,183
    Unrouted nets, router DRC       0, 0
-   Equivalence with the RTL        proved, an x of the RTL taken as
-                                   don't care (``make equiv-asb_syn``)
+   Equivalence with the RTL        not run on this layout
    ==============================  ================================
