@@ -402,5 +402,6 @@ It was placed and routed at both corners with the unit constraints
    Hold slack, WC / BC             +22.4 ps / +22.2 ps
    Hold buffers                    1,183
    Unrouted nets, router DRC       0, 0
-   Equivalence with the RTL        not run on this layout
+   Equivalence with the RTL        proved, an x of the RTL taken as
+                                   don't care (``make equiv-asb_syn``)
    ==============================  ================================
