@@ -162,4 +162,5 @@ unit constraints (``make pnr-asb_sched``), with the results below.
    Hold slack, WC / BC             +64.3 ps / +34.9 ps
    Hold buffers                    0
    Unrouted nets, router DRC       0, 0
+   Equivalence with the RTL        proved (``make equiv-asb_sched``)
    ==============================  ================================
