@@ -18,7 +18,8 @@ named here.
 2 Decoder
 =========
 
-The open items of the receive and transmit paths are listed below.
+The open items of the receive and transmit paths and of the register
+crossing are listed below.
 
 .. table:: Decoder issues
 
@@ -36,35 +37,45 @@ The open items of the receive and transmit paths are listed below.
          Chase) is met only with the scale set from the noise.       the quantized Chase output BER is 17.6%, 33.7% and 48.0%
                                                                      above the reference at the three points.
    K08   The unlimited-iteration decoder has not been compared with  The residual figure ran the unlimited decoder with the reset
-         the fixed program through ``make test-long`` since a        lock count, one superframe after the run and the fixed-
-         testbench fault was fixed. Its earlier misses (3 and 4 bit  program model, so the two scored different blocks. A model
-         errors in 4x100G channel 0 and 2x200G channel 1 at sigma    run of the same stimulus with the run's own lock shows no
-         14.2) came from that fault.                                 block where the unlimited decoder misses and the fixed
+         the fixed program through ``make test-long`` since a        lock count, one superframe after the run and the
+         testbench fault was fixed. Its earlier misses (3 and 4 bit  fixed-program model, so the two scored different blocks. A
+         errors in 4x100G channel 0 and 2x200G channel 1 at sigma    model run of the same stimulus with the run's own lock shows
+         14.2) came from that fault.                                 no block where the unlimited decoder misses and the fixed
                                                                      program does not.
-   K09   At sigma 14.2 the fixed program leaves residual errors in   The whole-chain full-budget point is at the edge of the
-         some top-level channel runs (4 bits in ``window_edges``,    budget for some seeds. The zero-drop target (no lost block)
-         where the unlimited decoder also leaves 4, and 2 bits in    is still met. The residual count takes every delivered
-         each channel of the 300-block 2x200G zero-drop run). The    packet.
-         runs do not say whether those bits lie in blocks flagged
-         with TUSER.
+   K09   At sigma 14.2 the fixed program leaves residual bit errors  The cause of K05. The zero-drop tests now count residual
+         in some channel runs, every one in ``B(2)`` after the       errors per block and fail on an error in a block delivered
+         restart and flagged with TUSER: 4 bits in                   without TUSER that the model's fixed program does not make.
+         ``window_edges``, 2 in channel 0 of the 12-block 2x200G     The 1x200G+2x100G and 4x100G zero-drop runs were not
+         zero-drop run, and, from the model alone, 2 in each         simulated at 300 blocks.
+         channel of the 300-block 2x200G stimulus and 13 in channel
+         1 of the 12-block 4x100G stimulus. No silent error was
+         found.
    K10   A false marker match while all channels search holds the    The rotation is held from PRESYNC on. The odds are about
          rotation for one superframe of that channel and delays the  1e-3 per cycle at ``SYNC.THR`` 15 and negligible at 4.
          acquisition of the other channels.
-   K15   The flip-path admission is conservative. At the full-       Its bounds charge every toggle at the memory's guaranteed
-         budget noise it rejects nothing in the runs of ``make       rate of 5 cycles per 2 entries, and a record held by a full
+   K15   The flip-path admission is conservative. At the             Its bounds charge every toggle at the memory's guaranteed
+         full-budget noise it rejects nothing in the runs of ``make  rate of 5 cycles per 2 entries, and a record held by a full
          test`` and in the 300-block 1x400G zero-drop run, but it    share or by the column vectors is timed from the release of
          was tuned on the runs of ``make test``: with eight column   the whole share. A rejected record is flagged with TUSER,
          vectors a channel, 40 codewords of a 12-block 1x400G run    never silently wrong.
-         were rejected.
+         were rejected. Its deadline margin grew from 8 to 9 cycles
+         when stage A took its event inputs from the result cycle.
    K18   A burst of 1,530 errors into the 11 rows of one toggle      The flips of the burst need more than a block time of one
          bank abandons one program (``test_inflight_at_event``).     bank. Found by the invariant checkers' directed run.
-   K53   An access in the first APB cycle after a core reset of one  The APB side sends a request again only when the reset
-         or two cycles can end with PSLVERR if the APB side sees     indication arrives in the first cycle after the request. The
-         the reset indication one cycle later than its synchronizer  decision is exact with the synchronizers of simulation and
-         does in simulation.                                         of the proofs. Found by reasoning.
    K54   ``TX_UNDERRUN`` is checked only to lie between one and the  The counter counts the transmit cycles with zero-filled
-         number of zero-filled rows (``fault_tests:tx_underrun``:    rows, as the Interface document and now the Specification
-         527 for 923 rows).                                          say, and the test does not count those cycles itself.
+         number of zero-filled rows (``fault_tests:tx_underrun``:    rows, as the Interface document and the Specification say,
+         527 for 923 rows).                                          and the test does not count those cycles itself.
+   K67   The reopening of the register crossing after an APB reset   A late echo of an earlier APB reset could otherwise reopen
+         rests on a latency bound: the APB side ignores the core's   the crossing before the core has seen the new one (found by
+         echo for 14 pclk cycles after the reset.                    the crossing proof with three APB resets a few cycles
+                                                                     apart). The wait holds while every change passes a
+                                                                     synchronizer within three destination cycles and the core
+                                                                     clock period is at most twice the pclk period (Interface
+                                                                     document, Resets).
+   K68   At power-up the core side of the register crossing is set   Those flops run through a core reset, so that an access
+         up by the APB reset, with the core clock running. A core    applied before the reset keeps its answer and a cleared
+         reset alone does not set it up.                             acknowledge is never read as a new request. They are reset
+                                                                     by the APB reset's indication.
    ====  ==========================================================  ============================================================
 
 3 Verification
@@ -77,42 +88,42 @@ The open items of the testbenches and checks are listed below.
    ====  ==========================================================  ============================================================
    ID    Issue                                                       Reason
    ====  ==========================================================  ============================================================
-   K20   ``make test-long`` has not been run whole on this design.   A 100G channel of 300 blocks is 261,600 cycles, several
-         At 300 blocks the 1x400G and 2x200G zero-drop runs passed   hours at the 5 to 30 cycles a second that a shared machine
-         (no block dropped, LATE_REJECT 0, ABANDON 0 in every        gave.
-         channel) and so did the 1x400G sizing run. The
-         1x200G+2x100G and 4x100G zero-drop runs had not finished
-         at 60,000 of about 275,000 cycles. The isolation runs of
-         1x200G+2x100G and 4x100G passed at 12 blocks and have not
-         been run at the 100 blocks of ``make test-long``.
+   K20   ``make test-long`` has not been run whole on this design.   A top-level cycle costs 21 to 24 ms of CPU in every map,
+         At 300 blocks the 1x400G and 2x200G zero-drop runs passed   about 80% of it in the simulator, which runs a build with
+         (no block dropped, LATE_REJECT 0, ABANDON 0 in every        concurrent assertions and the VPI in its slower mode (Test
+         channel) and so did the 1x400G sizing run, all on the       plan, Testbench throughput). A 300-block 4x100G run is about
+         design before the last changes of the flip path, the        1.6 CPU-hours, and seven hours or more on a loaded machine.
+         scheduler and the syndrome unit. The 1x200G+2x100G and      Without assertions the simulator runs about six times
+         4x100G zero-drop runs have not finished. The isolation      faster, which would weaken the checks of the long runs.
+         runs of 1x200G+2x100G and 4x100G, the new isolation runs
+         and the new transmit-reset runs passed at 12 blocks and
+         have not been run at the 100 blocks of ``make test-long``.
    K26   The last beat of every block is checked against the         Time. The last-beat figures also rest on a launch-to-output
          Specification in every map of the default build and in      offset of 33 cycles that reproduces all 21 first-beat
          1x400G of the reduced builds. The multi-channel maps of     figures but is not a stage figure of the Specification.
          the reduced builds check it only in ``make test-long``.
-   K29   ``make coverage-top`` has run for the single-channel build  The instrumented default build takes 17 minutes to verilate
-         only. Merged with the unit runs, every unit is above 90%    and did not finish compiling on a loaded machine. The flip
-         of lines and 93% of branches there, except asb_top's        unit run was stopped by its time-out.
-         branches (3 of 4, the map select that only a scheduler
-         build takes). The cover points lock retry, tolerated miss
-         and loss of frame count zero in that build. The default,
-         no_chase and no_hist builds did not finish, and neither
-         did the coverage run of the flip unit test.
+   K29   ``make coverage-top`` has not run to its end for any        The instrumented default build is 3.4 to 4.15 million lines
+         four-channel build, and ran for the single-channel build    of C++, because the simulator's compiler gives every bank
+         only in an earlier session (every unit above 90% of lines   and lane instance code of its own. Narrowing the
+         and 93% of branches merged with the unit runs, asb_top's    instrumented scope cannot fix this (3.4 million lines remain
+         branches 3 of 4, three framing cover points at zero).       without any instrumentation). Hierarchical blocks were tried
+                                                                     and compiled about ten files a minute on a loaded machine.
    K30   Two faults of the fault-injection table are waived (M09,    M09 holds only from reset and was shown equal by trace
-         M31).                                                       comparison. A miter of asb_egress with its FIFO cut away did
-                                                                     not finish reading the design (over 500 s with four
-                                                                     channels). M31 was proved by an equivalence checker on the
-                                                                     changed partition, a run that is not in the repository, and
-                                                                     a k-induction miter of asb_syn_emit did not finish its
-                                                                     induction step in 800 s.
+         M31).                                                       comparison. A miter of two whole asb_egress copies (one
+                                                                     channel, a FIFO of four) found a difference at step 12,
+                                                                     which the unreset registers starting apart in each copy can
+                                                                     explain; it was not resolved. M31 was proved by an
+                                                                     equivalence checker on the changed partition, a run that is
+                                                                     not in the repository.
    K34   The flip bank proofs hold the flush input low, so the       The bound checkers restart their token counts at a flush.
          flush at an epoch change is checked only in simulation.
-   K37   The core-reset proof of the register crossing exempts       A request that meets a core reset ends with PSLVERR by
-         every PSLVERR answer.                                       design, and the proof does not tell those apart.
-   K38   ``.ci/run`` took 45 minutes on 8 cores in its last          The chain beside the test step set the time: the coverage
-         measured run, against the half-hour aim.                    run of the flip unit test (1,475 s, its four tests one after
-                                                                     another), then lint at a lower priority (888 s), then the
-                                                                     fault runs. Lint now runs at normal priority, which leaves
-                                                                     an estimate of about 40 minutes.
+   K38   ``.ci/run`` took 61 minutes (3,634 s) on 8 cores in its     The test step set the time (3,634 s, 157 tests) on a machine
+         last measured run, against the half-hour aim.               that also ran two 300-block simulations and a layout. The
+                                                                     second lane ran coverage (2,166 s, the flip unit test the
+                                                                     longest at 2,163 s), then the fault runs, lint, the proofs
+                                                                     and elaboration. The earlier run on a quiet machine took
+                                                                     2,725 s. Moving the long isolation and fairness tests out of
+                                                                     the test step is for the architect to decide.
    K57   The held-program check of the invariant checkers has fired  No scenario ends a program held on a clean group, so a
          only on a state planted in the checker.                     scheduler copy that counts such a program finished was not
                                                                      caught by ``inflight_at_event_inv``.
@@ -120,17 +131,19 @@ The open items of the testbenches and checks are listed below.
          accepted symbols.                                           stopped it after 18 minutes. Such faults are run against
                                                                      ``test_tx_out.py``, which catches them in seconds.
    K60   The top-level tests run in the simulator's slower mode,     Concurrent assertions in a build with the VPI make the
-         about 16% below a build without assertions.                 simulator fall back to it. The assertions stay on.
-   K62   The coverage runs of the top level turn the invariant       cocotb does not see the generate blocks of the instrumented
-         checkers off, so ``target_tests:sizing_1x400g`` cannot      build as arrays, and every checker lookup of ``g_ch[c]``
-         pass there.                                                 failed.
-   K63   The isolation runs disturb channel 1 only. No run disturbs  The isolation test fixes one neighbour and four conditions
-         the 200G channel of 1x200G+2x100G, compares a neighbour     (loss of frame, twice threshold, receive soft reset, row
-         beyond threshold (sigma 24) cycle by cycle with a clean     bursts).
-         run, or resets a neighbour's transmit path.
-   K65   A proof of a fault row stopped by its time limit in         The proof engines run outside the process group that the
-         ``scripts/mutants.py`` leaves its solver processes          script stops.
-         running.
+         about 16% below a build without assertions in a short idle  simulator fall back to it. The assertions stay on.
+         run, and about six times below it under traffic.
+   K62   The coverage runs of the top level turn the invariant       The checkers now look generate blocks up by name where a
+         checkers off, so ``target_tests:sizing_1x400g`` cannot      build shows no array, which was tried on small instrumented
+         pass there.                                                 builds only. The instrumented top has not been built since
+                                                                     (K29).
+   K69   The crossing sweep of the register unit test runs seed 1    Seeds 2 to 7 were run by hand with no failure. A write
+         in ``make test``. It watches the SCALE register and the     applied twice with no core reset between is invisible in
+         SNAPSHOT strobe only.                                       SCALE, and for SNAPSHOT the check reads the internal strobe.
+   K70   Of the top-level tests only ``build_tests:core_reset`` and  The top-level builds are shared by every test, and the tests
+         ``build_tests:apb_reset`` run the synchronizer model with   that compare two runs cycle by cycle have not been shown to
+         random delays. Every other top-level test runs it fixed at  be indifferent to the delays.
+         two cycles.
    ====  ==========================================================  ============================================================
 
 4 Implementation
@@ -143,59 +156,56 @@ The open items of synthesis, layout and the formal proofs are listed below.
    ====  ==========================================================  ============================================================
    ID    Issue                                                       Reason
    ====  ==========================================================  ============================================================
-   K41   The merge loop of asb_flip misses 2.5 ns at full size. The  Both paths still follow the compare of every pending flip
-         synthesis estimate of the whole unit misses by 586 ps,      against the two keys that the 48-bank selection picks, and
-         from the epoch input through the flush across the borders   the flush of an epoch change acts in its own cycle. The
-         of the entry modules (built once for all banks) into the    record pointer has left the loop. Carrying each record's key
-         pending counts. Synthesized alone, register to register,    count per bank from admission stage A would take the end of
-         the merge module misses by 333.1 ps with four channels and  a record off the compare.
-         395.5 ps with one, on the end of a record and the cleared
-         flip vector. The layout of one channel and four banks
-         meets. ``make synth`` (the units joined at the top) has
-         not been run.
-   K42   ``make gls-unit`` passes on the netlists of asb_chase (2    The netlists simulate at 1 to 2 cycles a second. The frame
-         lanes), asb_bch_pool (4 lanes), asb_sched and asb_demap     aligner's testbench holds the four-channel and one-channel
-         with their whole unit tests, on asb_csr without its tests   aligners side by side, which needs two netlists. There is no
-         that read internal signals, and on subsets of the unit      joined netlist (K41).
-         tests of asb_egress (4 of 11 tests) and asb_tx (1 channel,
-         2 of 6 tests). asb_syn runs its reset check only, asb_flip
-         was not run, and asb_frm_rx is refused. The joined top
-         netlist has not been simulated.
+   K41   asb_flip misses 2.5 ns at full size by the synthesis        Two restructures of the merge loop (a registered record end,
+         estimate (-154 ps, from ``a_keys_r`` through the slack      then pending key bitmaps per bank carried from the intake)
+         arithmetic of admission stage A to ``d_chk_r``; the best    took it off the failing list, and the epoch input now
+         run gave -90 ps). The merge loop meets with 410 ps or       reaches only the flush. The stage A path is the next to
+         more. Synthesized alone, the merge module misses register   split. Reading the joined netlist back passed 9.3 GB while
+         to register only through nets left unbuffered (the record   still parsing, so the join refuses to time a netlist above 4
+         memory address and enable, and ``e3_slot_r`` and            million cells.
+         ``e3_hi_r`` with about 340 loads). ``make synth`` joins
+         every unit after a check of their ports, but the joined
+         netlist of 9.2 million cells is not timed as a whole.
+   K42   ``make gls-unit`` passes on the netlists of asb_chase (2    The netlists simulate at 0.5 to 5 cycles a second. The
+         lanes), asb_bch_pool (4 lanes), asb_sched and asb_demap     left-out flip tests put every flip into absent banks or read
+         with their whole unit tests, on asb_csr without its tests   assertions. The transmit interleaver test was stopped by the
+         that read internal signals, on asb_egress (7 of 11 tests),  machine's memory. The joined netlist of 9.2 million cells
+         asb_tx (1 channel, 2 of 6 tests), asb_frm_rx (both sizes,   would need about 73 GB in the simulator.
+         2 of 9 unit tests and a short lock test), asb_syn (a short
+         arrival and readout test at 4 banks, which sees the
+         uncorrectable flag only clear) and asb_flip (10 of 14
+         one-channel tests at 4 banks, on the design before its
+         pending-key merge). ``make gls-top`` is not run.
    K44   Hold through the A input of XOR2 and XNOR2 (x1, x2) is not  The fast-corner library has no A to Y arc for these cells
          checked at the fast corner.                                 (STA-1122).
    K45   The equivalence check compares registers free, in mode      Synthesis merges constant and duplicate registers, and a
          ``replace``, with no clock-crossing sign-off. The           one-to-one pairing ends undecided. asb_csr has two clocks,
          references of asb_csr, asb_egress, asb_syn, asb_blk_mem     so its job turns the control rule off.
          and asb_tx contain an x, taken as don't care.
-   K46   The ``flip_tog`` proof is bounded at depth 32, one cycle    The invariants that made the ``flip_syn`` proof inductive
-         below the longest wait plus queue depth of 33 cycles.       have not been written for the toggle bank harness. A
-                                                                     depth-36 run did not finish.
-   K47   The register crossing's ``steady``, ``apb_reset_order``     They fail or do not finish unbounded with the two-round-trip
-         and ``core_reset`` proofs are bounded at depth 128, and     link. The wait of the APB side grew from 16 to 32 cycles for
-         the link-opening bound of the harness is 96 base cycles.    the same reason.
+   K47   The register crossing's proofs (``steady``,                 Unbounded runs did not finish in 600 s. The unit test's
+         ``core_reset``, ``apb_reset``) are bounded at 48 steps      reset sweep checks those cases in simulation.
+         from an idle crossing with the link open (up to 24 edges
+         of each clock). They do not reach the 32-cycle wait of an
+         access held in core reset, nor every access after an APB
+         reset.
    K50   An APB access cannot complete while the core clock is       It waits with PREADY low until the clock runs or the APB
          stopped.                                                    reset is asserted (Specification, section Resets).
-   K51   asb_sched misses 2.5 ns after layout at the slow corner by  A 510-bit select and a lane priority search follow the scan
-         110.5 ps (TNS -2,281.0 ps), from ``i_nz`` through the stop  in one cycle. A one-bit flag per slot (a lane holds two or
-         scan and the start-slot select into a program's             more codewords), formed beside the scan and selected by the
-         ``active_r``. An earlier layout of the same RTL met with    start slot, would take them off the path.
-         7.7 ps, and its sign-off did not finish.
    K56   Read back without buffers, the full-size netlists time      The paths run through nets of high fanout that only layout
-         below 2.5 ns at the slow corner in asb_flip (-10,503.0      buffers: in asb_flip the registered channel map (1,588
-         ps), asb_syn (-5,641.8 ps), asb_sched (-405.7 ps),          loads), in asb_syn the synchronous reset (10,398 loads) and
-         asb_egress (-368.8 ps), asb_tx (-353.6 ps) and              the row syndrome broadcast to the bank entries (308 loads).
-         asb_bch_pool (-171.3 ps). The layouts of these units at     The asb_tx path (ingress group count to element select, 25
-         their reduced sizes meet timing, except asb_sched (K51).    cells) may also need a stage. The full sizes have not been
-                                                                     laid out.
+         below 2.5 ns at the slow corner in asb_flip (-11,834 ps),   buffers: in asb_syn the issue slot and channel decode from
+         asb_syn (-4,920.5 ps; -796.0 ps from registers),            ``i_iss`` (266 and 264 loads, kept unregistered because the
+         asb_egress (-368.8 ps), asb_tx (-353.6 ps), asb_bch_pool    read must reach the pool in the next cycle), in asb_flip the
+         (-171.3 ps) and asb_sched (-147.9 ps). The layouts of       registered channel map. The full sizes of these units have
+         these units meet timing at their layout sizes.              not been laid out.
    K59   ``o_tx_tready``, ``o_rx_tvalid``, ``o_tx_valid`` and        They are gated by the reset so that no transfer is taken at
          ``o_pready`` depend combinationally on their reset inputs.  an edge that resets the logic behind the port. The layouts
                                                                      of asb_csr and asb_tx time them and meet both corners, and
                                                                      the top has not been laid out.
-   K61   The synthesis estimate of asb_syn misses 2.5 ns by 26 ps    An input path under the unit's input delay. It met with 21
-         from ``i_rx_rst`` into the channel state of the first       ps to spare before the store controls were registered per
-         stage.                                                      bank.
-   K66   On a machine under a load average of about 30, the proofs   On a quiet machine all proofs end within the limit (238 to
-         ``csr:steady`` (715 s), ``csr:apb_reset_order`` (1,661 s),  271 s in all). A loaded machine can fail ``make formal`` by
-         ``csr:core_reset`` (893 s) and ``flip_tog`` (726 s) ran     time-out.
-         past the 600 s that ``make formal`` gives a task.
+   K66   On a loaded machine the proofs ``csr:apb_reset`` (487 s)    On a quiet machine they end within the limit. A loaded
+         and ``csr:core_reset`` (818 s at a load average of about    machine can fail ``make formal`` by time-out.
+         65) run close to or past the 600 s that ``make formal``
+         gives a task.
+   K71   The top's own logic is estimated 25 ps over 2.5 ns, from    The pre-FEC count of each channel is selected in the top
+         ``o_tag`` of asb_chase to ``i_stat`` of asb_csr, with the   between two registers, and both ends are charged their
+         units as black boxes.                                       units' port budgets. The joined path has not been timed
+                                                                     (K41).
    ====  ==========================================================  ============================================================

@@ -975,7 +975,7 @@ that split keep the unit name ``flip``.
    ``bch_pool``    ``asb_bch_*``                                      ``dv/unit/bch_pool``
    ``syn``         ``asb_syn*``                                       ``dv/unit/syn``
    ``blk_mem``     ``asb_blk_mem*``                                   ``dv/unit/syn``
-   ``flip_adm``    ``asb_flip``, ``asb_flip_adm``                     ``dv/unit/flip``
+   ``flip_adm``    ``asb_flip``, ``asb_flip_adm*``                    ``dv/unit/flip``
    ``flip_tog``    ``asb_flip_tog_bank``                              ``dv/unit/flip``
    ``flip_syn``    ``asb_flip_syn_bank``                              ``dv/unit/flip``
    ``flip_merge``  ``asb_flip_merge``, ``asb_flip_sel``,              ``dv/unit/flip``
@@ -1060,13 +1060,18 @@ on the design as it stands.
    ``flip_adm``    4      2        4       0       0
    ``flip_tog``    5      3        5       0       0
    ``flip_syn``    3      2        3       0       0
-   ``flip_merge``  5      3        5       0       0
-   ``sched``       6      4        5       1       0
+   ``flip_merge``  4      3        4       0       0
+   ``sched``       5      4        4       1       0
    ``egress``      5      3        4       0       1
    ``csr``         5      3        5       0       0
    ``tx``          5      3        5       0       0
-   Total           70     41       65      3       2
+   Total           68     41       63      3       2
    ==============  =====  =======  ======  ======  ======
+
+Rows M18 (the lane mask of the scheduler's program) and M77 (a column
+compare of the merge) left the table because their lines are gone since the
+scheduler's issue path and the merge were restructured. The rows of the
+admission moved into the files of its two stages with their text unchanged.
 
 Rows M26 and M34 lie in asb_blk_mem and were drawn as part of the syndrome
 unit before it was split, so the files of asb_blk_mem hold five rows. Row
@@ -1097,10 +1102,11 @@ where the runner allows it, the cocotb test that failed first on its
 fault, so that only that test runs. The runners of ``frm_rx`` and ``flip``
 count their own selection of cocotb tests and run whole.
 
-``make mutants`` took 611 s with ``JOBS=8`` on an otherwise idle 8-core
-machine, all 70 rows passing. The proofs start first, because the proof of
-M40 is among the longest jobs (389 s with ``JOBS=1``), and the flip rows
-that need the whole flip unit test take up to 344 s each.
+``make mutants`` took 717 s with ``JOBS=8`` on an 8-core machine that also
+ran the test step of ``make ci``, all 68 rows passing. The proofs start
+first, because the proof of M40 is among the longest jobs (389 s with
+``JOBS=1``), and the flip rows that need the whole flip unit test take up
+to 344 s each.
 
 14 Formal proofs
 ================

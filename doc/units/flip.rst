@@ -742,21 +742,21 @@ requests and the reads limited to the own share of section 5 take it to
 2,060 flops and 23% less area. The update bank gains the same read limit.
 
 The layout build (one channel, four banks, ``make pnr-asb_flip``) gave the
-figures below for the merge on flips. Every net was routed with no router
-violation, setup and hold are met at both corners, and the sign-off passed.
-The layout and the equivalence check have not been run with pending keys.
+figures below for the merge on pending keys. Every net was routed with no
+router violation, setup and hold are met at both corners, and the sign-off
+passed.
 
 .. table:: Layout at one channel and four banks
 
    ====================  =========================================
    Figure                Value
    ====================  =========================================
-   cells                 220,272, 25,359 um2, and 32 macros of
+   cells                 209,460, 24,755 um2, and 32 macros of
                          7,491 um2
-   hold buffers          2,784
-   WC setup / hold       +102.9 ps / +50.6 ps
-   BC setup / hold       +571.2 ps / +12.3 ps
-   run time              1,712 s on two threads
+   hold buffers          398
+   WC setup / hold       +216.1 ps / +49.1 ps
+   BC setup / hold       +602.1 ps / +17.7 ps
+   run time              1,273 s on two threads
    equivalence           routed netlist equivalent to the RTL
-                         (``make equiv-asb_flip``, 665 s)
+                         (``make equiv-asb_flip``, 274 s)
    ====================  =========================================

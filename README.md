@@ -83,13 +83,11 @@ their versions and the steps each runs are given in `tools/README.rst`.
 | `mutants-draw`| draws the fault rows of the units that have fewer than five           |
 | `synth-module`| one module of a unit alone, timed between registers                   |
 
-`.ci/run` took 45 minutes (2,725 s) on a clean clone on 8 cores, against the
-half-hour aim (K38 of the known issues). The test step took 2,085 s with the
-top-level builds shared by the workers and the longest tests started first.
-The other steps ran one after another beside it: coverage 1,476 s, lint 888
-s, then mutants 476 s, formal 314 s and elab 38 s. Lint ran at a lower CPU
-priority in that run and took 888 s, so every step now runs at the same
-priority.
+`.ci/run` took 61 minutes (3,634 s) on a clean clone on 8 cores that also
+ran two 300-block simulations and a layout, against the half-hour aim (K38
+of the known issues). The test step set the time (3,634 s). The other steps
+ran beside it in the second lane: coverage 2,166 s, mutants 717 s, lint
+494 s, formal 157 s and elab 35 s.
 
 ## Documents
 
@@ -107,8 +105,9 @@ Each figure below was measured by the make target named with it, on seed 1.
 The figures of `make test` come from runs of 12 blocks per channel. Those
 marked "run alone" are tests of `make test-long` run one at a time with its
 settings. `make test-long` has not been run whole on this design. The runs
-marked "run alone" were made before the last timing changes of the flip
-path's admission and merge engine, and the runs of `make test` after them.
+marked "run alone" were made on the design before the last changes of the
+flip path, the scheduler, the syndrome unit and the register crossing, and
+the figures of `make test` come from the design as it stands.
 
 | Target of the requirements              | Result                                                                 | Make target   |
 |-----------------------------------------|------------------------------------------------------------------------|---------------|
@@ -118,13 +117,23 @@ path's admission and merge engine, and the runs of `make test` after them.
 |                                         | 2x200G, 300 blocks a channel: none dropped, LATE_REJECT 0 and ABANDON  | `make test-long`, run alone |
 |                                         | 0 in both channels, UNCORR equal to the flagged packets                |               |
 |                                         | 1x200G+2x100G and 4x100G at 300 blocks: not finished (K20)             |               |
+|                                         | Residual bit errors of the 12-block runs: all in `B(2)` after the      | `make test`   |
+|                                         | restart and flagged with TUSER (4 bits in `window_edges`, 2 in 2x200G  |               |
+|                                         | channel 0), no silent error (K09)                                      |               |
 | Isolation from a neighbour in loss of   | 2x200G, sigma 14.2: 2,304 beats of channel 0 identical in data, TLAST, | `make test`   |
 | frame or at twice threshold BER         | TUSER and cycle to the clean run, with the neighbour in loss of frame, |               |
 |                                         | at twice threshold, in receive soft reset and hit by row bursts        |               |
 |                                         | 1x200G+2x100G and 4x100G: 4,608 and 6,912 beats identical in the same  | `make test` settings, run alone |
 |                                         | four variants; not run at the 100 blocks of `make test-long` (K20)     |               |
-| Granted slots within 3% of the weight   | 1x200G+2x100G, all saturated: worst deviation 0.57% over 65 windows of | `make test`   |
-| share                                   | eight block times of the slowest channel, 1.02% over 73 windows of     |               |
+|                                         | 1x200G+2x100G with the 200G channel as the neighbour, in the same four | `make test` settings, run alone |
+|                                         | variants and at sigma 24: 4,608 beats of each 100G channel identical   |               |
+|                                         | Neighbour beyond threshold (sigma 24): 2,304 beats identical in        | `make test` settings, run alone |
+|                                         | 2x200G and 6,912 in 4x100G                                             |               |
+|                                         | Neighbour's transmit path in soft reset for 300 cycles under traffic:  | `make test` settings, run alone |
+|                                         | 4,590, 9,180 and 13,770 line cycles of the other channels identical    |               |
+|                                         | cycle for cycle in 2x200G, 1x200G+2x100G and 4x100G                    |               |
+| Granted slots within 3% of the weight   | 1x200G+2x100G, all saturated: worst deviation 0.76% over 65 windows of | `make test`   |
+| share                                   | eight block times of the slowest channel, 1.36% over 73 windows of     |               |
 |                                         | eight block times of the fastest                                       |               |
 |                                         | 2x200G: 0.61%, 4x100G: 0.91%                                           | `make test-long`, run alone |
 | Inner decoder BER within 5% of          | +2.91%, +0.71%, +2.23% at Es/N0 13.2, 13.9 and 14.4 dB (1,071,000,     | `make test`   |
@@ -139,47 +148,56 @@ path's admission and merge engine, and the runs of `make test` after them.
 |                                         | 2x200G, a chain of errors that leaves a 486-codeword tail decode in    | `make test-long`, run alone |
 |                                         | channel 1: 106 late rejections counted with their interrupt, every     |               |
 |                                         | delivered block exact or flagged, channel 0 identical to the clean run |               |
-| Three passes within the block time      | 1x400G, sigma 14.2: worst program 158 cycles from the block event to   | `make test`   |
-|                                         | the last landing of its operations (last issue at 140, block time 218  |               |
+| Three passes within the block time      | 1x400G, sigma 14.2: worst program 155 cycles from the block event to   | `make test`   |
+|                                         | the last landing of its operations (last issue at 138, block time 218  |               |
 |                                         | to 219), no abandoned program                                          |               |
-|                                         | 1x400G, 300 blocks: the same worst program over 302 block times, no    | `make test-long`, run alone |
+|                                         | 1x400G, 300 blocks: worst program 158 cycles over 302 block times, no  | `make test-long`, run alone |
 |                                         | late rejection, no abandoned program                                   |               |
 | Counters against the model              | 4x100G: PREFEC, UNCORR, DEC_FAIL, TAIL_REJECT, SLOT_USED and CORR      | `make test-long`, run alone |
 |                                         | equal to the model in every channel; 1x400G in `make test`             |               |
+| Register access across resets           | 4 clock ratios, synchronizer delays of 2 or 3 cycles at random, reads  | `make test`   |
+|                                         | and writes set up in every APB cycle across core and APB resets: 3,692 |               |
+|                                         | accesses at seed 1, none outside the rule of the Interface document    |               |
 | Transmit underrun                       | 2x200G, client of channel 1 stopped for 800 cycles: 923 rows zero-     | `make test`   |
 |                                         | filled, TX_UNDERRUN up by 527 with its interrupt, channel 0's line     |               |
 |                                         | identical cycle for cycle to the run without the stop                  |               |
 
 Synthesis at the slow corner gave the figures below for each unit at full
-size (`make synth-units`). The slack is that of the netlist read back
-without the buffers that layout adds. The bank and entry modules of
-asb_flip and the bank of asb_syn are each built once and used in all 48
-places. `make synth` (the units joined at the top) has not been run on this
-design (K41 of the known issues).
+size (`make synth`, which synthesizes every unit and joins the netlists at
+the top). The slack is that of the netlist read back without the buffers
+that layout adds, and the estimate is the synthesis tool's own, which
+allows for them. The bank and entry modules of asb_flip and the bank of
+asb_syn are each built once and used in all 48 places. The rows of
+asb_flip, asb_sched and asb_syn come from `make synth-units` on the design
+as landed, and the other rows and the total from one run of `make synth`
+before the last changes of those three units.
 
-| Unit         | Cells     | Area, um2 | Flops   | Macros                                       | Slack, ps |
-|--------------|-----------|-----------|---------|----------------------------------------------|-----------|
-| asb_demap    | 144,849   | 18,924    | 11,552  |                                              | +29.6     |
-| asb_frm_rx   | 194,474   | 29,275    | 50,169  |                                              | +147.0    |
-| asb_chase    | 277,811   | 38,588    | 55,265  |                                              | +613.8    |
-| asb_syn      | 3,807,436 | 520,910   | 530,422 |                                              | -5,641.8  |
-| asb_blk_mem  | 846,891   | 1,610,385 | 106,420 | 768 fakeram7_64x256, 120 fakeram7_256x256,   | +46.1     |
-|              |           |           |         | 1,495,598 um2 of the area                    |           |
-| asb_bch_pool | 494,493   | 52,214    | 9,175   |                                              | -171.3    |
-| asb_sched    | 65,964    | 8,018     | 4,310   |                                              | -405.7    |
-| asb_egress   | 127,408   | 25,934    | 39,670  | 21 fakeregfile_64x64, 4,816 um2              | -368.8    |
-| asb_tx       | 1,107,758 | 163,528   | 238,682 |                                              | -353.6    |
-| asb_csr      | 31,132    | 4,667     | 8,433   |                                              | +207.6    |
-| asb_flip     | 2,121,549 | 284,487   | 187,032 | 32 fakeregfile_64x64, 7,338 um2              | -10,503.0 |
+| Unit         | Cells     | Area, um2 | Flops     | Macros                                       | Slack, ps  | Estimate, ps |
+|--------------|-----------|-----------|-----------|----------------------------------------------|------------|--------------|
+| asb_demap    | 144,849   | 18,924    | 11,552    |                                              | +29.6      | +6           |
+| asb_frm_rx   | 194,474   | 29,275    | 50,169    |                                              | +147.0     | +90          |
+| asb_chase    | 277,811   | 38,588    | 55,265    |                                              | +613.8     | +882         |
+| asb_syn      | 3,820,424 | 523,921   | 539,390   |                                              | -4,920.5   | +397         |
+| asb_blk_mem  | 846,891   | 1,610,385 | 106,420   | 768 fakeram7_64x256, 120 fakeram7_256x256,   | +46.1      | +309         |
+|              |           |           |           | 1,495,598 um2 of the area                    |            |              |
+| asb_bch_pool | 494,493   | 52,214    | 9,175     |                                              | -171.3     | +12          |
+| asb_sched    | 83,710    | 9,179     | 4,306     |                                              | -147.9     | 0            |
+| asb_egress   | 127,408   | 25,934    | 39,670    | 21 fakeregfile_64x64, 4,816 um2              | -368.8     | +210         |
+| asb_tx       | 1,107,758 | 163,528   | 238,682   |                                              | -353.6     | +29          |
+| asb_csr      | 31,540    | 4,694     | 8,433     |                                              | +54.6      | +130         |
+| asb_flip     | 2,026,629 | 279,443   | 192,815   | 49 fakeregfile_64x64, 11,237 um2             | -11,834    | -154         |
+| top logic    | 57        | 5         | 0         |                                              |            | -25          |
+| Total        | 9,219,793 | 2,756,939 | 1,241,131 | 941 macros, 1,507,752 um2                    | not timed  |              |
 
-The syndrome store (489,600 bits) takes 142,767 um2 of asb_syn's flop area
-(27%), and 96% with its bank logic. The transmit column remainders
-(122,400 bits) take 35,692 um2 of asb_tx (21.8%), and about 55% with their
-XOR logic. The synthesis estimates meet 2.5 ns in every unit above except
-asb_flip, whose estimate misses by 586 ps from the epoch input across its
-kept modules into the pending counts (K41), and asb_syn, which misses by 26 ps
-on an input path (K61). The negative read-back slacks run through nets of
-high fanout (K56). The asb_csr row predates the VERSION register.
+The total is that of the `make synth` run. The joined netlist is not timed
+as a whole, because reading it back passed 9.3 GB while still parsing (K41
+of the known issues). The syndrome store (489,600 bits) takes 142,767 um2
+of asb_syn's flop area (27%), and 96% with its bank logic. The transmit
+column remainders (122,400 bits) take 35,692 um2 of asb_tx (21.8%), and
+about 55% with their XOR logic. The estimates meet 2.5 ns in every unit
+except asb_flip, which misses by 154 ps in admission stage A (K41). The top
+logic is estimated with the units as black boxes (K71). The negative
+read-back slacks run through nets of high fanout that layout buffers (K56).
 
 The layout figures below are worst slacks in ps at the slow (WC) and fast
 (BC) corners, each unit from the same configuration and constraints, with
@@ -192,46 +210,48 @@ every net routed and no router DRC violation (`make pnr`, `make equiv`).
 | asb_egress              | full, 21 macros       | 142,483 | +832.6 / +27.3  | +1312.2 / +5.4  | 1,466        | equivalent  |
 | asb_tx                  | 1 channel, 2 slices   | 255,039 | +609.2 / +51.0  | +805.5 / +22.7  | 92           | equivalent  |
 | asb_tx_rem              | 1 slice, 30 columns   | 12,781  | +1284.0 / +67.3 | +1521.1 / +33.5 | 0            | equivalent  |
-| asb_csr                 | full                  | 32,875  | +672.0 / +53.4  | +1270.5 / +32.9 | 0            | equivalent  |
+| asb_csr                 | full                  | 33,260  | +719.8 / +53.2  | +1323.5 / +25.6 | 0            | equivalent  |
 | asb_demap               | full                  | 164,397 | +536.7 / +26.6  | +1530.9 / +34.3 | 136          | equivalent  |
 | asb_bch_pool            | 4 lanes               | 47,684  | +373.0 / +59.5  | +1098.3 / +33.7 | 0            | equivalent  |
-| asb_syn                 | 1 channel, 4 banks    | 142,620 | +923.4 / +24.4  | +1398.9 / +23.8 | 859          | equivalent  |
+| asb_syn                 | 1 channel, 4 banks    | 147,076 | +775.3 / +22.4  | +1363.8 / +22.2 | 1,183        | equivalent  |
 | asb_blk_mem             | 1 channel, 3+3 banks, | 40,413  | +851.0 / +21.7  | +1314.8 / +19.1 | 1,008        | equivalent  |
 |                         | 18 macros             |         |                 |                 |              |             |
-| asb_sched               | full                  | 89,905  | -110.5 / +64.0  | +808.9 / +34.8  | 0            | equivalent  |
-| asb_flip                | 1 channel, 4 banks,   | 220,272 | +102.9 / +50.6  | +571.2 / +12.3  | 2,784        | equivalent  |
+| asb_sched               | full                  | 111,980 | +97.7 / +64.3   | +917.2 / +34.9  | 0            | equivalent  |
+| asb_flip                | 1 channel, 4 banks,   | 209,460 | +216.1 / +49.1  | +602.1 / +17.7  | 398          | equivalent  |
 |                         | 32 macros             |         |                 |                 |              |             |
 
-asb_sched misses setup at WC by 110.5 ps (K51), where an earlier layout of
-the same RTL met with 7.7 ps. Each equivalence takes an x of the RTL as
-don't care where the RTL has one (K45). The asb_flip layout build
-(`BUILT_BANKS` 4) leaves out the other banks and serves layout and
-equivalence only.
+Each equivalence takes an x of the RTL as don't care where the RTL has one
+(K45). The asb_flip layout build (`BUILT_BANKS` 4) leaves out the other
+banks and serves layout and equivalence only.
 
 The gate-level runs of `make gls-unit` start from X and check that every
 control output is known after reset. They passed with the whole unit tests
 on the netlists of asb_chase (2 lanes), asb_bch_pool (4 lanes), asb_sched
 and asb_demap, on asb_csr without its tests that read internal signals, and
-with subsets of the unit tests on asb_egress (4 of 11 tests, 1,661 s) and
-asb_tx (1 channel, 2 of 6 tests, 1,873 s). asb_syn ran its reset check only,
-and asb_flip and asb_frm_rx were not run (K42).
+with subsets on the others: asb_egress (7 of 11 tests), asb_tx (1 channel,
+2 of 6 tests), asb_frm_rx (both sizes, 2 of 9 unit tests and a short lock
+test, 1,342 s), asb_syn (1 channel, 4 banks, a short arrival and readout
+test, 721 s) and asb_flip (1 channel, 4 banks, 10 of 14 one-channel tests,
+431 s, on the design before its pending-key merge). The joined netlist is
+not simulated, because it would need about 73 GB (K42).
 
 The checks of `make ci` gave the figures below.
 
 | Check                                   | Result                                                                 | Make target     |
 |-----------------------------------------|------------------------------------------------------------------------|-----------------|
-| Fault injection, 70 one-line faults     | 65 killed by their tests, 3 proved equivalent, 2 waived                | `make mutants`  |
-| Formal proofs                           | 5 proved unbounded or by induction, 4 bounded (depths 32 to 128)       | `make formal`   |
-| Line and branch coverage of the unit    | 99.2% of lines and 98.5% of branches, every unit at 96.2% or more of   | `make coverage` |
+| Fault injection, 68 one-line faults     | 63 killed by their tests, 3 proved equivalent, 2 waived                | `make mutants`  |
+| Formal proofs                           | 5 proved unbounded or by induction, 3 bounded at depth 48 (K47)        | `make formal`   |
+| Line and branch coverage of the unit    | 99.2% of lines and 98.3% of branches, every unit at 95.8% or more of   | `make coverage` |
 | testbenches                             | both                                                                   |                 |
 
-`make coverage-top` has run for the single-channel build only (K29). Merged
-with the unit runs, every unit reached at least 97.8% of lines and 93.0% of
-branches there, asb_flip from the top-level runs alone because its unit run
-did not finish, and the top's own branches 3 of 4 (the map select that only
-a scheduler build takes). Three cover points of the framing (lock retry,
-tolerated miss, loss of frame) counted zero, because their tests are not in
-that build's list. The figures come from `make coverage-report` with
-`COVER_TOPS=single` after the single-channel runs of `make coverage-top`.
+`make coverage-top` ran for the single-channel build only, in an earlier
+session on an earlier design (K29). Merged with the unit runs, every unit
+reached at least 97.8% of lines and 93.0% of branches there, and the top's
+own branches 3 of 4 (the map select that only a scheduler build takes).
+Three cover points of the framing (lock retry, tolerated miss, loss of
+frame) counted zero, because their tests are not in that build's list. The
+instrumented four-channel builds have not finished, because the simulator's
+compiler gives every bank and lane instance code of its own (3.4 to 4.15
+million lines of C++).
 
 Open items are in `doc/known_issues.rst`.
