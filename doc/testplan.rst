@@ -1122,8 +1122,8 @@ proofs are listed below.
    =======================  ====================================  ==================  ==============================
    Proof                    Properties                            Engine              Scope
    =======================  ====================================  ==================  ==============================
-   ``asb_csr`` (4 tasks)    register crossing, see the asb_csr    PDR, BMC            unbounded (``apb_reset``),
-                            unit document                                             depth 128 (the other three)
+   ``asb_csr`` (3 tasks)    register crossing, see the asb_csr    BMC                 depth 48 from an idle
+                            unit document                                             crossing with the link open
    ``asb_egress_fifo``      order, bytes, count, hold, overflow   PDR                 unbounded
    ``asb_flip``             busy counts, epoch seen               k-induction         unbounded, depth 10
    ``asb_flip_syn``         tokens, share bounds, reservation     k-induction         unbounded, depth 4
@@ -1151,24 +1151,31 @@ The toggle bank needs no invariant on its entries, because its request
 register keeps the stamp of the entry it holds, and the live request check
 reads that stamp.
 
-The results below are from one ``make formal`` run with ``FORMAL_JOBS=1``,
-which took 1,370 s, on a shared 8-core machine under a load average of
-about 35. The ``asb_flip_tog`` row is from a later run of that task alone
-under a load average of about 15, after its harness gained the invariants.
+The register crossing proofs take the synchronizer of the harness, whose
+delay of two or three cycles is chosen for each bit and each change by a
+free input. Their depth of 48 steps holds up to 24 edges of each clock.
+That covers an access with its answer and a reset across it, but neither
+the whole 32-cycle wait of an access held in core reset nor, in every case,
+the access after an APB reset, whose crossing reopens within 5 core and 20
+pclk cycles. The reset sweep of the register unit test checks those cases
+in simulation. Unbounded runs did not finish within 600 s.
+
+The results below are from the ``make formal`` step of one ``.ci/run`` on
+an 8-core machine that also ran two long simulations (157 s in all, the
+tasks side by side).
 
 .. table:: Proof results
 
    =============================  ===============================  ======
    Proof                          Result                           Time
    =============================  ===============================  ======
-   ``asb_csr:steady``             bounded, depth 128               168 s
-   ``asb_csr:apb_reset``          proved, unbounded                69 s
-   ``asb_csr:apb_reset_order``    bounded, depth 128               361 s
-   ``asb_csr:core_reset``         bounded, depth 128               414 s
-   ``asb_egress_fifo``            proved, unbounded                71 s
-   ``asb_flip``                   proved, k-induction at depth 10  80 s
-   ``asb_flip_syn``               proved, k-induction at depth 4   12 s
-   ``asb_flip_tog``               proved, k-induction at depth 4   15 s
+   ``asb_csr:steady``             bounded, depth 48                85 s
+   ``asb_csr:core_reset``         bounded, depth 48                126 s
+   ``asb_csr:apb_reset``          bounded, depth 48                157 s
+   ``asb_egress_fifo``            proved, unbounded                54 s
+   ``asb_flip``                   proved, k-induction at depth 10  49 s
+   ``asb_flip_syn``               proved, k-induction at depth 4   23 s
+   ``asb_flip_tog``               proved, k-induction at depth 4   13 s
    ``asb_sched``                  proved, unbounded                35 s
    =============================  ===============================  ======
 
