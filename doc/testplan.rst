@@ -1060,18 +1060,20 @@ on the design as it stands.
    ``flip_adm``    4      2        4       0       0
    ``flip_tog``    5      3        5       0       0
    ``flip_syn``    3      2        3       0       0
-   ``flip_merge``  4      3        4       0       0
+   ``flip_merge``  5      3        5       0       0
    ``sched``       5      4        4       1       0
    ``egress``      5      3        4       0       1
    ``csr``         5      3        5       0       0
    ``tx``          5      3        5       0       0
-   Total           68     41       63      3       2
+   Total           69     41       64      3       2
    ==============  =====  =======  ======  ======  ======
 
 Rows M18 (the lane mask of the scheduler's program) and M77 (a column
 compare of the merge) left the table because their lines are gone since the
 scheduler's issue path and the merge were restructured. The rows of the
 admission moved into the files of its two stages with their text unchanged.
+M79 was then drawn for the merge, committed, and killed by the flip unit
+test.
 
 Rows M26 and M34 lie in asb_blk_mem and were drawn as part of the syndrome
 unit before it was split, so the files of asb_blk_mem hold five rows. Row
@@ -1103,7 +1105,7 @@ fault, so that only that test runs. The runners of ``frm_rx`` and ``flip``
 count their own selection of cocotb tests and run whole.
 
 ``make mutants`` took 717 s with ``JOBS=8`` on an 8-core machine that also
-ran the test step of ``make ci``, all 68 rows passing. The proofs start
+ran the test step of ``make ci``, all 68 rows of that run passing. The proofs start
 first, because the proof of M40 is among the longest jobs (389 s with
 ``JOBS=1``), and the flip rows that need the whole flip unit test take up
 to 344 s each.

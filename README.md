@@ -239,7 +239,7 @@ The checks of `make ci` gave the figures below.
 
 | Check                                   | Result                                                                 | Make target     |
 |-----------------------------------------|------------------------------------------------------------------------|-----------------|
-| Fault injection, 68 one-line faults     | 63 killed by their tests, 3 proved equivalent, 2 waived                | `make mutants`  |
+| Fault injection, 69 one-line faults     | 64 killed by their tests, 3 proved equivalent, 2 waived                | `make mutants`  |
 | Formal proofs                           | 5 proved unbounded or by induction, 3 bounded at depth 48 (K47)        | `make formal`   |
 | Line and branch coverage of the unit    | 99.2% of lines and 98.3% of branches, every unit at 95.8% or more of   | `make coverage` |
 | testbenches                             | both                                                                   |                 |
