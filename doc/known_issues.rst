@@ -123,7 +123,8 @@ The open items of the testbenches and checks are listed below.
                                                                      longest at 2,163 s), then the fault runs, lint, the proofs
                                                                      and elaboration. The earlier run on a quiet machine took
                                                                      2,725 s. Moving the long isolation and fairness tests out of
-                                                                     the test step is for the architect to decide.
+                                                                     the test step would shorten it, and the test list has not
+                                                                     been changed.
    K57   The held-program check of the invariant checkers has fired  No scenario ends a program held on a clean group, so a
          only on a state planted in the checker.                     scheduler copy that counts such a program finished was not
                                                                      caught by ``inflight_at_event_inv``.
