@@ -42,14 +42,14 @@ crossing are listed below.
          errors in 4x100G channel 0 and 2x200G channel 1 at sigma    model run of the same stimulus with the run's own lock shows
          14.2) came from that fault.                                 no block where the unlimited decoder misses and the fixed
                                                                      program does not.
-   K09   At sigma 14.2 the fixed program leaves residual bit errors  The cause of K05. The zero-drop tests now count residual
-         in some channel runs, every one in ``B(2)`` after the       errors per block and fail on an error in a block delivered
-         restart and flagged with TUSER: 4 bits in                   without TUSER that the model's fixed program does not make.
-         ``window_edges``, 2 in channel 0 of the 12-block 2x200G     The 1x200G+2x100G and 4x100G zero-drop runs were not
-         zero-drop run, and, from the model alone, 2 in each         simulated at 300 blocks.
-         channel of the 300-block 2x200G stimulus and 13 in channel
-         1 of the 12-block 4x100G stimulus. No silent error was
-         found.
+   K09   At sigma 14.2 the fixed program leaves residual bit errors  The cause of K05. The zero-drop tests count residual errors
+         in some channel runs, every one in ``B(2)`` after the       per block and fail on an error in a block delivered without
+         restart and flagged with TUSER: at 300 blocks 2 bits in     TUSER that the model's fixed program does not make.
+         each 2x200G channel, 6 in channel 2 of 1x200G+2x100G and 3
+         in channels 1 and 2 of 4x100G, none in 1x400G; at 12
+         blocks 4 bits in ``window_edges`` and 2 in channel 0 of
+         2x200G. The unlimited decoder leaves the same bits. No
+         silent error was found.
    K10   A false marker match while all channels search holds the    The rotation is held from PRESYNC on. The odds are about
          rotation for one superframe of that channel and delays the  1e-3 per cycle at ``SYNC.THR`` 15 and negligible at 4.
          acquisition of the other channels.
@@ -89,15 +89,16 @@ The open items of the testbenches and checks are listed below.
    ID    Issue                                                       Reason
    ====  ==========================================================  ============================================================
    K20   ``make test-long`` has not been run whole on this design.   A top-level cycle costs 21 to 24 ms of CPU in every map,
-         At 300 blocks the 1x400G and 2x200G zero-drop runs passed   about 80% of it in the simulator, which runs a build with
-         (no block dropped, LATE_REJECT 0, ABANDON 0 in every        concurrent assertions and the VPI in its slower mode (Test
-         channel) and so did the 1x400G sizing run, all on the       plan, Testbench throughput). A 300-block 4x100G run is about
-         design before the last changes of the flip path, the        1.6 CPU-hours, and seven hours or more on a loaded machine.
-         scheduler and the syndrome unit. The 1x200G+2x100G and      Without assertions the simulator runs about six times
-         4x100G zero-drop runs have not finished. The isolation      faster, which would weaken the checks of the long runs.
-         runs of 1x200G+2x100G and 4x100G, the new isolation runs
-         and the new transmit-reset runs passed at 12 blocks and
-         have not been run at the 100 blocks of ``make test-long``.
+         Run alone on it at 300 blocks a channel, the zero-drop      about 80% of it in the simulator, which runs a build with
+         runs of all four maps passed (no block dropped,             concurrent assertions and the VPI in its slower mode (Test
+         LATE_REJECT 0 and ABANDON 0 in every channel), and so did   plan, Testbench throughput). A 300-block 4x100G run took
+         the 1x400G sizing run and the 4x100G fairness run. The      6,832 s beside five other runs on 8 cores, and an isolation
+         isolation runs of 1x200G+2x100G and 4x100G, the new         run of a 100G map is about 490,000 cycles. Without
+         isolation runs and the transmit-reset runs passed at 12     assertions the simulator runs about six times faster, which
+         blocks on the design before its last changes and have not   would weaken the checks of the long runs.
+         been run at the 100 blocks of ``make test-long``. The
+         2x200G fairness, landing and counter runs were last made
+         on that earlier design.
    K26   The last beat of every block is checked against the         Time. The last-beat figures also rest on a launch-to-output
          Specification in every map of the default build and in      offset of 33 cycles that reproduces all 21 first-beat
          1x400G of the reduced builds. The multi-channel maps of     figures but is not a stage figure of the Specification.

@@ -104,38 +104,39 @@ ran beside it in the second lane: coverage 2,166 s, mutants 717 s, lint
 Each figure below was measured by the make target named with it, on seed 1.
 The figures of `make test` come from runs of 12 blocks per channel. Those
 marked "run alone" are tests of `make test-long` run one at a time with its
-settings. `make test-long` has not been run whole on this design. The runs
-marked "run alone" were made on the design before the last changes of the
-flip path, the scheduler, the syndrome unit and the register crossing, and
-the figures of `make test` come from the design as it stands.
+settings. `make test-long` has not been run whole on this design. Rows
+marked "earlier design" were measured before the last changes of the flip
+path, the scheduler, the syndrome unit and the register crossing, and every
+other row on the design as it stands.
 
 | Target of the requirements              | Result                                                                 | Make target   |
 |-----------------------------------------|------------------------------------------------------------------------|---------------|
-| Zero input drops at the full-budget BER | 1x400G, sigma 14.2, 300 blocks: none dropped, LATE_REJECT 0, ABANDON   | `make test-long`, run alone |
-|                                         | 0, no residual bit error                                               |               |
+| Zero input drops at the full-budget BER | 300 blocks a channel at sigma 14.2 in 1x400G, 2x200G, 1x200G+2x100G    | `make test-long`, run alone |
+|                                         | and 4x100G: none dropped, LATE_REJECT 0 and ABANDON 0 in every channel |               |
 |                                         | 1x400G, 12 blocks, default and single-channel builds: the same         | `make test`   |
-|                                         | 2x200G, 300 blocks a channel: none dropped, LATE_REJECT 0 and ABANDON  | `make test-long`, run alone |
-|                                         | 0 in both channels, UNCORR equal to the flagged packets                |               |
-|                                         | 1x200G+2x100G and 4x100G at 300 blocks: not finished (K20)             |               |
-|                                         | Residual bit errors of the 12-block runs: all in `B(2)` after the      | `make test`   |
-|                                         | restart and flagged with TUSER (4 bits in `window_edges`, 2 in 2x200G  |               |
-|                                         | channel 0), no silent error (K09)                                      |               |
+|                                         | Residual bit errors at 300 blocks: none in 1x400G, 2 bits in `B(2)` of | `make test-long`, run alone |
+|                                         | each 2x200G channel, 6 in `B(2)` of channel 2 of 1x200G+2x100G, 3 in   |               |
+|                                         | `B(2)` of channels 1 and 2 of 4x100G, all flagged with TUSER and equal |               |
+|                                         | to the model and to the unlimited decoder, no silent error (K09)       |               |
+|                                         | 12 blocks: 4 bits in `B(2)` in `window_edges` and 2 in 2x200G channel  | `make test`   |
+|                                         | 0, all flagged, no silent error                                        |               |
 | Isolation from a neighbour in loss of   | 2x200G, sigma 14.2: 2,304 beats of channel 0 identical in data, TLAST, | `make test`   |
 | frame or at twice threshold BER         | TUSER and cycle to the clean run, with the neighbour in loss of frame, |               |
 |                                         | at twice threshold, in receive soft reset and hit by row bursts        |               |
-|                                         | 1x200G+2x100G and 4x100G: 4,608 and 6,912 beats identical in the same  | `make test` settings, run alone |
+|                                         | 1x200G+2x100G and 4x100G: 4,608 and 6,912 beats identical in the same  | `make test` settings, run alone, earlier design |
 |                                         | four variants; not run at the 100 blocks of `make test-long` (K20)     |               |
-|                                         | 1x200G+2x100G with the 200G channel as the neighbour, in the same four | `make test` settings, run alone |
+|                                         | 1x200G+2x100G with the 200G channel as the neighbour, in the same four | `make test` settings, run alone, earlier design |
 |                                         | variants and at sigma 24: 4,608 beats of each 100G channel identical   |               |
-|                                         | Neighbour beyond threshold (sigma 24): 2,304 beats identical in        | `make test` settings, run alone |
+|                                         | Neighbour beyond threshold (sigma 24): 2,304 beats identical in        | `make test` settings, run alone, earlier design |
 |                                         | 2x200G and 6,912 in 4x100G                                             |               |
-|                                         | Neighbour's transmit path in soft reset for 300 cycles under traffic:  | `make test` settings, run alone |
+|                                         | Neighbour's transmit path in soft reset for 300 cycles under traffic:  | `make test` settings, run alone, earlier design |
 |                                         | 4,590, 9,180 and 13,770 line cycles of the other channels identical    |               |
 |                                         | cycle for cycle in 2x200G, 1x200G+2x100G and 4x100G                    |               |
 | Granted slots within 3% of the weight   | 1x200G+2x100G, all saturated: worst deviation 0.76% over 65 windows of | `make test`   |
 | share                                   | eight block times of the slowest channel, 1.36% over 73 windows of     |               |
 |                                         | eight block times of the fastest                                       |               |
-|                                         | 2x200G: 0.61%, 4x100G: 0.91%                                           | `make test-long`, run alone |
+|                                         | 4x100G: 0.66%                                                          | `make test-long`, run alone |
+|                                         | 2x200G: 0.61%                                                          | `make test-long`, run alone, earlier design |
 | Inner decoder BER within 5% of          | +2.91%, +0.71%, +2.23% at Es/N0 13.2, 13.9 and 14.4 dB (1,071,000,     | `make test`   |
 | floating-point Chase                    | 1,428,000 and 3,094,000 bits, scale set from noise)                    |               |
 | Latency constant to the cycle           | first beat 1,566 to 1,569 (400G), 3,099 to 3,105 (200G), 6,165 to      | `make test`   |
@@ -145,15 +146,15 @@ the figures of `make test` come from the design as it stands.
 |                                         | Chase                                                                  |               |
 | Landing of every correction before      | 1x400G, one channel at sigma 24 and, apart, saturated row bursts:      | `make test`   |
 | readout                                 | every block bit-exact with the model, no late rejection                |               |
-|                                         | 2x200G, a chain of errors that leaves a 486-codeword tail decode in    | `make test-long`, run alone |
+|                                         | 2x200G, a chain of errors that leaves a 486-codeword tail decode in    | `make test-long`, run alone, earlier design |
 |                                         | channel 1: 106 late rejections counted with their interrupt, every     |               |
 |                                         | delivered block exact or flagged, channel 0 identical to the clean run |               |
 | Three passes within the block time      | 1x400G, sigma 14.2: worst program 155 cycles from the block event to   | `make test`   |
 |                                         | the last landing of its operations (last issue at 138, block time 218  |               |
 |                                         | to 219), no abandoned program                                          |               |
-|                                         | 1x400G, 300 blocks: worst program 158 cycles over 302 block times, no  | `make test-long`, run alone |
+|                                         | 1x400G, 300 blocks: worst program 155 cycles over 302 block times, no  | `make test-long`, run alone |
 |                                         | late rejection, no abandoned program                                   |               |
-| Counters against the model              | 4x100G: PREFEC, UNCORR, DEC_FAIL, TAIL_REJECT, SLOT_USED and CORR      | `make test-long`, run alone |
+| Counters against the model              | 4x100G: PREFEC, UNCORR, DEC_FAIL, TAIL_REJECT, SLOT_USED and CORR      | `make test-long`, run alone, earlier design |
 |                                         | equal to the model in every channel; 1x400G in `make test`             |               |
 | Register access across resets           | 4 clock ratios, synchronizer delays of 2 or 3 cycles at random, reads  | `make test`   |
 |                                         | and writes set up in every APB cycle across core and APB resets: 3,692 |               |
