@@ -13,7 +13,8 @@ Assabet-FEC Interface
 whole datapath, both client streams and the register file, and an APB clock
 domain (``i_pclk``) that holds only the APB4 slave. Both resets are
 synchronous and active low. The line format, the codes and the decoding
-rules are given in the Assabet-FEC Specification.
+rules are given in the Assabet-FEC Specification. The block described here
+is release 1.0, whose VERSION register is given in section 4.
 
 2 Parameters
 ============
@@ -39,7 +40,7 @@ sampled at the rising edge of their clock and outputs are driven from
 registers, with two exceptions. ``o_tx_tready`` also follows ``i_tx_tdest``
 in the same cycle. ``o_tx_tready``, ``o_rx_tvalid`` and ``o_tx_valid`` are
 gated by ``i_rst_n``, and ``o_pready`` by ``i_presetn``, so they are low in
-every cycle in which that reset input is low.
+every cycle in which that reset input is low. The ports are listed below.
 
 .. table:: Ports of asb_top
 
@@ -50,24 +51,28 @@ every cycle in which that reset input is low.
    ``i_rst_n``           in     1       core reset, synchronous, active low
    ``i_pclk``            in     1       APB clock
    ``i_presetn``         in     1       APB reset, synchronous, active low
-   ``i_rx_valid``        in     1       receive symbols valid; no ready, the line never stalls
-   ``i_rx_sym``          in     5120    160 symbols; symbol ``s`` is bits ``32s+31:32s`` as
+   ``i_rx_valid``        in     1       receive symbols valid (there is no ready, because the
+                                        line never stalls)
+   ``i_rx_sym``          in     5120    160 symbols, symbol ``s`` in bits ``32s+31:32s`` as
                                         {YQ, YI, XQ, XI}, each signed 8 bits
    ``o_rx_tvalid``       out    1       receive stream valid
    ``i_rx_tready``       in     1       receive stream ready
    ``o_rx_tdata``        out    1280    client data, byte ``i`` in bits ``8i+7:8i``
-   ``o_rx_tkeep``        out    160     all ones except on the last beat of a packet
+   ``o_rx_tkeep``        out    160     all ones, except on the last beat of a packet and on a
+                                        closing beat, whose TKEEP is clear
    ``o_rx_tlast``        out    1       last beat of a block
    ``o_rx_tdest``        out    2       channel
    ``o_rx_tuser``        out    1       block uncorrectable, set on every beat of its packet
    ``i_tx_tvalid``       in     1       transmit stream valid
-   ``o_tx_tready``       out    1       space for the channel named by ``i_tx_tdest``; low
-                                        while ``i_rst_n`` is low
+   ``o_tx_tready``       out    1       space for the channel named by ``i_tx_tdest``, high for
+                                        a channel in transmit soft reset or absent from the
+                                        map, low while ``i_rst_n`` is low
    ``i_tx_tdata``        in     1280    client data
    ``i_tx_tkeep``        in     160     null bytes allowed anywhere
    ``i_tx_tlast``        in     1       ignored
    ``i_tx_tdest``        in     2       channel
-   ``o_tx_space``        out    16      free beats per channel, 4 bits each; 0 in soft reset
+   ``o_tx_space``        out    16      free beats per channel, 4 bits each, 0 for a channel in
+                                        transmit soft reset or absent from the map or the build
    ``o_tx_valid``        out    1       transmit symbols valid
    ``i_tx_ready``        in     1       transmit symbols accepted
    ``o_tx_sym``          out    5120    160 symbols, same format as ``i_rx_sym``
@@ -81,7 +86,7 @@ every cycle in which that reset input is low.
    ``o_prdata``          out    32      read data
    ``o_pready``          out    1       access complete
    ``o_pslverr``         out    1       error
-   ``o_irq``             out    1       level interrupt, core clock domain
+   ``o_irq``             out    1       level interrupt, core clock domain, registered
    ====================  =====  ======  =========================================================
 
 4 Registers
@@ -89,8 +94,11 @@ every cycle in which that reset input is low.
 
 Registers are 32 bits wide at word addresses. Reserved bits read as zero
 and ignore writes. Byte strobes apply to RW fields. A write to an RO
-register has no effect and ends without error. An access to an address
-not listed ends with PSLVERR.
+register has no effect and ends without error, and a read of a WO register
+returns zero. An access to an address not listed ends with PSLVERR, reads
+zero and has no effect. The counters and histograms of a channel that the
+build does not have are not listed, so the single-channel build maps only
+those of channel 0. The registers are listed below.
 
 .. table:: Register map
 
@@ -103,28 +111,35 @@ not listed ends with PSLVERR.
    0x008     MAP             RW    [1:0] channel map, reset 0
    0x00C     STATUS          RO    [3:0] lock per channel, [8] map write refused
                                    (sticky, cleared through MAP_CLR), [9] map write
-                                   not held off by the flip path (``!i_map_busy``)
+                                   possible (no closing beat pending and the flip
+                                   path idle)
    0x010     RX_RST          RW    [3:0] receive soft reset per channel, reset 0
    0x014     TX_RST          RW    [3:0] transmit soft reset per channel, reset 0
    0x018     SCALE           RW    [7:0] scale X, [15:8] scale Y, reset 0x2020
-   0x01C     SYNC            RW    [3:0] THR, reset 4; [11:8] LOCK, reset 2;
+   0x01C     SYNC            RW    [3:0] THR, reset 4, [11:8] LOCK, reset 2,
                                    [19:16] UNLOCK, reset 3
-   0x020     INT_STATUS      W1C   bit ``8 ch + e`` per channel and event (table below)
+   0x020     INT_STATUS      W1C   bit ``8 ch + e`` per channel and event (table below),
+                                   reset 0
    0x024     INT_ENABLE      RW    same layout, reset 0
-   0x028     SNAPSHOT        WO    write 1 to bit 0 to capture every counter
-   0x02C     MAP_CLR         WO    write 1 to bit 0 to clear STATUS[8]
-   0x030     VERSION         RO    [15:0] minor release, [31:16] major release;
+   0x028     SNAPSHOT        WO    write 1 to bit 0, byte 0 strobed, to capture every
+                                   counter and histogram
+   0x02C     MAP_CLR         WO    write 1 to bit 0, byte 0 strobed, to clear STATUS[8]
+   0x030     VERSION         RO    [15:0] minor release, [31:16] major release,
                                    reads 0x00010000 (release 1.0)
    0x100     counters        RO    channel ``ch`` at ``0x100 + 0x40 ch`` (table below)
    0x200     histograms      RO    channel ``ch``, bin ``b`` at ``0x200 + 0x40 ch + 4 b``
    ========  ==============  ====  ======================================================
+
+The bits of RX_RST, TX_RST and STATUS[3:0] that belong to a channel the
+build does not have read as zero and ignore writes.
 
 A MAP write with byte 0 strobed is accepted only while every channel of the
 build has its RX_RST and TX_RST bits set, no closing beat is pending and the
 flip path is idle, all judged in the core cycle in which the write is
 applied. A refused write has no effect, sets STATUS[8] and ends with
 PSLVERR. A MAP write without byte 0 strobed has no effect and ends without
-error. Software changes the map as follows:
+error. In a build without ``SCHED_EN``, MAP reads 0 and an accepted write
+leaves it 0. Software changes the map as follows:
 
 1. Set every channel's bit in RX_RST and TX_RST.
 2. Read STATUS until bit 9 reads 1.
@@ -132,8 +147,9 @@ error. Software changes the map as follows:
 4. If the write ends with PSLVERR, the flip path became busy again after
    the read. Clear STATUS[8] through MAP_CLR and go back to step 2.
 
-The interrupt events of each channel are listed below. ``o_irq`` is high
-while any bit of INT_STATUS AND INT_ENABLE is set.
+The interrupt events of each channel are listed below. ``o_irq`` is
+registered and is high from the core cycle after any bit of INT_STATUS AND
+INT_ENABLE is set until the cycle after no such bit is set.
 
 .. table:: Interrupt events
 
@@ -185,8 +201,8 @@ read out but not delivered (Specification, section Arrival), and their
 toggles are not counted.
 
 Histogram bin ``b`` (0 to 15) of a channel counts the block times in which
-the channel used ``16 b`` to ``16 b + 15`` pool cycles; bin 15 also counts
-every larger figure. Histograms are captured by SNAPSHOT as well. In a build
+the channel used ``16 b`` to ``16 b + 15`` pool cycles, and bin 15 also
+counts every larger figure. Histograms are captured by SNAPSHOT as well. In a build
 without ``HIST_EN`` every address from 0x200 to 0x2FF is unmapped: a read
 or a write there ends with PSLVERR, a read returns zero and a write has no
 effect.
@@ -287,26 +303,28 @@ below.
                                                     core cycle in which it is applied
    MAP write while a closing beat is pending or     refused with PSLVERR and no effect, STATUS[8] set
    the flip path is busy
-   two flips on one bit                             both applied, in any order; the result is their XOR
+   two flips on one bit                             both applied, in any order, and the result is their XOR
    marker candidates of a channel in soft reset     the candidate of the channel in soft reset is ignored, and
    and of a searching channel, one cycle            the lowest remaining candidate is taken
-   toggle read-modify-write and readout of one      readout first; a write never targets the block being read
-   channel, one bank
-   toggle read-modify-write and arrival clear of    clear first; they never target the same block
+   toggle read-modify-write and readout of one      readout first, and a write never targets the block being
+   channel, one bank                                read
+   toggle read-modify-write and arrival clear of    clear first, and the two never target the same block
    one channel, one bank
-   toggle traffic of two channels, one bank         independent; each channel has its own arrays and engine, and
-                                                    another channel's readout or clears never delay it
-   crossing updates of two channels, one syndrome   both applied in the same cycle; each channel has its own
-   bank                                             update port
-   crossing update and own clear, one codeword      clear, then XOR; the issue rule keeps them apart
+   toggle traffic of two channels, one bank         independent, because each channel has its own arrays and
+                                                    engine, and another channel's readout or clears never
+                                                    delay it
+   crossing updates of two channels, one syndrome   both applied in the same cycle, each through the channel's
+   bank                                             own update port
+   crossing update and own clear, one codeword      clear, then XOR (the issue rule keeps them apart)
    lending and the owner, one pool cycle            the owner issues if it can
-   APB access during core reset                     outcome 1 or 2 of section 5; PSLVERR and no effect if
+   APB access during core reset                     outcome 1 or 2 of section 5, or PSLVERR and no effect if
                                                     the core reset is held through the whole access
    core reset and the answer to an access           OKAY if the core applied the access before the reset, the
-                                                    application counted once; otherwise outcome 1 or 2 of
-                                                    section 5
-   APB reset during an access                       abandoned on the APB side; applied at most once, and
+                                                    application counted once, and otherwise outcome 1 or 2
+                                                    of section 5
+   APB reset during an access                       abandoned on the APB side, applied at most once and
                                                     before any access set up after the reset
-   APB access before the crossing has reopened      PREADY waits for the crossing; PSLVERR and no effect after
-                                                    32 pclk cycles (section 5)
+   APB access before the crossing has reopened      PREADY waits for the crossing, and an access that still
+                                                    finds it closed after 32 pclk cycles ends with PSLVERR
+                                                    and no effect (section 5)
    ===============================================  =========================================================
