@@ -23,9 +23,8 @@ chain. The receive path decodes each channel in the syndrome domain over a
 window of six blocks, with a pool of 48 component decoders shared by all
 channels. The transmit path builds the same line format from client data.
 
-The ports and registers are given in the Assabet-FEC Interface document. This
-document defines the line format, the codes, the decoding rules that fix the
-output bit for bit, and the timing of every unit.
+The ports and registers are given in the Assabet-FEC Interface document.
+The decoding rules below fix the output bit for bit.
 
 2 Numbers
 =========
@@ -98,10 +97,10 @@ Hamming (255,247) with an overall parity bit. Word bits 0 to 118 carry
 information, bits 119 to 126 the Hamming parity and bit 127 the overall even
 parity. Each bit ``t`` has an 8-bit parity-check column ``h(t)``:
 
-* for an information bit ``j``, ``h(j)`` is the ``j``-th value, counting
+* For an information bit ``j``, ``h(j)`` is the ``j``-th value, counting
   from 0, in the increasing list of 8-bit values with two or more ones
-  (3, 5, 6, 7, 9, 10, 11, 12, 13, 14, 15, 17, and so on up to 126);
-* for parity bit ``119 + i``, ``h`` is the unit vector with bit ``i`` set.
+  (3, 5, 6, 7, 9, 10, 11, 12, 13, 14, 15, 17, and so on up to 126).
+* For parity bit ``119 + i``, ``h`` is the unit vector with bit ``i`` set.
 
 The Hamming syndrome of a word ``z`` is the XOR of ``h(t)`` over the bits set
 in ``z`` among bits 0 to 126, and the parity check is the XOR of all 128
@@ -109,7 +108,8 @@ bits. Every column is distinct and nonzero, so a single error is located.
 Two errors give a nonzero syndrome with even overall parity, so they are
 detected. The minimum distance is therefore 4.
 
-SEC-DED decoding of a word ``z`` gives either a valid word or a failure:
+SEC-DED decoding of a word ``z`` gives either a valid word or a failure, as
+listed below.
 
 .. table:: SEC-DED decoding
 
@@ -160,7 +160,7 @@ to 7 and 16 to 23 of that cycle.
   number, and fields 4 to 7 are the inverses of fields 0 to 3.
 
 A receiver decodes each of the four descriptor bits by a vote of its 16
-copies (8 direct, 8 inverted). Nine or more votes decide the bit; a tie
+copies (8 direct, 8 inverted). Nine or more votes decide the bit, and a tie
 makes the descriptor invalid.
 
 Overhead bits are written at the framer, are not scrambled and are removed
@@ -237,8 +237,8 @@ multiple of 4, so superframes start in slots 0 and 2 in turn.
 For each axis sample ``v`` (signed, -128 to 127) the demapper forms the
 max-log metrics of the two label bits, in sample units:
 
-* ``f0 = v`` if ``|v| <= 64``, else ``2 v - 64 sign(v)``;
-* ``f1 = |v| - 64``.
+* ``f0 = v`` if ``|v| <= 64``, else ``2 v - 64 sign(v)``
+* ``f1 = |v| - 64``
 
 Each metric is scaled by the scale register of its polarization (X for XI
 and XQ, Y for YI and YQ, unsigned 8 bits) and quantized with rounding half
@@ -267,14 +267,15 @@ Once any channel leaves HUNT the rotation and the calendar phase are held,
 and each channel that is in HUNT checks for its marker only at symbol 0
 of its own cycles.
 
-Each channel has its own lock machine.
+Each channel has its own lock machine, whose transitions are given below.
 
 .. table:: Lock machine
 
    ========  ===================================  ==================================
    State     Event                                Next
    ========  ===================================  ==================================
-   HUNT      marker match for this channel        PRESYNC, count 1
+   HUNT      marker match, ``SYNC.LOCK`` above 1  PRESYNC, count 1
+   HUNT      marker match, ``SYNC.LOCK`` of 1     LOCKED
    PRESYNC   match at the next superframe start   count + 1, LOCKED at ``SYNC.LOCK``
    PRESYNC   miss at the next superframe start    HUNT
    LOCKED    match                                miss count cleared
@@ -325,8 +326,8 @@ exiting block ``B(n-6)`` shares its slot with ``B(n+1)``.
 
 Syndromes of groups ``G(n-5)`` to ``G(n+1)`` are held in seven group slots,
 ``G(j)`` in slot ``j % 7``. The column parts of ``B(n+1)`` accumulate in a
-separate accumulator for ``G(n+2)``. The roles are named by their distance
-from the index ``a`` of the arriving block.
+separate accumulator for ``G(n+2)``. The roles of the group slots, named by
+their distance from the index ``a`` of the arriving block, are listed below.
 
 .. table:: Group roles
 
@@ -350,21 +351,21 @@ third cycle. The schedule depends only on ``sf_pos``.
 
 For each emitted row ``r`` of ``B(n+1)``:
 
-* the row is read from its slot for readout (it holds row ``r`` of the
+* The row is read from its slot for readout (it holds row ``r`` of the
   exiting block), then the new row is written and its toggle row cleared.
   The read and the clear use the channel's own toggle arrays, so they delay
-  only that channel's toggles;
-* its own syndrome is added to codeword ``r`` of the finishing group;
+  only that channel's toggles.
+* Its own syndrome is added to codeword ``r`` of the finishing group.
 * ``P(r)`` is added to codeword ``c`` of the accumulator for every set
   column ``c``.
 
 The block event of ``B(n+1)`` follows the tick that emits its row 509. At
-the event:
+the event the steps below are taken.
 
-1. the uncorrectable flag of the exiting block ``B(n-5)`` is the OR of the
-   nonzero flags of the FROZEN and G1 groups;
-2. the FROZEN slot is loaded with the accumulator, which becomes the
-   finishing group of the next block, and the accumulator is cleared;
+1. The uncorrectable flag of the exiting block ``B(n-5)`` is the OR of the
+   nonzero flags of the FROZEN and G1 groups.
+2. The FROZEN slot is loaded with the accumulator, which becomes the
+   finishing group of the next block, and the accumulator is cleared.
 3. ``a`` advances, so every role moves one slot.
 
 Syndromes are never recomputed after arrival. On a restart every group slot
@@ -389,10 +390,10 @@ cycle.
 A group decode of a channel may start only when all of the following hold
 for that channel:
 
-* no issue cycle of the same group or of an adjacent group is in the pool
-  or in the flip path before its own clears are applied;
-* no crossing update into the group is pending;
-* no crossing update is pending into the group whose zero flags it
+* No issue cycle of the same group or of an adjacent group is in the pool
+  or in the flip path before its own clears are applied.
+* No crossing update into the group is pending.
+* No crossing update is pending into the group whose zero flags it
   snapshots (FROZEN for G1, G1 for G2).
 
 A decode is accepted when the decoder finds one to three errors at
@@ -405,11 +406,11 @@ The same rule holds for G2 against G1. A rejected decode changes nothing.
 Every other accepted decode clears its own syndrome and sends one flip per
 error.
 
-A flip at bit index ``i`` of codeword ``c`` of ``G(j)``:
+A flip at bit index ``i`` of codeword ``c`` of ``G(j)`` acts as follows.
 
-* for ``i`` from 510: toggles bit ``i - 510`` of row ``c`` of ``B(j)`` and
-  adds ``P(c)`` to codeword ``i - 510`` of ``G(j+1)``;
-* for ``i`` below 510: toggles bit ``c`` of row ``i`` of ``B(j-1)`` and
+* For ``i`` from 510 it toggles bit ``i - 510`` of row ``c`` of ``B(j)``
+  and adds ``P(c)`` to codeword ``i - 510`` of ``G(j+1)``.
+* For ``i`` below 510 it toggles bit ``c`` of row ``i`` of ``B(j-1)`` and
   adds ``P(510 + c)`` to codeword ``i`` of ``G(j-1)``.
 
 The outcome of a program depends only on the channel's own syndromes, so
@@ -432,8 +433,9 @@ service rate (flip unit document, section Admission), and rejects it whole
 otherwise: no clear, no toggle and no update. The codewords of a rejected
 result are counted as late rejections and raise an interrupt. With ``T``
 ticks to the next event shown by the syndrome store, a channel of weight
-``w`` is taken to have ``(T - 1 + 218 (k - 1)) × 4 / w - 8`` cycles left to
-event ``E(k)``, counted from the decision. The scheduler places no deadline
+``w`` is taken to have ``(T - 1 + 218 (k - 1)) × 4 / w - 9`` cycles left to
+event ``E(k)``, counted from the decision. An operation due at a later event
+than ``E(3)`` is checked against ``E(3)``. The scheduler places no deadline
 on the start of a decode.
 
 A program that has not finished at the block event is abandoned there and
@@ -519,14 +521,16 @@ the overhead, descrambles, and packs the client bits of each block into
 1,280-bit beats, one packet per block. Bit ``q`` of a packet is bit ``q %
 1280`` of beat ``q / 1280``. A packet holds 244,800 bits (192 beats, 40
 bytes in the last) or, for block 0, 244,672 bits (192 beats, 24 bytes in
-the last). Each channel has a staging buffer, and its beats are launched
-only at its own ticks, at most one per tick, so that its latency depends on
-its own block events alone. A shared output FIFO of at least 64 beats
-absorbs back-pressure. When it would overflow, the rest of that packet is
-dropped, the packet is closed by a beat with TLAST and TUSER set, TKEEP
-clear and zero data, and the drop is counted. A packet none of whose beats has entered the FIFO when it
-meets a full FIFO is dropped whole, with no beat, and counted the same way.
-The client then finds the missing block in ``EGR_DROP``, not in the stream.
+the last). Each channel has a staging buffer of four beats, and its beats
+are launched only at its own ticks, at most one per tick, so that its
+latency depends on its own block events alone. A shared output FIFO of 64
+beats absorbs back-pressure, and one of its entries is kept for each channel
+to hold a closing beat. When a packet would overflow the FIFO, the rest of
+that packet is dropped, the packet is closed by a beat with TLAST and TUSER
+set, TKEEP clear and zero data, and the drop is counted. A packet none of
+whose beats has entered the FIFO when it meets a full FIFO is dropped whole,
+with no beat, and counted the same way. The client then finds the missing
+block in ``EGR_DROP``, not in the stream.
 
 6 Transmit path
 ===============
@@ -534,9 +538,10 @@ The client then finds the missing block in ``EGR_DROP``, not in the stream.
 The transmit path takes one client stream whose TDEST selects the channel.
 Null bytes are dropped and TLAST is ignored, so each channel's input is a
 byte stream. Byte ``i`` of TDATA carries client bits ``8i`` to ``8i+7``,
-low bit first, and the egress packs them the same way. Each channel has a
-buffer of a few beats. TREADY follows the space of the addressed channel,
-and a sideband shows the space of every channel. When the framer builds a
+low bit first, and the egress packs them the same way. The buffer of
+channel 0 holds 10 beats, that of channel 1 holds 9 and those of channels 2
+and 3 hold 8. TREADY follows the space of the addressed channel, and a
+sideband (``o_tx_space``) shows the space of every channel. When the framer builds a
 row and fewer bytes are buffered than the row takes (60, or 56 in an
 overhead row), the whole row gets zero client bytes and the buffered bytes
 wait for the next row. An underrun is counted once for each transmit cycle
@@ -577,7 +582,159 @@ after the core reset (42,240 symbols), and fill covers them. The longest
 run of one symbol measured from the end of the core reset is given in the
 description of the transmit unit.
 
-7 Resets
+7 Latency
+=========
+
+Every stage on the receive data path has a fixed latency and no ready input,
+so the latency of a channel depends only on its rate and on the index of the
+block in the superframe, never on the data or on another channel. The
+figures count clock cycles. A stage whose input is presented in cycle ``a``
+and whose output is presented in cycle ``b`` has a latency of ``b - a``. The
+source column says how each figure was obtained: read from the RTL (RTL),
+checked cycle by cycle by the unit testbench (unit), or measured in a
+simulation of the top level in which TREADY stays high (top). The top-level
+figures were taken from the default build.
+
+7.1 Stages
+----------
+
+The latency of each stage is given below.
+
+.. table:: Stage latency
+
+   ==========================  ==============================  ==============================  ======  ==================
+   Stage                       From                            To                              Cycles  Source
+   ==========================  ==============================  ==============================  ======  ==================
+   Demapper                    symbols at the receive input    LLRs                            2       unit, top
+   Frame alignment and         first input cycle of an         tagged aligned cycle            7       unit, top
+   rotation                    aligned cycle
+   Chase decoder               aligned cycle                   information bits                9       unit, top
+   Hard-decision decoder       aligned cycle                   information bits                2       unit
+   (build without Chase)
+   Arrival                     tick at ``asb_syn``             rows of the tick at the         3       RTL, unit, top
+                                                               memories
+   Syndrome store              tick at ``asb_syn``             syndromes, nonzero flags and    5       unit, top
+                                                               block event
+   Block memory                arrival tick                    rows read out to the egress     3       RTL, top
+   Syndrome read               issue register                  syndromes at the pool           1       unit, top
+   Pool                        syndromes                       results                         4       unit, top
+   Flip path, clear            decode issue                    own clear seen by the issue     10      unit
+                                                               rule
+   Flip path, update           decode issue                    crossing update seen by the     12      unit
+                                                               issue rule
+   Egress                      launching tick                  beat at the output              9       top
+   Egress                      block event                     first beat of the exiting       12-22   top
+                                                               block (section 7.3)
+   Transmit ingress            beat taken                      bytes in the channel buffer     5       RTL
+   Transmit framer and         row chunk built                 rows in a row group slot        3       RTL
+   encoder
+   Transmit line               line cycle built                ``o_tx_valid``                  3       RTL
+   ==========================  ==============================  ==============================  ======  ==================
+
+The aligned cycle is presented with the input cycle that completes its
+rotation, so the frame aligner takes six cycles from that second input
+cycle. Rows are emitted from the tick of the third cycle of their row group
+on, so the first rows of a group reach the memories two ticks of the channel
+after its first cycle, plus the three cycles of arrival. The transmit path
+builds rows and line cycles only when the calendar asks for them, so the
+time a client byte waits in the channel buffer depends on the buffer level
+and is not a fixed figure.
+
+7.2 Decode loop
+---------------
+
+The loop latency L runs from the issue of a codeword until its own clear
+and its crossing updates are seen by the issue rule. The steps of the loop
+are given below for an issue decided in cycle ``t`` and a syndrome bank
+whose queue is empty.
+
+.. table:: Decode loop
+
+   ==========  ===================================================================
+   Cycle       Step
+   ==========  ===================================================================
+   ``t``       issue rule and grant in the scheduler
+   ``t + 1``   issue register, syndrome store read
+   ``t + 2``   syndromes at the pool input
+   ``t + 6``   pool results at the flip path, stale check, key bitmaps
+   ``t + 7``   admission: key counts, deadlines and slacks
+   ``t + 8``   admission decision
+   ``t + 9``   own clears applied at the end of the cycle, busy flag cleared
+   ``t + 10``  own clears seen by the issue rule
+   ``t + 11``  crossing updates applied at the end of the cycle, pending flag
+               cleared
+   ``t + 12``  crossing updates seen by the issue rule
+   ==========  ===================================================================
+
+L is therefore 12 cycles, within the limit of 13. The clear and update
+cycles are measured by the flip unit test for isolated issues, and L is not
+measured at the top level. An update that waits in a busy bank queue is seen
+later by its time in the queue.
+
+7.3 End to end
+--------------
+
+The end-to-end latency of a block runs from the first input cycle of the
+row group that holds row 0 of the block to the cycle in which the first or
+the last beat of its packet is transferred. Rows and beats do not align, so
+the figure depends on the block index in the superframe. It repeats in every
+superframe and is the same for every channel of one rate, whatever the map.
+The table below gives the first-beat figures measured at the top level for
+the four maps on a noiseless line, where ``Bk`` is the block of index ``k``
+in the superframe. The last column is the block event to first beat figure
+of section 7.1 for the exiting block.
+
+.. table:: End-to-end latency by channel rate, first beat
+
+   ======  ======================================  =====  =====  =====  =====  =====  =====  =====  ==============
+   Rate    Channels                                B0     B1     B2     B3     B4     B5     B6     Event to beat
+   ======  ======================================  =====  =====  =====  =====  =====  =====  =====  ==============
+   400G    channel 0 of 1x400G                     1,566  1,569  1,568  1,568  1,567  1,567  1,567  12 (13 for B1)
+   200G    channels 0 and 1 of 2x200G, channel 0   3,099  3,105  3,103  3,103  3,101  3,101  3,101  14 (16 for B1)
+           of 1x200G+2x100G
+   100G    channels 1 and 2 of 1x200G+2x100G,      6,165  6,177  6,173  6,173  6,169  6,169  6,169  18 (22 for B1)
+           channels 0 to 3 of 4x100G
+   ======  ======================================  =====  =====  =====  =====  =====  =====  =====  ==============
+
+The window accounts for most of the figure. A block leaves at the event of
+the block six places later, so about seven block times (1,530, 3,060 and
+6,120 cycles at 400G, 200G and 100G) pass between its first row group and
+its first beat, and the stages and the row phase add 36 to 57 cycles.
+
+The last beat follows from the row schedule and the launch rule, so its
+figure is derived rather than measured. A block is read out while the block
+seven places later arrives, at the ticks that emit the same rows (section
+5.2). A beat is launched at the first own tick at which the rows that fill
+it have been read out, or row 509 for the last beat, at most one beat per
+tick and in packet order (section 5.9). Every beat then reaches the output
+33 cycles after the input cycle of its launching tick. This offset is not a
+stage figure of section 7.1, but it is the one value with which these rules
+give every first-beat figure of the table above. The same rules give the
+last-beat figures below, and the reference model computes both tables from
+them.
+
+.. table:: End-to-end latency by channel rate, last beat
+
+   ======  =====  =====  =====  =====  =====  =====  =====
+   Rate    B0     B1     B2     B3     B4     B5     B6
+   ======  =====  =====  =====  =====  =====  =====  =====
+   400G    1,784  1,786  1,786  1,785  1,785  1,785  1,784
+   200G    3,535  3,539  3,539  3,537  3,537  3,537  3,535
+   100G    7,037  7,045  7,045  7,041  7,041  7,041  7,037
+   ======  =====  =====  =====  =====  =====  =====  =====
+
+Readout paces the packet, so the last beat leaves 217 or 218 ticks after
+the first. Without Chase only the inner decoder changes, and every figure of
+both tables is seven cycles shorter. The builds without histograms and with
+one channel have the figures of the default build. The first-beat figures of
+the reduced builds were measured in 1x400G, and those of the build without
+Chase also in 2x200G and 4x100G. The top-level latency test checks both
+tables (``make test``). On seed 1 every last beat matched its derived figure
+in the four maps of the default build and in 1x400G of each reduced build.
+The multi-channel maps of the reduced builds run only in ``make test-long``,
+which has not been run with the last-beat check.
+
+8 Resets
 ========
 
 The core reset and the APB reset are synchronous and independent, and each
@@ -634,11 +791,14 @@ of the crossing's synchronizers. Each event is listed below.
                                 channel restarts at its next lock.
    Map change                   Accepted only while every channel is in receive and transmit
                                 soft reset, no closing beat is pending and the flip path is
-                                idle; refused with PSLVERR otherwise.
+                                idle, and refused with PSLVERR otherwise.
    ===========================  =================================================================
 
-8 Errors
+9 Errors
 ========
+
+Every error that the block detects, and the action it takes, is listed
+below.
 
 .. table:: Errors and actions
 
@@ -667,157 +827,5 @@ of the crossing's synchronizers. Each event is listed below.
    is busy
    APB access to an unmapped address            PSLVERR, no effect
    APB access during a core reset               PSLVERR and no effect, or applied once and
-                                                OKAY (section 7)
+                                                OKAY (section 8)
    ===========================================  ===============================================
-
-9 Latency
-=========
-
-Every stage on the receive data path has a fixed latency and no ready input,
-so the latency of a channel depends only on its rate and on the index of the
-block in the superframe, never on the data or on another channel. The
-figures count clock cycles. A stage whose input is presented in cycle ``a``
-and whose output is presented in cycle ``b`` has a latency of ``b - a``. The
-source column says how each figure was obtained: read from the RTL (RTL),
-checked cycle by cycle by the unit testbench (unit), or measured in a
-simulation of the top level in which TREADY stays high (top). The top-level
-figures were taken from the default build.
-
-9.1 Stages
-----------
-
-The latency of each stage is given below.
-
-.. table:: Stage latency
-
-   ==========================  ==============================  ==============================  ======  ==================
-   Stage                       From                            To                              Cycles  Source
-   ==========================  ==============================  ==============================  ======  ==================
-   Demapper                    symbols at the receive input    LLRs                            2       unit, top
-   Frame alignment and         first input cycle of an         tagged aligned cycle            7       unit, top
-   rotation                    aligned cycle
-   Chase decoder               aligned cycle                   information bits                9       unit, top
-   Hard-decision decoder       aligned cycle                   information bits                2       unit
-   (build without Chase)
-   Arrival                     tick at ``asb_syn``             rows of the tick at the         3       RTL, unit, top
-                                                               memories
-   Syndrome store              tick at ``asb_syn``             syndromes, nonzero flags and    5       unit, top
-                                                               block event
-   Block memory                arrival tick                    rows read out to the egress     3       RTL, top
-   Syndrome read               issue register                  syndromes at the pool           1       unit, top
-   Pool                        syndromes                       results                         4       unit, top
-   Flip path, clear            decode issue                    own clear seen by the issue     10      unit
-                                                               rule
-   Flip path, update           decode issue                    crossing update seen by the     12      unit
-                                                               issue rule
-   Egress                      launching tick                  beat at the output              9       top
-   Egress                      block event                     first beat of the exiting       12-22   top
-                                                               block (section 9.3)
-   Transmit ingress            beat taken                      bytes in the channel buffer     5       RTL
-   Transmit framer and         row chunk built                 rows in a row group slot        3       RTL
-   encoder
-   Transmit line               line cycle built                ``o_tx_valid``                  3       RTL
-   ==========================  ==============================  ==============================  ======  ==================
-
-The aligned cycle is presented with the input cycle that completes its
-rotation, so the frame aligner takes six cycles from that second input
-cycle. Rows are emitted from the tick of the third cycle of their row group
-on, so the first rows of a group reach the memories two ticks of the channel
-after its first cycle, plus the three cycles of arrival. The transmit path
-builds rows and line cycles only when the calendar asks for them, so the
-time a client byte waits in the channel buffer depends on the buffer level
-and is not a fixed figure.
-
-9.2 Decode loop
----------------
-
-The loop latency L runs from the issue of a codeword until its own clear
-and its crossing updates are seen by the issue rule. The steps of the loop
-are given below for an issue decided in cycle ``t`` and a syndrome bank
-whose queue is empty.
-
-.. table:: Decode loop
-
-   ==========  ===================================================================
-   Cycle       Step
-   ==========  ===================================================================
-   ``t``       issue rule and grant in the scheduler
-   ``t + 1``   issue register, syndrome store read
-   ``t + 2``   syndromes at the pool input
-   ``t + 6``   pool results at the flip path, stale check, key bitmaps
-   ``t + 7``   admission: key counts, deadlines and slacks
-   ``t + 8``   admission decision
-   ``t + 9``   own clears applied at the end of the cycle, busy flag cleared
-   ``t + 10``  own clears seen by the issue rule
-   ``t + 11``  crossing updates applied at the end of the cycle, pending flag
-               cleared
-   ``t + 12``  crossing updates seen by the issue rule
-   ==========  ===================================================================
-
-L is therefore 12 cycles, within the limit of 13. The flip unit test
-measures the clear and update cycles for isolated issues; the top level has
-not been run with the admission stages. An update that waits in a busy bank
-queue is seen later by its time in the queue.
-
-9.3 End to end
---------------
-
-The end-to-end latency of a block runs from the first input cycle of the
-row group that holds row 0 of the block to the cycle in which the first or
-the last beat of its packet is transferred. Rows and beats do not align, so
-the figure depends on the block index in the superframe. It repeats in every
-superframe and is the same for every channel of one rate, whatever the map.
-The table below gives the first-beat figures measured at the top level for
-the four maps on a noiseless line, where ``Bk`` is the block of index ``k``
-in the superframe. The last column is the block event to first beat figure
-of section 9.1 for the exiting block.
-
-.. table:: End-to-end latency by channel rate, first beat
-
-   ======  ======================================  =====  =====  =====  =====  =====  =====  =====  ==============
-   Rate    Channels                                B0     B1     B2     B3     B4     B5     B6     Event to beat
-   ======  ======================================  =====  =====  =====  =====  =====  =====  =====  ==============
-   400G    channel 0 of 1x400G                     1,566  1,569  1,568  1,568  1,567  1,567  1,567  12 (13 for B1)
-   200G    channels 0 and 1 of 2x200G, channel 0   3,099  3,105  3,103  3,103  3,101  3,101  3,101  14 (16 for B1)
-           of 1x200G+2x100G
-   100G    channels 1 and 2 of 1x200G+2x100G,      6,165  6,177  6,173  6,173  6,169  6,169  6,169  18 (22 for B1)
-           channels 0 to 3 of 4x100G
-   ======  ======================================  =====  =====  =====  =====  =====  =====  =====  ==============
-
-The window accounts for most of the figure. A block leaves at the event of
-the block six places later, so about seven block times (1,530, 3,060 and
-6,120 cycles at 400G, 200G and 100G) pass between its first row group and
-its first beat, and the stages and the row phase add 36 to 57 cycles.
-
-The last beat follows from the row schedule and the launch rule, so its
-figure is derived rather than measured. A block is read out while the block
-seven places later arrives, at the ticks that emit the same rows (section
-5.2). A beat is launched at the first own tick at which the rows that fill
-it have been read out, or row 509 for the last beat, at most one beat per
-tick and in packet order (section 5.9). Every beat then reaches the output
-33 cycles after the input cycle of its launching tick. This offset is not a
-stage figure of section 9.1, but it is the one value with which these rules
-give every first-beat figure of the table above. The same rules give the
-last-beat figures below, and the reference model computes both tables from
-them.
-
-.. table:: End-to-end latency by channel rate, last beat
-
-   ======  =====  =====  =====  =====  =====  =====  =====
-   Rate    B0     B1     B2     B3     B4     B5     B6
-   ======  =====  =====  =====  =====  =====  =====  =====
-   400G    1,784  1,786  1,786  1,785  1,785  1,785  1,784
-   200G    3,535  3,539  3,539  3,537  3,537  3,537  3,535
-   100G    7,037  7,045  7,045  7,041  7,041  7,041  7,037
-   ======  =====  =====  =====  =====  =====  =====  =====
-
-Readout paces the packet, so the last beat leaves 217 or 218 ticks after
-the first. Without Chase only the inner decoder changes, and every figure of
-both tables is seven cycles shorter. The builds without histograms and with
-one channel have the figures of the default build. The first-beat figures of
-the reduced builds were measured in 1x400G, and those of the build without
-Chase also in 2x200G and 4x100G. The top-level latency test checks both
-tables (``make test``). On seed 1 every last beat matched its derived figure
-in the four maps of the default build and in 1x400G of each reduced build.
-The multi-channel maps of the reduced builds run only in ``make test-long``,
-which has not been run with the last-beat check.
