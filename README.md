@@ -1,34 +1,77 @@
 # Assabet-FEC
 
-Assabet-FEC is the FEC and framing subsystem of a 400G-class coherent DSP.
-It carries 64 GBd DP-16QAM at 1,280 coded bits per cycle (160 symbols at
-400 MHz) and serves up to four time-sliced client channels. The inner code is
-a soft-decision extended Hamming (128,119) code, and the outer code a
-staircase code of triple-error-correcting BCH(1020,990) components, decoded
-in the syndrome domain over a six-block window per channel. The net rate is
-448 Gb/s.
+## 1 Design
 
-## Block diagram
+Assabet-FEC is the FEC and framing subsystem of a 400G-class coherent DSP,
+placed between carrier recovery and the client mapper. It carries 64 GBd
+DP-16QAM at 1,280 coded bits per cycle (160 symbols at 400 MHz) and serves
+up to four time-sliced client channels. The inner code is a soft-decision
+extended Hamming (128,119) code, and the outer code a staircase code of
+triple-error-correcting BCH(1020,990) components, decoded in the syndrome
+domain over a six-block window per channel. The net rate is 448 Gb/s. This
+is release 1.0 of the block.
+
+## 2 Block diagram
+
+The units of `asb_top` and their data paths are drawn below. Every unit
+runs on the core clock, and only the APB side of the register unit runs on
+the APB clock.
 
 ```
- i_rx_sym --> asb_demap --> asb_frm_rx --> asb_chase --> asb_syn ------------> asb_blk_mem
- 160 symbols  LLRs          align, tag     1,190 bits    rows, syndromes          data, toggles
-                                                           ^      |                  |
-                                             clears,       |      | syndromes        v
-                                             updates       |      v              asb_egress --> o_rx_t*
-                                      asb_flip <------ asb_bch_pool <-- asb_sched     AXI4-Stream 1,280 bits
-                                      queues --> toggle read-modify-write (asb_blk_mem)
- i_tx_t* --> asb_tx (framer, scrambler, staircase and Hamming encoders, mapper) --> o_tx_sym
- APB4 <--> asb_csr (registers, counters, interrupts, histograms)
+                         core clock domain (i_clk, 400 MHz)
++------------------------------------------------------------------------------------------+
+|                                                                                          |
+| i_rx_sym  +-----------+  LLRs   +------------+  aligned  +-----------+                   |
+| --------->| asb_demap |-------->| asb_frm_rx |---------->| asb_chase |--------+          |
+| 160       | demapper  |         | framer and |  tagged   | 10 Chase  | 1,190  |          |
+| symbols   +-----------+         | lock       |  cycles   | decoders  | bits   |          |
+|                                 +------------+           +-----------+        |          |
+|                                                                               v          |
+|        clears, crossing updates                                      +-------------+     |
+|      +-------------------------------------------------------------->|   asb_syn   |     |
+|      |                                                               | arrival and |     |
+|      |                               syndromes                       | syndrome    |     |
+|      |         +--------------+<-------------------------------------| store       |     |
+|      |         | asb_bch_pool |                                      +-------------+     |
+|      |         | 48 component |                 issue                   ^    |   |  rows |
+|      |         | decoders     |             +-----------+               |    |   |       |
+|      |         +--------------+             | asb_sched |---------------+    |   |       |
+|      |                | results             | scheduler |<-------------------+   |       |
+|      |                v                     +-----------+  nonzero flags,        |       |
+|   +--------------------------+                             block events          v       |
+|   | asb_flip                 |    toggle read-modify-write               +-------------+ |
+|   | admission, queues, merge |------------------------------------------>| asb_blk_mem | |
+|   +--------------------------+                                           | data and    | |
+|                                                                          | toggles     | |
+| o_rx_t*   +------------+    readout, data XOR toggles                    +-------------+ |
+| <---------| asb_egress |<------------------------------------------------------+         |
+| AXI4-     +------------+  1,280-bit beats                                                |
+| Stream                                                                                   |
+|                                                                                          |
+| i_tx_t*   +-------------------------------------------------------------+  o_tx_sym      |
+| --------->| asb_tx: framer, scrambler, staircase and Hamming encoders,  |------------->  |
+| AXI4-     | interleaver and 16QAM mapper                                |  160 symbols   |
+| Stream    +-------------------------------------------------------------+                |
+|                                                                                          |
+|            +-------------------------------------------+   configuration to the units    |
+| o_irq <----| asb_csr, core side: registers, counters,  |   status and events from them   |
+|            | interrupts and histograms                 |                                 |
+|            +-------------------------------------------+                                 |
++--------------------------------------------^---------------------------------------------+
+                                             | register crossing, two-flop synchronizers
++--------------------------------------------v---------------------------------------------+
+| APB4 <---> asb_csr, APB side: APB4 slave              APB clock domain (i_pclk)          |
++------------------------------------------------------------------------------------------+
 ```
 
-## Features
+## 3 Features
 
 - Max-log demapper over Gray 16QAM with a scale register per polarization.
-- Frame alignment on a 64-bit marker with lock and unlock hysteresis, four
-  channel maps (1x400G, 2x200G, 1x200G+2x100G, 4x100G).
-- Chase decoding of ten Hamming words per cycle, 16 test patterns.
-- Row-group interleaver and per-row scrambler (see the specification).
+- Frame alignment on a 64-bit marker with lock and unlock hysteresis, and
+  four channel maps (1x400G, 2x200G, 1x200G+2x100G, 4x100G) chosen at run
+  time.
+- Chase decoding of ten Hamming words per cycle with 16 test patterns.
+- Row-group interleaver and per-row scrambler (see the Specification).
 - Staircase decoding in the syndrome domain with a pool of 48 component
   decoders shared by deficit round robin, a flip path partitioned per
   channel with its own memory ports, and a toggle memory on SRAM macros.
@@ -39,18 +82,24 @@ in the syndrome domain over a six-block window per channel. The net rate is
 - APB4 registers with shadowed counters, interrupts and decode-slot
   histograms.
 
-## Build options
+## 4 Build options
 
-| Parameter  | Default | When cleared                                      |
-|------------|---------|---------------------------------------------------|
-| `CHASE_EN` | 1       | hard-decision SEC-DED inner decoding              |
-| `SCHED_EN` | 1       | single 400G channel, no multi-channel scheduler   |
-| `HIST_EN`  | 1       | no decode-slot histograms                         |
+Four builds ship. Each is the default with at most one option cleared, and
+each has a file list in `rtl/` that sets its parameters on `asb_top`, as
+listed below. The testbenches pick a build by its name (`ASB_BUILD`), and
+the BUILD register reports the options of the build.
 
-The file lists `rtl/asb_default.f`, `rtl/asb_no_chase.f`, `rtl/asb_single.f`
-and `rtl/asb_no_hist.f` select the four shipped builds.
+| Build      | File list            | Parameters   | Difference from the default                            |
+|------------|----------------------|--------------|--------------------------------------------------------|
+| `default`  | `rtl/asb_default.f`  | all set      | none                                                   |
+| `no_chase` | `rtl/asb_no_chase.f` | `CHASE_EN=0` | hard-decision SEC-DED inner decoding                   |
+| `single`   | `rtl/asb_single.f`   | `SCHED_EN=0` | single 400G channel, no multi-channel scheduler        |
+| `no_hist`  | `rtl/asb_no_hist.f`  | `HIST_EN=0`  | no decode-slot histograms                              |
 
-## Running
+`rtl/asb_files.f` lists the sources that every build shares, and
+`rtl/asb_sim_models.f` the simulation models of the ASAP7 macros.
+
+## 5 Building and testing
 
 The test command is `make ci`. It runs `test`, `coverage`, `lint`,
 `mutants`, `formal` and `elab`, two steps at a time (`CI_LANES`), each with
@@ -62,8 +111,11 @@ an empty home folder. The testbenches are cocotb tests. The simulator that
 runs them, the tools of elaboration, synthesis, layout and equivalence,
 their versions and the steps each runs are given in `tools/README.rst`.
 
+The make targets are listed below.
+
 | Target        | Runs                                                                  |
 |---------------|-----------------------------------------------------------------------|
+| `ci`          | `test`, `coverage`, `mutants`, `lint`, `formal` and `elab`            |
 | `lint`        | Verilator `-Wall` and slang on each shipped build                     |
 | `test`        | unit, model, invariant and top-level tests with the assertion         |
 |               | checkers of `dv/sva` bound in, each build with its own top-level      |
@@ -77,37 +129,64 @@ their versions and the steps each runs are given in `tools/README.rst`.
 | `test-long`   | every top-level test on every build, 300 blocks per channel           |
 | `synth`       | full-size synthesis unit by unit, the netlists joined at the top      |
 | `synth-units` | full-size synthesis of each unit                                      |
-| `pnr`         | layout of `PNR_UNITS` at the sizes of the layout table below          |
+| `synth-module`| one module of a unit alone, timed between registers                   |
+| `pnr`         | layout of `PNR_UNITS` at the sizes of section 6 (`pnr-UNIT` for one)  |
 | `equiv`       | equivalence of each routed netlist of `pnr` with its RTL              |
 | `gls-unit`    | each unit's netlist at its layout size in its own unit test, from X   |
+| `gls-top`     | the joined netlist of `synth` through reset, from X                   |
 | `mutants-draw`| draws the fault rows of the units that have fewer than five           |
-| `synth-module`| one module of a unit alone, timed between registers                   |
+| `clean`       | removes `build/`                                                      |
 
-`.ci/run` took 61 minutes (3,634 s) on a clean clone on 8 cores that also
-ran two 300-block simulations and a layout, against the half-hour aim (K38
-of the known issues). The test step set the time (3,634 s). The other steps
-ran beside it in the second lane: coverage 2,166 s, mutants 717 s, lint
-494 s, formal 157 s and elab 35 s.
+The variables below set the size of a run.
 
-## Documents
+| Variable      | Default     | Use                                                  |
+|---------------|-------------|------------------------------------------------------|
+| `JOBS`        | core count  | workers of each step                                 |
+| `CI_LANES`    | 2           | steps of `make ci` run at once                       |
+| `TOP_BLOCKS`  | 12          | blocks per channel in the top-level tests of `test`  |
+| `LONG_BLOCKS` | 300         | blocks per channel in `test-long`                    |
+| `LONG_JOBS`   | 4           | workers of `test-long`                               |
+| `TEST_ARGS`   | empty       | further pytest arguments of `test`                   |
 
-- `doc/specification.rst`: line format, codes, decoding rules, latency.
-- `doc/interface.rst`: ports, registers and ordering rules.
-- `doc/units/`: one description per unit.
-- `doc/design_review.rst`: review findings and their coverage.
-- `doc/testplan.rst`: test plan, cover points and model figures.
-- `doc/known_issues.rst`: open issues, missed targets and checks not run.
-- `sw/asb_regs.h`: register header for software.
+## 6 Layout sizes
 
-## Measured results
+`make pnr` lays out the block unit by unit, every unit from the same
+configuration (`syn/pnr/config.mk`) and constraints (`syn/asb_unit.sdc`).
+The largest units are laid out at the reduced sizes below, which their
+layout lists in `syn/pnr/` set. The Chase array is laid out with 2 of its 10
+lanes and the pool with 4 of its 48. `make synth` synthesizes every unit at
+full size.
+
+| Unit           | Size                             | Parameters of the layout list                           |
+|----------------|----------------------------------|---------------------------------------------------------|
+| asb_frm_rx     | full                             |                                                         |
+| asb_chase      | 2 lanes                          | `LANES=2`                                               |
+| asb_egress     | full, 21 macros                  |                                                         |
+| asb_tx         | 1 channel, 2 slices              | `NUM_CH=1`, `REM_SLICES=2`                              |
+| asb_tx_rem     | 1 slice, 30 columns              | `COLS=30`, `LANES=3`                                    |
+| asb_csr        | full                             |                                                         |
+| asb_demap      | full                             |                                                         |
+| asb_bch_pool   | 4 lanes                          | `LANES=4`                                               |
+| asb_syn        | 1 channel, 4 banks               | `NUM_CH=1`, `BUILT_BANKS=4`                             |
+| asb_blk_mem    | 1 channel, 3+3 banks, 18 macros  | `NUM_CH=1`, `BUILT_DATA_BANKS=3`, `BUILT_TOG_BANKS=3`   |
+| asb_sched      | full                             |                                                         |
+| asb_flip       | 1 channel, 4 banks, 32 macros    | `NUM_CH=1`, `BUILT_BANKS=4`                             |
+
+The asb_flip layout build (`BUILT_BANKS` 4) leaves out the other banks and
+serves layout and equivalence only.
+
+## 7 Measured results
+
+### 7.1 Targets of the requirements
 
 Each figure below was measured by the make target named with it, on seed 1.
 The figures of `make test` come from runs of 12 blocks per channel. Those
 marked "run alone" are tests of `make test-long` run one at a time with its
 settings. `make test-long` has not been run whole on this design. Rows
-marked "earlier design" were measured before the last changes of the flip
-path, the scheduler, the syndrome unit and the register crossing, and every
-other row on the design as it stands.
+marked "earlier design" were measured on the design before the last changes
+of the flip path, the scheduler, the syndrome unit and the register
+crossing, and every other row on the design as it stands. The results are
+given in the table below.
 
 | Target of the requirements              | Result                                                                 | Make target   |
 |-----------------------------------------|------------------------------------------------------------------------|---------------|
@@ -124,7 +203,7 @@ other row on the design as it stands.
 | frame or at twice threshold BER         | TUSER and cycle to the clean run, with the neighbour in loss of frame, |               |
 |                                         | at twice threshold, in receive soft reset and hit by row bursts        |               |
 |                                         | 1x200G+2x100G and 4x100G: 4,608 and 6,912 beats identical in the same  | `make test` settings, run alone, earlier design |
-|                                         | four variants; not run at the 100 blocks of `make test-long` (K20)     |               |
+|                                         | four variants, not run at the 100 blocks of `make test-long` (K20)     |               |
 |                                         | 1x200G+2x100G with the 200G channel as the neighbour, in the same four | `make test` settings, run alone, earlier design |
 |                                         | variants and at sigma 24: 4,608 beats of each 100G channel identical   |               |
 |                                         | Neighbour beyond threshold (sigma 24): 2,304 beats identical in        | `make test` settings, run alone, earlier design |
@@ -142,7 +221,7 @@ other row on the design as it stands.
 | Latency constant to the cycle           | first beat 1,566 to 1,569 (400G), 3,099 to 3,105 (200G), 6,165 to      | `make test`   |
 |                                         | 6,177 (100G) cycles, last beat 1,784 to 1,786, 3,535 to 3,539 and      |               |
 |                                         | 7,037 to 7,045, by block index, equal to the Specification in every    |               |
-|                                         | map of the default build and in 1x400G of the others; 7 less without   |               |
+|                                         | map of the default build and in 1x400G of the others, 7 less without   |               |
 |                                         | Chase                                                                  |               |
 | Landing of every correction before      | 1x400G, one channel at sigma 24 and, apart, saturated row bursts:      | `make test`   |
 | readout                                 | every block bit-exact with the model, no late rejection                |               |
@@ -155,13 +234,15 @@ other row on the design as it stands.
 |                                         | 1x400G, 300 blocks: worst program 155 cycles over 302 block times, no  | `make test-long`, run alone |
 |                                         | late rejection, no abandoned program                                   |               |
 | Counters against the model              | 4x100G: PREFEC, UNCORR, DEC_FAIL, TAIL_REJECT, SLOT_USED and CORR      | `make test-long`, run alone, earlier design |
-|                                         | equal to the model in every channel; 1x400G in `make test`             |               |
+|                                         | equal to the model in every channel, and 1x400G in `make test`         |               |
 | Register access across resets           | 4 clock ratios, synchronizer delays of 2 or 3 cycles at random, reads  | `make test`   |
 |                                         | and writes set up in every APB cycle across core and APB resets: 3,692 |               |
 |                                         | accesses at seed 1, none outside the rule of the Interface document    |               |
 | Transmit underrun                       | 2x200G, client of channel 1 stopped for 800 cycles: 923 rows zero-     | `make test`   |
 |                                         | filled, TX_UNDERRUN up by 527 with its interrupt, channel 0's line     |               |
 |                                         | identical cycle for cycle to the run without the stop                  |               |
+
+### 7.2 Synthesis
 
 Synthesis at the slow corner gave the figures below for each unit at full
 size (`make synth`, which synthesizes every unit and joins the netlists at
@@ -190,40 +271,39 @@ before the last changes of those three units.
 | top logic    | 57        | 5         | 0         |                                              |            | -25          |
 | Total        | 9,219,793 | 2,756,939 | 1,241,131 | 941 macros, 1,507,752 um2                    | not timed  |              |
 
-The total is that of the `make synth` run. The joined netlist is not timed
-as a whole, because reading it back passed 9.3 GB while still parsing (K41
-of the known issues). The syndrome store (489,600 bits) takes 142,767 um2
-of asb_syn's flop area (27%), and 96% with its bank logic. The transmit
-column remainders (122,400 bits) take 35,692 um2 of asb_tx (21.8%), and
-about 55% with their XOR logic. The estimates meet 2.5 ns in every unit
-except asb_flip, which misses by 154 ps in admission stage A (K41). The top
-logic is estimated with the units as black boxes (K71). The negative
-read-back slacks run through nets of high fanout that layout buffers (K56).
+The total is that of the `make synth` run. The syndrome store (489,600
+bits) takes 142,767 um2 of asb_syn's flop area (27%), and 96% with its bank
+logic. The transmit column remainders (122,400 bits) take 35,692 um2 of
+asb_tx (21.8%), and about 55% with their XOR logic. The estimates meet
+2.5 ns in every unit except asb_flip (section 8). The negative read-back
+slacks run through nets of high fanout that layout buffers (K56).
+
+### 7.3 Layout
 
 The layout figures below are worst slacks in ps at the slow (WC) and fast
-(BC) corners, each unit from the same configuration and constraints, with
-every net routed and no router DRC violation (`make pnr`, `make equiv`).
+(BC) corners, each unit at its size of section 6 from the same
+configuration and constraints, with every net routed and no router DRC
+violation (`make pnr`, `make equiv`).
 
-| Unit                    | Size                  | Cells   | WC setup / hold | BC setup / hold | Hold buffers | Equivalence |
-|-------------------------|-----------------------|---------|-----------------|-----------------|--------------|-------------|
-| asb_frm_rx              | full                  | 219,028 | +744.6 / +26.5  | +1247.5 / +17.2 | 418          | equivalent  |
-| asb_chase               | 2 lanes               | 58,631  | +856.4 / +29.0  | +1314.9 / +18.9 | 21           | equivalent  |
-| asb_egress              | full, 21 macros       | 142,483 | +832.6 / +27.3  | +1312.2 / +5.4  | 1,466        | equivalent  |
-| asb_tx                  | 1 channel, 2 slices   | 255,039 | +609.2 / +51.0  | +805.5 / +22.7  | 92           | equivalent  |
-| asb_tx_rem              | 1 slice, 30 columns   | 12,781  | +1284.0 / +67.3 | +1521.1 / +33.5 | 0            | equivalent  |
-| asb_csr                 | full                  | 33,260  | +719.8 / +53.2  | +1323.5 / +25.6 | 0            | equivalent  |
-| asb_demap               | full                  | 164,397 | +536.7 / +26.6  | +1530.9 / +34.3 | 136          | equivalent  |
-| asb_bch_pool            | 4 lanes               | 47,684  | +373.0 / +59.5  | +1098.3 / +33.7 | 0            | equivalent  |
-| asb_syn                 | 1 channel, 4 banks    | 147,076 | +775.3 / +22.4  | +1363.8 / +22.2 | 1,183        | equivalent  |
-| asb_blk_mem             | 1 channel, 3+3 banks, | 40,413  | +851.0 / +21.7  | +1314.8 / +19.1 | 1,008        | equivalent  |
-|                         | 18 macros             |         |                 |                 |              |             |
-| asb_sched               | full                  | 111,980 | +97.7 / +64.3   | +917.2 / +34.9  | 0            | equivalent  |
-| asb_flip                | 1 channel, 4 banks,   | 209,460 | +216.1 / +49.1  | +602.1 / +17.7  | 398          | equivalent  |
-|                         | 32 macros             |         |                 |                 |              |             |
+| Unit                    | Cells   | WC setup / hold | BC setup / hold | Hold buffers | Equivalence |
+|-------------------------|---------|-----------------|-----------------|--------------|-------------|
+| asb_frm_rx              | 219,028 | +744.6 / +26.5  | +1247.5 / +17.2 | 418          | equivalent  |
+| asb_chase               | 58,631  | +856.4 / +29.0  | +1314.9 / +18.9 | 21           | equivalent  |
+| asb_egress              | 142,483 | +832.6 / +27.3  | +1312.2 / +5.4  | 1,466        | equivalent  |
+| asb_tx                  | 255,039 | +609.2 / +51.0  | +805.5 / +22.7  | 92           | equivalent  |
+| asb_tx_rem              | 12,781  | +1284.0 / +67.3 | +1521.1 / +33.5 | 0            | equivalent  |
+| asb_csr                 | 33,260  | +719.8 / +53.2  | +1323.5 / +25.6 | 0            | equivalent  |
+| asb_demap               | 164,397 | +536.7 / +26.6  | +1530.9 / +34.3 | 136          | equivalent  |
+| asb_bch_pool            | 47,684  | +373.0 / +59.5  | +1098.3 / +33.7 | 0            | equivalent  |
+| asb_syn                 | 147,076 | +775.3 / +22.4  | +1363.8 / +22.2 | 1,183        | equivalent  |
+| asb_blk_mem             | 40,413  | +851.0 / +21.7  | +1314.8 / +19.1 | 1,008        | equivalent  |
+| asb_sched               | 111,980 | +97.7 / +64.3   | +917.2 / +34.9  | 0            | equivalent  |
+| asb_flip                | 209,460 | +216.1 / +49.1  | +602.1 / +17.7  | 398          | equivalent  |
 
 Each equivalence takes an x of the RTL as don't care where the RTL has one
-(K45). The asb_flip layout build (`BUILT_BANKS` 4) leaves out the other
-banks and serves layout and equivalence only.
+(K45).
+
+### 7.4 Gate-level simulation
 
 The gate-level runs of `make gls-unit` start from X and check that every
 control output is known after reset. They passed with the whole unit tests
@@ -233,8 +313,9 @@ with subsets on the others: asb_egress (7 of 11 tests), asb_tx (1 channel,
 2 of 6 tests), asb_frm_rx (both sizes, 2 of 9 unit tests and a short lock
 test, 1,342 s), asb_syn (1 channel, 4 banks, a short arrival and readout
 test, 721 s) and asb_flip (1 channel, 4 banks, 10 of 14 one-channel tests,
-431 s, on the design before its pending-key merge). The joined netlist is
-not simulated, because it would need about 73 GB (K42).
+431 s, on the design before its pending-key merge).
+
+### 7.5 Checks of make ci
 
 The checks of `make ci` gave the figures below.
 
@@ -245,14 +326,55 @@ The checks of `make ci` gave the figures below.
 | Line and branch coverage of the unit    | 99.2% of lines and 98.3% of branches, every unit at 95.8% or more of   | `make coverage` |
 | testbenches                             | both                                                                   |                 |
 
-`make coverage-top` ran for the single-channel build only, in an earlier
-session on an earlier design (K29). Merged with the unit runs, every unit
-reached at least 97.8% of lines and 93.0% of branches there, and the top's
-own branches 3 of 4 (the map select that only a scheduler build takes).
-Three cover points of the framing (lock retry, tolerated miss, loss of
-frame) counted zero, because their tests are not in that build's list. The
-instrumented four-channel builds have not finished, because the simulator's
-compiler gives every bank and lane instance code of its own (3.4 to 4.15
-million lines of C++).
+`.ci/run` took 61 minutes (3,634 s) on a clean clone on 8 cores that also
+ran two 300-block simulations and a layout. The test step set the time
+(3,634 s). The other steps ran beside it in the second lane: coverage
+2,166 s, mutants 717 s, lint 494 s, formal 157 s and elab 35 s.
 
-Open items are in `doc/known_issues.rst`.
+`make coverage-top` ran for the single-channel build only, on an earlier
+design (K29). Merged with the unit runs, every unit reached at least 97.8%
+of lines and 93.0% of branches there, and the top's own branches 3 of 4
+(the map select that only a scheduler build takes). Three cover points of
+the framing (lock retry, tolerated miss, loss of frame) counted zero,
+because their tests are not in that build's list.
+
+## 8 Misses
+
+The targets below are missed, and the runs below have not been made in
+full. Each has its line and reason in the Known Issues document, which
+lists every open item of the block.
+
+- The half-hour aim of `.ci/run` is missed (section 7.5, K38).
+- asb_flip misses 2.5 ns at full size by the synthesis estimate, by 154 ps
+  in admission stage A (K41).
+- The top logic is estimated 25 ps over 2.5 ns, with the units as black
+  boxes (K71).
+- The joined netlist is not timed as a whole, because reading it back
+  passed 9.3 GB while still parsing (K41).
+- The joined netlist is not simulated, because it would need about 73 GB
+  (K42). Several units ran subsets of their tests at gate level (section
+  7.4).
+- The inner-decoder target is met only with the scale set from the noise
+  (K07).
+- `make test-long` has not been run whole on this design, and the
+  isolation runs of 1x200G+2x100G and 4x100G have not been run at its 100
+  blocks (K20).
+- `make coverage-top` has not run to its end for the four-channel builds,
+  because the simulator's compiler gives every bank and lane instance code
+  of its own (3.4 to 4.15 million lines of C++) (K29).
+- Three formal proofs are bounded at depth 48 (K47).
+
+## 9 Documents
+
+The documents of the block are listed below.
+
+| Document                          | File                    | Content                                          |
+|-----------------------------------|-------------------------|--------------------------------------------------|
+| Assabet-FEC Specification         | `doc/specification.rst` | line format, codes, decoding rules, latency      |
+| Assabet-FEC Interface             | `doc/interface.rst`     | ports, registers and ordering rules              |
+| Unit descriptions                 | `doc/units/`            | one description per unit                         |
+| Design Review Record              | `doc/design_review.rst` | review findings and their coverage               |
+| Assabet-FEC Test Plan             | `doc/testplan.rst`      | test plan, cover points and model figures        |
+| Known Issues                      | `doc/known_issues.rst`  | open issues, missed targets and checks not run   |
+| Register header                   | `sw/asb_regs.h`         | register map for software                        |
+| Tools of the Flow                 | `tools/README.rst`      | the tool of each step and its version            |
