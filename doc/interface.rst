@@ -130,8 +130,8 @@ those of channel 0. The registers are listed below.
    0x200     histograms      RO    channel ``ch``, bin ``b`` at ``0x200 + 0x40 ch + 4 b``
    ========  ==============  ====  ======================================================
 
-The bits of RX_RST, TX_RST and STATUS[3:0] that belong to a channel the
-build does not have read as zero and ignore writes.
+The bits of RX_RST, TX_RST, STATUS[3:0], INT_STATUS and INT_ENABLE that
+belong to a channel the build does not have read as zero and ignore writes.
 
 A MAP write with byte 0 strobed is accepted only while every channel of the
 build has its RX_RST and TX_RST bits set, no closing beat is pending and the
@@ -144,8 +144,9 @@ leaves it 0. Software changes the map as follows:
 1. Set every channel's bit in RX_RST and TX_RST.
 2. Read STATUS until bit 9 reads 1.
 3. Write MAP.
-4. If the write ends with PSLVERR, the flip path became busy again after
-   the read. Clear STATUS[8] through MAP_CLR and go back to step 2.
+4. If the write ends with PSLVERR, a closing beat or the flip path became
+   busy again after the read. Clear STATUS[8] through MAP_CLR and go back
+   to step 2.
 
 The interrupt events of each channel are listed below. ``o_irq`` is
 registered and is high from the core cycle after any bit of INT_STATUS AND
