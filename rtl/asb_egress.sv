@@ -8,54 +8,56 @@ module asb_egress
   parameter int NUM_CH     = MAX_CH,
   parameter int FIFO_DEPTH = 64
 ) (
-  input  logic                                   i_clk,
-  input  logic                                   i_rst_n,
-  input  map_e                                   i_map,
-  input  logic [NUM_CH-1:0]                      i_rx_rst,
+  input logic              i_clk,
+  input logic              i_rst_n,
+  input map_e              i_map,
+  input logic [NUM_CH-1:0] i_rx_rst,
 
   // readout
-  input  logic                                   i_rd_tick,
-  input  ch_t                                    i_rd_ch,
-  input  logic [MAX_ROWS_TICK-1:0]               i_rd_valid,
-  input  logic [MAX_ROWS_TICK-1:0][ROW_W-1:0]    i_rd_row,
-  input  logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0] i_rd_data,
-  input  logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0] i_rd_tog,
-  input  rd_tag_t                                i_rd_tag,
+  input logic                                      i_rd_tick,
+  input ch_t                                       i_rd_ch,
+  input logic    [MAX_ROWS_TICK-1:0]               i_rd_valid,
+  input logic    [MAX_ROWS_TICK-1:0][   ROW_W-1:0] i_rd_row,
+  input logic    [MAX_ROWS_TICK-1:0][ROW_BITS-1:0] i_rd_data,
+  input logic    [MAX_ROWS_TICK-1:0][ROW_BITS-1:0] i_rd_tog,
+  input rd_tag_t                                   i_rd_tag,
 
   // client stream
-  output logic                                   o_tvalid,
-  input  logic                                   i_tready,
-  output logic [LINE_BITS-1:0]                   o_tdata,
-  output logic [LINE_BITS/8-1:0]                 o_tkeep,
-  output logic                                   o_tlast,
-  output logic [CH_W-1:0]                        o_tdest,
-  output logic                                   o_tuser,
+  output logic                   o_tvalid,
+  input  logic                   i_tready,
+  output logic [  LINE_BITS-1:0] o_tdata,
+  output logic [LINE_BITS/8-1:0] o_tkeep,
+  output logic                   o_tlast,
+  output logic [       CH_W-1:0] o_tdest,
+  output logic                   o_tuser,
 
   // statistics
-  output logic [NUM_CH-1:0][10:0]                o_corrected,
-  output logic [NUM_CH-1:0]                      o_uncorr_blk,
-  output logic [NUM_CH-1:0]                      o_drop,
-  output logic                                   o_map_busy
+  output logic [NUM_CH-1:0][10:0] o_corrected,
+  output logic [NUM_CH-1:0]       o_uncorr_blk,
+  output logic [NUM_CH-1:0]       o_drop,
+  output logic                    o_map_busy
 );
 
   // ---------------------------------------------------------------------------
   // Packet geometry
   // ---------------------------------------------------------------------------
-  localparam int WORD_W      = 32;
-  localparam int BEAT_WORDS  = LINE_BITS / WORD_W;       // 40
-  localparam int PKT_BEATS   = 192;
-  localparam int BEAT_IDX_W  = 8;
-  localparam int WPOS_W      = 13;                       // word position in a packet
-  localparam int WORD_OFF_W  = 6;
-  localparam int STG_SLOTS   = 4;                        // staging beats per channel
-  localparam int SEQ_W       = 3;                        // beat sequence, modulo 8
-  localparam int USED_W      = $clog2(FIFO_DEPTH + 1);
-  localparam int DATA_LIMIT  = FIFO_DEPTH - NUM_CH;      // one entry kept per channel for its closing beat
+  localparam int WORD_W = 32;
+  localparam int BEAT_WORDS = LINE_BITS / WORD_W;  // 40
+  localparam int PKT_BEATS = 192;
+  localparam int BEAT_IDX_W = 8;
+  localparam int WPOS_W = 13;  // word position in a packet
+  localparam int WORD_OFF_W = 6;
+  localparam int ROW_WORDS = ROW_INFO / WORD_W;  // 15
+  localparam int OH_ROW_WORDS = (ROW_INFO - OH_PER_ROW) / WORD_W;  // 14
+  localparam int STG_SLOTS = 4;  // staging beats per channel
+  localparam int SEQ_W = 3;  // beat sequence, modulo 8
+  localparam int USED_W = $clog2(FIFO_DEPTH + 1);
+  localparam int DATA_LIMIT = FIFO_DEPTH - NUM_CH;  // one entry kept per channel for its closing beat
 
-  localparam logic [1:0] KEEP_FULL  = 2'd0;
-  localparam logic [1:0] KEEP_TAIL  = 2'd1;
+  localparam logic [1:0] KEEP_FULL = 2'd0;
+  localparam logic [1:0] KEEP_TAIL = 2'd1;
   localparam logic [1:0] KEEP_TAIL0 = 2'd2;
-  localparam logic [1:0] KEEP_NONE  = 2'd3;
+  localparam logic [1:0] KEEP_NONE = 2'd3;
 
   typedef logic [WORD_W-1:0] word_t;
 
@@ -71,18 +73,18 @@ module asb_egress
   // ---------------------------------------------------------------------------
   // Stage 1: input registers
   // ---------------------------------------------------------------------------
-  logic                                   s1_tick_r;
-  ch_t                                    s1_ch_r;
-  logic                                   s1_rst_r;
-  logic [MAX_ROWS_TICK-1:0]               s1_valid_r;
-  logic [MAX_ROWS_TICK-1:0][ROW_W-1:0]    s1_row_r;
-  logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0] s1_data_r;
-  logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0] s1_tog_r;
-  rd_tag_t                                s1_tag_r;
-  epoch_t                                 unused_epoch;
+  logic                                      s1_tick_r;
+  ch_t                                       s1_ch_r;
+  logic                                      s1_rst_r;
+  logic    [MAX_ROWS_TICK-1:0]               s1_valid_r;
+  logic    [MAX_ROWS_TICK-1:0][   ROW_W-1:0] s1_row_r;
+  logic    [MAX_ROWS_TICK-1:0][ROW_BITS-1:0] s1_data_r;
+  logic    [MAX_ROWS_TICK-1:0][ROW_BITS-1:0] s1_tog_r;
+  rd_tag_t                                   s1_tag_r;
+  epoch_t                                    unused_epoch;
 
-  logic in_tick;
-  logic in_rst;
+  logic                                      in_tick;
+  logic                                      in_rst;
 
   // ticks of channels outside the build are dropped here
   always_comb begin
@@ -120,22 +122,22 @@ module asb_egress
   // ---------------------------------------------------------------------------
   logic [MAX_ROWS_TICK-1:0][ROW_INFO-1:0] s2_bits;
   logic [MAX_ROWS_TICK-1:0]               s1_oh;
-  logic [1:0]                             s1_last_idx;
-  logic [ROW_W-1:0]                       s1_last_row;
-  logic [WPOS_W-1:0]                      s1_wfirst;
-  logic [WPOS_W-1:0]                      s1_wend;
-  logic [BEAT_IDX_W-1:0]                  s1_fb;
-  logic [BEAT_IDX_W-1:0]                  s1_cc;
+  logic [              1:0]               s1_last_idx;
+  logic [        ROW_W-1:0]               s1_last_row;
+  logic [       WPOS_W-1:0]               s1_wfirst;
+  logic [       WPOS_W-1:0]               s1_wend;
+  logic [   BEAT_IDX_W-1:0]               s1_fb;
+  logic [   BEAT_IDX_W-1:0]               s1_cc;
   logic                                   s1_blk0;
 
   for (genvar r = 0; r < MAX_ROWS_TICK; r++) begin : g_row
     asb_egress_row u_row (
-      .i_clk  (i_clk),
-      .i_data (s1_data_r[r]),
-      .i_tog  (s1_tog_r[r]),
-      .i_row  (s1_row_r[r]),
-      .i_blk  (s1_tag_r.blk),
-      .o_bits (s2_bits[r])
+      .i_clk (i_clk),
+      .i_data(s1_data_r[r]),
+      .i_tog (s1_tog_r[r]),
+      .i_row (s1_row_r[r]),
+      .i_blk (s1_tag_r.blk),
+      .o_bits(s2_bits[r])
     );
   end
 
@@ -164,27 +166,27 @@ module asb_egress
 
     words = '0;
     for (int r = 0; r < MAX_ROWS_TICK; r++) begin
-      if (s1_valid_r[r]) words += s1_oh[r] ? WPOS_W'(14) : WPOS_W'(15);
+      if (s1_valid_r[r]) words += s1_oh[r] ? WPOS_W'(OH_ROW_WORDS) : WPOS_W'(ROW_WORDS);
     end
     s1_wend = s1_wfirst + words;
 
-    s1_fb = div40(s1_wfirst);
-    s1_cc = (s1_last_row == ROW_W'(BLK_ROWS - 1)) ? BEAT_IDX_W'(PKT_BEATS) : div40(s1_wend);
+    s1_fb   = div40(s1_wfirst);
+    s1_cc   = (s1_last_row == ROW_W'(BLK_ROWS - 1)) ? BEAT_IDX_W'(PKT_BEATS) : div40(s1_wend);
   end
 
-  logic                          s2_tick_r;
-  ch_t                           s2_ch_r;
-  logic                          s2_rst_r;
-  logic [MAX_ROWS_TICK-1:0]      s2_valid_r;
-  logic [MAX_ROWS_TICK-1:0]      s2_oh_r;
-  logic                          s2_deliver_r;
-  logic                          s2_uncorr_r;
-  logic                          s2_blk0_r;
-  logic                          s2_first_r;
-  logic                          s2_end_r;
-  logic [BEAT_IDX_W-1:0]         s2_fb_r;
-  logic [WORD_OFF_W-1:0]         s2_off_r;
-  logic [BEAT_IDX_W-1:0]         s2_cc_r;
+  logic                     s2_tick_r;
+  ch_t                      s2_ch_r;
+  logic                     s2_rst_r;
+  logic [MAX_ROWS_TICK-1:0] s2_valid_r;
+  logic [MAX_ROWS_TICK-1:0] s2_oh_r;
+  logic                     s2_deliver_r;
+  logic                     s2_uncorr_r;
+  logic                     s2_blk0_r;
+  logic                     s2_first_r;
+  logic                     s2_end_r;
+  logic [   BEAT_IDX_W-1:0] s2_fb_r;
+  logic [   WORD_OFF_W-1:0] s2_off_r;
+  logic [   BEAT_IDX_W-1:0] s2_cc_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -215,26 +217,26 @@ module asb_egress
   // ---------------------------------------------------------------------------
   word_t [STG_SLOTS-1:0][BEAT_WORDS-1:0] s5_slot_data;
   logic  [STG_SLOTS-1:0][BEAT_WORDS-1:0] s5_slot_wmask;
-  logic  [10:0]                          s4_count;
+  logic  [         10:0]                 s4_count;
 
   asb_egress_align #(
-    .SLOTS_STG (STG_SLOTS)
+    .SLOTS_STG(STG_SLOTS)
   ) u_align (
-    .i_clk        (i_clk),
-    .i_valid      (s2_valid_r),
-    .i_oh         (s2_oh_r),
-    .i_bits       (s2_bits),
-    .i_off        (s2_off_r),
-    .i_slot       (s2_fb_r[1:0]),
-    .o_slot_data  (s5_slot_data),
-    .o_slot_wmask (s5_slot_wmask)
+    .i_clk       (i_clk),
+    .i_valid     (s2_valid_r),
+    .i_oh        (s2_oh_r),
+    .i_bits      (s2_bits),
+    .i_off       (s2_off_r),
+    .i_slot      (s2_fb_r[1:0]),
+    .o_slot_data (s5_slot_data),
+    .o_slot_wmask(s5_slot_wmask)
   );
 
   asb_egress_popcnt u_popcnt (
-    .i_clk   (i_clk),
-    .i_valid (s1_valid_r),
-    .i_tog   (s1_tog_r),
-    .o_count (s4_count)
+    .i_clk  (i_clk),
+    .i_valid(s1_valid_r),
+    .i_tog  (s1_tog_r),
+    .o_count(s4_count)
   );
 
   typedef struct packed {
@@ -294,7 +296,7 @@ module asb_egress
 
   always_comb begin
     for (int s = 0; s < STG_SLOTS; s++) begin
-      logic [1:0]            win;
+      logic [           1:0] win;
       logic [BEAT_IDX_W-1:0] beat;
       win             = 2'(s) - s5_ctl_r.fb[1:0];
       beat            = s5_ctl_r.fb + BEAT_IDX_W'(win);
@@ -308,67 +310,67 @@ module asb_egress
   // ---------------------------------------------------------------------------
   typedef logic [NUM_CH == 1 ? 0 : $clog2(NUM_CH)-1:0] chi_t;
 
-  word_t [NUM_CH-1:0][STG_SLOTS-1:0][BEAT_WORDS-1:0] stg_r;
-  logic  [NUM_CH-1:0][STG_SLOTS-1:0]                 stg_last_r;
-  logic  [NUM_CH-1:0][STG_SLOTS-1:0][1:0]            stg_keep_r;
-  logic  [NUM_CH-1:0][STG_SLOTS-1:0]                 stg_user_r;
+  word_t [    NUM_CH-1:0][ STG_SLOTS-1:0][BEAT_WORDS-1:0] stg_r;
+  logic  [    NUM_CH-1:0][ STG_SLOTS-1:0]                 stg_last_r;
+  logic  [    NUM_CH-1:0][ STG_SLOTS-1:0][           1:0] stg_keep_r;
+  logic  [    NUM_CH-1:0][ STG_SLOTS-1:0]                 stg_user_r;
 
-  logic  [NUM_CH-1:0]                                act_r;
-  logic  [NUM_CH-1:0]                                uncorr_r;
-  logic  [NUM_CH-1:0][SEQ_W-1:0]                     wseq_r;
-  logic  [NUM_CH-1:0][SEQ_W-1:0]                     lseq_r;
-  logic  [NUM_CH-1:0]                                open_r;
-  logic  [NUM_CH-1:0]                                cut_r;
-  logic  [NUM_CH-1:0]                                close_r;
-  logic  [USED_W-1:0]                                used_r;
+  logic  [    NUM_CH-1:0]                                 act_r;
+  logic  [    NUM_CH-1:0]                                 uncorr_r;
+  logic  [    NUM_CH-1:0][     SEQ_W-1:0]                 wseq_r;
+  logic  [    NUM_CH-1:0][     SEQ_W-1:0]                 lseq_r;
+  logic  [    NUM_CH-1:0]                                 open_r;
+  logic  [    NUM_CH-1:0]                                 cut_r;
+  logic  [    NUM_CH-1:0]                                 close_r;
+  logic  [    USED_W-1:0]                                 used_r;
 
-  logic  [NUM_CH-1:0]                                act_nxt;
-  logic  [NUM_CH-1:0]                                uncorr_nxt;
-  logic  [NUM_CH-1:0][SEQ_W-1:0]                     wseq_nxt;
-  logic  [NUM_CH-1:0][SEQ_W-1:0]                     lseq_nxt;
-  logic  [NUM_CH-1:0]                                open_nxt;
-  logic  [NUM_CH-1:0]                                cut_nxt;
-  logic  [NUM_CH-1:0]                                close_nxt;
+  logic  [    NUM_CH-1:0]                                 act_nxt;
+  logic  [    NUM_CH-1:0]                                 uncorr_nxt;
+  logic  [    NUM_CH-1:0][     SEQ_W-1:0]                 wseq_nxt;
+  logic  [    NUM_CH-1:0][     SEQ_W-1:0]                 lseq_nxt;
+  logic  [    NUM_CH-1:0]                                 open_nxt;
+  logic  [    NUM_CH-1:0]                                 cut_nxt;
+  logic  [    NUM_CH-1:0]                                 close_nxt;
 
-  chi_t                                              ch;
-  logic                                              tick;
-  logic                                              flush_tick;
-  logic                                              start;
-  logic                                              act_now;
-  logic                                              accept;
-  logic                                              uncorr_now;
-  logic  [SEQ_W-1:0]                                 wseq_after;
-  logic                                              ready;
-  logic  [1:0]                                       head;
-  logic                                              head_touch;
-  logic                                              head_last;
-  logic  [1:0]                                       head_keep;
-  logic                                              head_user;
-  word_t [BEAT_WORDS-1:0]                            head_data;
+  chi_t                                                   ch;
+  logic                                                   tick;
+  logic                                                   flush_tick;
+  logic                                                   start;
+  logic                                                   act_now;
+  logic                                                   accept;
+  logic                                                   uncorr_now;
+  logic  [     SEQ_W-1:0]                                 wseq_after;
+  logic                                                   ready;
+  logic  [           1:0]                                 head;
+  logic                                                   head_touch;
+  logic                                                   head_last;
+  logic  [           1:0]                                 head_keep;
+  logic                                                   head_user;
+  word_t [BEAT_WORDS-1:0]                                 head_data;
 
-  logic                                              push;
-  logic  [LINE_BITS-1:0]                             push_data;
-  logic  [1:0]                                       push_keep;
-  logic                                              push_last;
-  ch_t                                               push_dest;
-  logic                                              push_user;
-  logic  [NUM_CH-1:0]                                drop;
-  logic                                              close_sel_v;
-  chi_t                                              close_sel;
+  logic                                                   push;
+  logic  [ LINE_BITS-1:0]                                 push_data;
+  logic  [           1:0]                                 push_keep;
+  logic                                                   push_last;
+  ch_t                                                    push_dest;
+  logic                                                   push_user;
+  logic  [    NUM_CH-1:0]                                 drop;
+  logic                                                   close_sel_v;
+  chi_t                                                   close_sel;
 
   // state of the tick's channel
-  logic                                              rst_cur;
-  logic                                              act_cur;
-  logic                                              uncorr_cur;
-  logic  [SEQ_W-1:0]                                 wseq_cur;
-  logic  [SEQ_W-1:0]                                 lseq_cur;
-  logic                                              open_cur;
-  logic                                              cut_cur;
-  logic                                              close_cur;
-  logic  [STG_SLOTS-1:0]                             stg_last_cur;
-  logic  [STG_SLOTS-1:0][1:0]                        stg_keep_cur;
-  logic  [STG_SLOTS-1:0]                             stg_user_cur;
-  word_t [STG_SLOTS-1:0][BEAT_WORDS-1:0]             stg_cur;
+  logic                                                   rst_cur;
+  logic                                                   act_cur;
+  logic                                                   uncorr_cur;
+  logic  [     SEQ_W-1:0]                                 wseq_cur;
+  logic  [     SEQ_W-1:0]                                 lseq_cur;
+  logic                                                   open_cur;
+  logic                                                   cut_cur;
+  logic                                                   close_cur;
+  logic  [ STG_SLOTS-1:0]                                 stg_last_cur;
+  logic  [ STG_SLOTS-1:0][           1:0]                 stg_keep_cur;
+  logic  [ STG_SLOTS-1:0]                                 stg_user_cur;
+  word_t [ STG_SLOTS-1:0][BEAT_WORDS-1:0]                 stg_cur;
 
   assign ch   = (NUM_CH == 1) ? '0 : chi_t'(s5_ctl_r.ch);
   assign tick = s5_ctl_r.tick;
@@ -474,25 +476,25 @@ module asb_egress
         if (cut_cur) begin
           cut_nxt[ch] = !head_last;
         end else if (used_r < USED_W'(DATA_LIMIT)) begin
-          push          = 1'b1;
-          push_data     = head_data;
-          push_keep     = head_keep;
-          push_last     = head_last;
-          push_user     = head_user;
-          open_nxt[ch]  = !head_last;
+          push         = 1'b1;
+          push_data    = head_data;
+          push_keep    = head_keep;
+          push_last    = head_last;
+          push_user    = head_user;
+          open_nxt[ch] = !head_last;
         end else begin
-          drop[ch]      = 1'b1;
-          push          = open_cur;
-          open_nxt[ch]  = 1'b0;
-          cut_nxt[ch]   = !head_last;
+          drop[ch]     = 1'b1;
+          push         = open_cur;
+          open_nxt[ch] = 1'b0;
+          cut_nxt[ch]  = !head_last;
         end
       end
     end
 
     // closing beats after a receive soft reset take free cycles
     if (!push && close_sel_v) begin
-      push             = 1'b1;
-      push_dest        = ch_t'(close_sel);
+      push                 = 1'b1;
+      push_dest            = ch_t'(close_sel);
       close_nxt[close_sel] = 1'b0;
     end
 
@@ -580,7 +582,7 @@ module asb_egress
   // ---------------------------------------------------------------------------
   logic                 fifo_push_r;
   logic [LINE_BITS-1:0] fifo_data_r;
-  logic [1:0]           fifo_keep_r;
+  logic [          1:0] fifo_keep_r;
   logic                 fifo_last_r;
   ch_t                  fifo_dest_r;
   logic                 fifo_user_r;
@@ -602,28 +604,29 @@ module asb_egress
   end
 
   asb_egress_fifo #(
-    .DEPTH (FIFO_DEPTH)
+    .DEPTH(FIFO_DEPTH)
   ) u_fifo (
-    .i_clk    (i_clk),
-    .i_rst_n  (i_rst_n),
-    .i_push   (fifo_push_r),
-    .i_data   (fifo_data_r),
-    .i_keep   (fifo_keep_r),
-    .i_last   (fifo_last_r),
-    .i_dest   (fifo_dest_r),
-    .i_user   (fifo_user_r),
-    .o_tvalid (o_tvalid),
-    .i_tready (i_tready),
-    .o_tdata  (o_tdata),
-    .o_tkeep  (o_tkeep),
-    .o_tlast  (o_tlast),
-    .o_tdest  (o_tdest),
-    .o_tuser  (o_tuser)
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_push  (fifo_push_r),
+    .i_data  (fifo_data_r),
+    .i_keep  (fifo_keep_r),
+    .i_last  (fifo_last_r),
+    .i_dest  (fifo_dest_r),
+    .i_user  (fifo_user_r),
+    .o_tvalid(o_tvalid),
+    .i_tready(i_tready),
+    .o_tdata (o_tdata),
+    .o_tkeep (o_tkeep),
+    .o_tlast (o_tlast),
+    .o_tdest (o_tdest),
+    .o_tuser (o_tuser)
   );
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // verilog_format: off
 `ifndef SYNTHESIS
   logic [SEQ_W-1:0] backlog;
   assign backlog = wseq_after - lseq_cur;
@@ -677,5 +680,6 @@ module asb_egress
   endproperty
   a_reserve: assert property (p_reserve);
 `endif
+  // verilog_format: on
 
 endmodule

@@ -10,25 +10,25 @@ module asb_egress_align
   localparam int BEAT_WORDS = LINE_BITS / WORD_W,
   localparam int WORD_OFF_W = 6
 ) (
-  input  logic                                            i_clk,
+  input logic i_clk,
 
   // rows of one tick, descrambled
-  input  logic [MAX_ROWS_TICK-1:0]                        i_valid,
-  input  logic [MAX_ROWS_TICK-1:0]                        i_oh,
-  input  logic [MAX_ROWS_TICK-1:0][ROW_INFO-1:0]          i_bits,
-  input  logic [WORD_OFF_W-1:0]                           i_off,
-  input  logic [1:0]                                      i_slot,
+  input logic [MAX_ROWS_TICK-1:0]               i_valid,
+  input logic [MAX_ROWS_TICK-1:0]               i_oh,
+  input logic [MAX_ROWS_TICK-1:0][ROW_INFO-1:0] i_bits,
+  input logic [   WORD_OFF_W-1:0]               i_off,
+  input logic [              1:0]               i_slot,
 
   // contribution per staging slot, three cycles later
   output logic [SLOTS_STG-1:0][BEAT_WORDS-1:0][WORD_W-1:0] o_slot_data,
-  output logic [SLOTS_STG-1:0][BEAT_WORDS-1:0]            o_slot_wmask
+  output logic [SLOTS_STG-1:0][BEAT_WORDS-1:0]             o_slot_wmask
 );
 
-  localparam int ROW_WORDS    = ROW_INFO / WORD_W;               // 15
-  localparam int OH_ROW_WORDS = (ROW_INFO - OH_PER_ROW) / WORD_W; // 14
-  localparam int TICK_WORDS   = MAX_ROWS_TICK * ROW_WORDS;       // 45
-  localparam int WIN_BEATS    = 3;                                // beats a tick can touch
-  localparam int WIN_WORDS    = WIN_BEATS * BEAT_WORDS;          // 120
+  localparam int ROW_WORDS = ROW_INFO / WORD_W;  // 15
+  localparam int OH_ROW_WORDS = (ROW_INFO - OH_PER_ROW) / WORD_W;  // 14
+  localparam int TICK_WORDS = MAX_ROWS_TICK * ROW_WORDS;  // 45
+  localparam int WIN_BEATS = 3;  // beats a tick can touch
+  localparam int WIN_WORDS = WIN_BEATS * BEAT_WORDS;  // 120
 
   typedef logic [WORD_W-1:0] word_t;
 
@@ -46,12 +46,12 @@ module asb_egress_align
   // ---------------------------------------------------------------------------
   // Concatenation of the rows of a tick
   // ---------------------------------------------------------------------------
-  word_t [TICK_WORDS-1:0]              stream_nxt;
-  logic  [TICK_WORDS-1:0]              stream_mask_nxt;
-  word_t [TICK_WORDS-1:0]              stream_r;
-  logic  [TICK_WORDS-1:0]              stream_mask_r;
-  logic  [WORD_OFF_W-1:0]              off_r;
-  logic  [1:0]                         slot_r;
+  word_t [TICK_WORDS-1:0] stream_nxt;
+  logic  [TICK_WORDS-1:0] stream_mask_nxt;
+  word_t [TICK_WORDS-1:0] stream_r;
+  logic  [TICK_WORDS-1:0] stream_mask_r;
+  logic  [WORD_OFF_W-1:0] off_r;
+  logic  [           1:0] slot_r;
 
   always_comb begin
     word_t [ROW_WORDS-1:0] row_words;
@@ -88,7 +88,7 @@ module asb_egress_align
   // ---------------------------------------------------------------------------
   word_t [WIN_WORDS-1:0] win_r;
   logic  [WIN_WORDS-1:0] win_mask_r;
-  logic  [1:0]           win_slot_r;
+  logic  [          1:0] win_slot_r;
 
   always_ff @(posedge i_clk) begin
     win_r      <= (WIN_WORDS * WORD_W)'(stream_r) << {off_r, 5'd0};

@@ -8,24 +8,24 @@ module asb_egress_fifo
   parameter int DEPTH = 64,
   parameter int AW    = $clog2(DEPTH)
 ) (
-  input  logic                   i_clk,
-  input  logic                   i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // write side
-  input  logic                   i_push,
-  input  logic [LINE_BITS-1:0]   i_data,
-  input  logic [1:0]             i_keep,
-  input  logic                   i_last,
-  input  logic [CH_W-1:0]        i_dest,
-  input  logic                   i_user,
+  input logic                 i_push,
+  input logic [LINE_BITS-1:0] i_data,
+  input logic [          1:0] i_keep,
+  input logic                 i_last,
+  input logic [     CH_W-1:0] i_dest,
+  input logic                 i_user,
 
   // stream side
   output logic                   o_tvalid,
   input  logic                   i_tready,
-  output logic [LINE_BITS-1:0]   o_tdata,
+  output logic [  LINE_BITS-1:0] o_tdata,
   output logic [LINE_BITS/8-1:0] o_tkeep,
   output logic                   o_tlast,
-  output logic [CH_W-1:0]        o_tdest,
+  output logic [       CH_W-1:0] o_tdest,
   output logic                   o_tuser
 );
 
@@ -35,10 +35,10 @@ module asb_egress_fifo
   localparam int KEEP_BYTES = LINE_BITS / 8;
 
   typedef enum logic [1:0] {
-    KEEP_FULL = 2'd0,
-    KEEP_TAIL = 2'd1,                                    // 40 bytes
-    KEEP_TAIL0 = 2'd2,                                   // 24 bytes, block 0
-    KEEP_NONE = 2'd3
+    KEEP_FULL  = 2'd0,
+    KEEP_TAIL  = 2'd1,  // 40 bytes
+    KEEP_TAIL0 = 2'd2,  // 24 bytes, block 0
+    KEEP_NONE  = 2'd3
   } keep_e;
 
   typedef struct packed {
@@ -85,25 +85,25 @@ module asb_egress_fifo
   // ---------------------------------------------------------------------------
   entry_t          wr_entry;
   entry_t          rd_entry;
-  logic [AW-1:0]   wr_ptr_r;
-  logic [AW-1:0]   rd_ptr_r;
-  logic [AW:0]     ram_cnt_r;
+  logic   [AW-1:0] wr_ptr_r;
+  logic   [AW-1:0] rd_ptr_r;
+  logic   [  AW:0] ram_cnt_r;
   logic            rd_issue;
   logic            rd_inflight_r;
 
   assign wr_entry = '{user: i_user, dest: i_dest, last: i_last, keep: i_keep, data: i_data};
 
   asb_ram_1r1w #(
-    .DEPTH (DEPTH),
-    .WIDTH (ENTRY_W)
+    .DEPTH(DEPTH),
+    .WIDTH(ENTRY_W)
   ) u_ram (
-    .i_clk   (i_clk),
-    .i_we    (i_push),
-    .i_waddr (wr_ptr_r),
-    .i_wdata (wr_entry),
-    .i_re    (rd_issue),
-    .i_raddr (rd_ptr_r),
-    .o_rdata (rd_entry)
+    .i_clk  (i_clk),
+    .i_we   (i_push),
+    .i_waddr(wr_ptr_r),
+    .i_wdata(wr_entry),
+    .i_re   (rd_issue),
+    .i_raddr(rd_ptr_r),
+    .o_rdata(rd_entry)
   );
 
   always_ff @(posedge i_clk) begin
@@ -115,7 +115,7 @@ module asb_egress_fifo
     end else begin
       if (i_push) wr_ptr_r <= wr_ptr_r + AW'(1);
       if (rd_issue) rd_ptr_r <= rd_ptr_r + AW'(1);
-      ram_cnt_r     <= ram_cnt_r + (AW+1)'(i_push) - (AW+1)'(rd_issue);
+      ram_cnt_r     <= ram_cnt_r + (AW + 1)'(i_push) - (AW + 1)'(rd_issue);
       rd_inflight_r <= rd_issue;
     end
   end
@@ -123,14 +123,14 @@ module asb_egress_fifo
   // ---------------------------------------------------------------------------
   // Output head and skid registers
   // ---------------------------------------------------------------------------
-  beat_t        head_r;
-  beat_t        skid_r;
-  beat_t        rd_beat;
-  logic         head_v_r;
-  logic         skid_v_r;
-  logic         pop;
-  logic         head_keep;
-  logic [1:0]   held;
+  beat_t       head_r;
+  beat_t       skid_r;
+  beat_t       rd_beat;
+  logic        head_v_r;
+  logic        skid_v_r;
+  logic        pop;
+  logic        head_keep;
+  logic  [1:0] held;
 
   assign rd_beat   = expand(rd_entry);
   assign pop       = head_v_r && i_tready;
@@ -171,6 +171,7 @@ module asb_egress_fifo
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // verilog_format: off
 `ifndef SYNTHESIS
   property p_no_overflow;
     @(posedge i_clk) disable iff (!i_rst_n) i_push |-> (ram_cnt_r < (AW+1)'(DEPTH));
@@ -193,5 +194,6 @@ module asb_egress_fifo
   endproperty
   a_payload_stable: assert property (p_payload_stable);
 `endif
+  // verilog_format: on
 
 endmodule

@@ -8,12 +8,12 @@ module asb_egress_popcnt
   input  logic                                   i_clk,
   input  logic [MAX_ROWS_TICK-1:0]               i_valid,
   input  logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0] i_tog,
-  output logic [10:0]                            o_count
+  output logic [             10:0]               o_count
 );
 
   localparam int CHUNK_W = 32;
-  localparam int CHUNKS  = (ROW_BITS + CHUNK_W - 1) / CHUNK_W;    // 16
-  localparam int PAD_W   = CHUNKS * CHUNK_W;
+  localparam int CHUNKS = (ROW_BITS + CHUNK_W - 1) / CHUNK_W;  // 16
+  localparam int PAD_W = CHUNKS * CHUNK_W;
 
   typedef logic [5:0] chunk_cnt_t;
   typedef logic [8:0] row_cnt_t;

@@ -5,12 +5,12 @@
 module asb_egress_row
   import asb_pkg::*;
 (
-  input  logic                 i_clk,
-  input  logic [ROW_BITS-1:0]  i_data,
-  input  logic [ROW_BITS-1:0]  i_tog,
-  input  logic [ROW_W-1:0]     i_row,
-  input  logic [BLK_W-1:0]     i_blk,
-  output logic [ROW_INFO-1:0]  o_bits
+  input  logic                i_clk,
+  input  logic [ROW_BITS-1:0] i_data,
+  input  logic [ROW_BITS-1:0] i_tog,
+  input  logic [   ROW_W-1:0] i_row,
+  input  logic [   BLK_W-1:0] i_blk,
+  output logic [ROW_INFO-1:0] o_bits
 );
 
   // ---------------------------------------------------------------------------
@@ -23,9 +23,9 @@ module asb_egress_row
     logic        out;
     state = init;
     for (int k = 0; k < ROW_INFO; k++) begin
-      out       = state[30] ^ state[27];
+      out        = state[30] ^ state[27];
       scr_seq[k] = out;
-      state     = {state[29:0], out};
+      state      = {state[29:0], out};
     end
   endfunction
 
@@ -35,7 +35,7 @@ module asb_egress_row
     end
   endfunction
 
-  localparam logic [ROW_INFO-1:0]               SCR_BASE  = scr_seq({SCR_INIT_HI, 12'h000, SCR_INIT_LO});
+  localparam logic [ROW_INFO-1:0] SCR_BASE = scr_seq({SCR_INIT_HI, 12'h000, SCR_INIT_LO});
   localparam logic [SF_ROW_W-1:0][ROW_INFO-1:0] SCR_BASIS = scr_basis();
 
   // ---------------------------------------------------------------------------

@@ -20,7 +20,8 @@ launches complete beats into a shared output FIFO. One block is one packet of
 The unit is a fixed pipeline of five stages shared by all channels, followed
 by a per-channel staging buffer and the output FIFO. Every stage takes one
 tick per cycle, so a channel's beats leave at a fixed number of cycles after
-its own ticks and never wait for another channel.
+its own ticks and never wait for another channel. The stages are listed in
+the following table.
 
 .. table:: Pipeline stages
 
@@ -28,18 +29,67 @@ its own ticks and never wait for another channel.
    Stage  Module                        Work
    =====  ============================  ==================================================
    1      ``asb_egress``                input registers, channel check, soft reset sample
-   2      ``asb_egress_row`` (three)    data XOR toggles XOR scrambler sequence; row geometry
+   2      ``asb_egress_row`` (three)    data XOR toggles XOR scrambler sequence, geometry
    3      ``asb_egress_align``          overhead removal and concatenation of the rows
    4      ``asb_egress_align``          word shift into a three-beat window
    5      ``asb_egress_align``          rotation onto the four staging slots
    5      ``asb_egress``                staging write, beat launch, FIFO push decision
-   6      ``asb_egress_fifo``           RAM write; registered stream output
+   6      ``asb_egress_fifo``           RAM write, registered stream output
    =====  ============================  ==================================================
 
 The toggle count for the statistics runs beside stages 2 to 4 in
 ``asb_egress_popcnt``.
 
-2 Descrambling
+2 Ports
+=======
+
+The parameters of ``asb_egress`` are listed below.
+
+.. table:: Parameters of asb_egress
+
+   ===============  =========  ===================================================
+   Parameter        Default    Description
+   ===============  =========  ===================================================
+   ``NUM_CH``       4          channels of the build, 1 in the single-400G build
+   ``FIFO_DEPTH``   64         entries of the output FIFO
+   ===============  =========  ===================================================
+
+All ports are in the core clock domain. The ports of ``asb_egress`` are
+listed below.
+
+.. table:: Ports of asb_egress
+
+   ==================  ===  ===================  ==================================================
+   Port                Dir  Width                Description
+   ==================  ===  ===================  ==================================================
+   ``i_clk``           in   1                    core clock
+   ``i_rst_n``         in   1                    core reset, synchronous, active low
+   ``i_map``           in   ``map_e``            channel map, unused
+   ``i_rx_rst``        in   ``NUM_CH``           receive soft reset per channel
+   ``i_rd_tick``       in   1                    readout tick
+   ``i_rd_ch``         in   ``ch_t``             channel of the tick
+   ``i_rd_valid``      in   3                    valid rows of the tick, filled from 0
+   ``i_rd_row``        in   3 x 9                row index in its block
+   ``i_rd_data``       in   3 x 510              stored row bits
+   ``i_rd_tog``        in   3 x 510              pending toggles of the row
+   ``i_rd_tag``        in   ``rd_tag_t``         block, ``deliver``, ``uncorr`` and epoch
+   ``o_tvalid``        out  1                    client stream valid
+   ``i_tready``        in   1                    client stream ready
+   ``o_tdata``         out  1,280                client bits
+   ``o_tkeep``         out  160                  byte enables of the beat
+   ``o_tlast``         out  1                    last beat of a block
+   ``o_tdest``         out  2                    channel
+   ``o_tuser``         out  1                    block left uncorrectable or packet cut
+   ``o_corrected``     out  11 per channel       toggles delivered, section 8
+   ``o_uncorr_blk``    out  1 per channel        pulse, section 8
+   ``o_drop``          out  1 per channel        pulse, section 8
+   ``o_map_busy``      out  1                    a closing beat is pending
+   ==================  ===  ===================  ==================================================
+
+Every output is driven from a register. ``i_map`` is not used, because the
+beat launch follows the ticks alone.
+
+3 Descrambling
 ==============
 
 The scrambler of superframe row ``R = 510 blk + row`` is linear in its start
@@ -49,13 +99,13 @@ set bit of ``R``. The 13 sequences are constants computed at elaboration by a
 function that steps the generator, and each output column costs a 12-input
 parity of ``R``.
 
-3 Placement
+4 Placement
 ===========
 
 Every row adds 15 words of 32 bits to its packet, or 14 words for rows 0 to 3
 of block 0, whose overhead columns ``30m`` and ``30m+1`` are removed by fixed
 wiring. The word position of a row's first bit is therefore a function of the
-row index alone.
+row index alone, as the following table gives.
 
 .. table:: Word position of row ``r`` in its packet
 
@@ -78,7 +128,7 @@ pointer.
 The last beat carries 320 bits (40 bytes) for blocks 1 to 6 and 192 bits
 (24 bytes) for block 0, whose packet holds 244,672 bits.
 
-4 Staging and launch
+5 Staging and launch
 ====================
 
 Each channel has four staging slots of one beat. A tick writes its words into
@@ -97,7 +147,7 @@ Rows are accepted from row 0 of a block whose tag has ``deliver`` set until
 row 509. Rows of a block whose row 0 was not seen, such as after a core reset,
 are ignored.
 
-5 Output FIFO
+6 Output FIFO
 =============
 
 The FIFO holds 64 entries in ``asb_ram_1r1w`` (one-read one-write register file
@@ -110,14 +160,14 @@ nine cycles after the tick that launched it.
 The occupancy counted by the launch logic includes every entry from the push
 decision to the handshake. Data beats are pushed only while fewer than
 ``64 - NUM_CH`` entries are used, so one entry per channel stays free for a
-closing beat.
+closing beat. The outcome of each launch is given in the following table.
 
 .. table:: Launch outcomes
 
    ================================  ====================================================
    Condition at the launch           Outcome
    ================================  ====================================================
-   room for data                     beat pushed; packet open until its last beat
+   room for data                     beat pushed, packet open until its last beat
    packet already cut                beat dropped
    no room, packet open              closing beat pushed, rest of packet cut, drop counted
    no room, nothing pushed yet       whole packet dropped, drop counted
@@ -126,7 +176,7 @@ closing beat.
 A closing beat has TLAST and TUSER set, TKEEP clear and zero data. A packet
 is counted once in ``o_drop`` whether it was cut or dropped whole.
 
-6 Receive soft reset
+7 Receive soft reset
 ====================
 
 A channel whose ``i_rx_rst`` bit is high in a cycle loses its staged beats and
@@ -139,10 +189,11 @@ cycle, the closing beat goes first and the launch waits for the next tick.
 until the closing beat is pushed. After the reset the channel starts again at
 the next row 0 of a delivered block.
 
-7 Statistics
+8 Statistics
 ============
 
-The statistics outputs are registered pulses or values per channel.
+The statistics outputs are registered pulses or values per channel, as
+listed below.
 
 .. table:: Statistics outputs
 
@@ -150,7 +201,7 @@ The statistics outputs are registered pulses or values per channel.
    Port                Value
    ==================  ==========================================================
    ``o_corrected``     toggle count over all 510 columns of the accepted rows of
-                       the tick, five cycles after the tick
+                       the tick, six cycles after the tick
    ``o_uncorr_blk``    one pulse at row 0 of each accepted block with ``uncorr``
    ``o_drop``          one pulse per packet cut or dropped by the FIFO rule
    ``o_map_busy``      a closing beat is pending
@@ -158,7 +209,7 @@ The statistics outputs are registered pulses or values per channel.
 
 Rows discarded by a receive soft reset are not counted as corrected.
 
-8 Assertions
+9 Assertions
 ============
 
 The unit checks the following in simulation.
@@ -181,14 +232,15 @@ The unit checks the following in simulation.
    ``a_payload_stable``            the payload holds while stalled
    ==============================  ==================================================
 
-9 Verification
-==============
+10 Verification
+===============
 
-``dv/unit/egress/test_egress.py`` runs under cocotb in a Verilator-compatible build for the
-four-channel and the single-channel builds. ``egress_model.py`` holds a model
+``dv/unit/egress/test_egress.py`` runs under cocotb for the four-channel and
+the single-channel builds. ``egress_model.py`` holds a model
 written from the specification: the row emission schedule, the scrambler as
 a stepped generator, overhead removal, packet assembly and the launch rule.
-The output is taken by an ``AxiStreamSink`` of cocotbext-axi.
+The output is taken by an ``AxiStreamSink`` of cocotbext-axi. The tests are
+listed below.
 
 .. table:: Unit tests
 
@@ -211,4 +263,5 @@ The output is taken by an ``AxiStreamSink`` of cocotbext-axi.
    ===========================  =============================================================
 
 Run it with ``python -m pytest dv/unit/egress`` from the repository root. The
-two builds take about 90 seconds together, most of it compilation.
+two builds took 41 s together on a shared 8-core machine, most of it
+compilation.
