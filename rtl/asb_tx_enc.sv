@@ -12,27 +12,27 @@ module asb_tx_enc
   // past the last slice then add nothing to the parity of the next block.
   parameter int REM_SLICES = ROW_BITS / SLICE_COLS
 ) (
-  input  logic                           i_clk,
-  input  logic                           i_rst_n,
-  input  logic                           i_active,
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_active,
 
   // rows from the framer
-  input  logic                           i_valid,
-  input  logic [LANES-1:0]               i_lane_valid,
-  input  logic [LANES-1:0][ROW_INFO-1:0] i_info,
-  input  logic                           i_blk_first,
-  input  logic                           i_blk_last,
-  input  logic                           i_grp_slot,
-  input  logic [2:0]                     i_grp_off,
-  input  logic                           i_grp_last,
-  input  rem_t                           i_term,
+  input logic                           i_valid,
+  input logic [LANES-1:0]               i_lane_valid,
+  input logic [LANES-1:0][ROW_INFO-1:0] i_info,
+  input logic                           i_blk_first,
+  input logic                           i_blk_last,
+  input logic                           i_grp_slot,
+  input logic [      2:0]               i_grp_off,
+  input logic                           i_grp_last,
+  input rem_t                           i_term,
 
   // group buffer
-  input  logic [1:0]                     i_slot_free,
+  input  logic [      1:0]               i_slot_free,
   output logic                           o_stall,
   output logic                           o_wr,
   output logic                           o_wr_slot,
-  output logic [2:0]                     o_wr_off,
+  output logic [      2:0]               o_wr_off,
   output logic [LANES-1:0]               o_wr_lane_valid,
   output logic [LANES-1:0][ROW_BITS-1:0] o_wr_rows,
   output logic                           o_wr_last
@@ -61,38 +61,38 @@ module asb_tx_enc
     end
   end
 
-  logic                           s3_valid;
-  logic [LANES-1:0]               s3_lane_valid;
-  logic [LANES-1:0][ROW_INFO-1:0] s3_info;
-  rem_t [LANES-1:0]               s3_rem;
-  rem_t [LANES-1:0]               s3_term;
-  logic [1:0]                     s3_chunk;
-  logic                           s3_blk_first;
-  logic                           s3_blk_last;
-  logic                           s3_grp_slot;
-  logic [2:0]                     s3_grp_off;
-  logic                           s3_grp_last;
+  logic                           s3_valid_r;
+  logic [LANES-1:0]               s3_lane_valid_r;
+  logic [LANES-1:0][ROW_INFO-1:0] s3_info_r;
+  rem_t [LANES-1:0]               s3_rem_r;
+  rem_t [LANES-1:0]               s3_term_r;
+  logic [      1:0]               s3_chunk_r;
+  logic                           s3_blk_first_r;
+  logic                           s3_blk_last_r;
+  logic                           s3_grp_slot_r;
+  logic [      2:0]               s3_grp_off_r;
+  logic                           s3_grp_last_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_active) begin
-      s3_valid <= 1'b0;
+      s3_valid_r <= 1'b0;
     end else if (!o_stall) begin
-      s3_valid <= i_valid;
+      s3_valid_r <= i_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!o_stall) begin
-      s3_lane_valid <= i_lane_valid;
-      s3_info       <= i_info;
-      s3_rem        <= row_rem;
-      s3_term       <= term;
-      s3_chunk      <= 2'($countones(i_lane_valid));
-      s3_blk_first  <= i_blk_first;
-      s3_blk_last   <= i_blk_last;
-      s3_grp_slot   <= i_grp_slot;
-      s3_grp_off    <= i_grp_off;
-      s3_grp_last   <= i_grp_last;
+      s3_lane_valid_r <= i_lane_valid;
+      s3_info_r       <= i_info;
+      s3_rem_r        <= row_rem;
+      s3_term_r       <= term;
+      s3_chunk_r      <= 2'($countones(i_lane_valid));
+      s3_blk_first_r  <= i_blk_first;
+      s3_blk_last_r   <= i_blk_last;
+      s3_grp_slot_r   <= i_grp_slot;
+      s3_grp_off_r    <= i_grp_off;
+      s3_grp_last_r   <= i_grp_last;
     end
   end
 
@@ -100,15 +100,15 @@ module asb_tx_enc
   // Stage 3: parity, column remainders, group write
   // ---------------------------------------------------------------------------
   logic en;
-  logic prev_zero_r;                                     // previous block is the zero block
+  logic prev_zero_r;  // previous block is the zero block
 
-  assign o_stall = s3_valid && !i_slot_free[s3_grp_slot];
-  assign en      = s3_valid && !o_stall;
+  assign o_stall = s3_valid_r && !i_slot_free[s3_grp_slot_r];
+  assign en      = s3_valid_r && !o_stall;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_active) begin
       prev_zero_r <= 1'b1;
-    end else if (en && s3_blk_last) begin
+    end else if (en && s3_blk_last_r) begin
       prev_zero_r <= 1'b0;
     end
   end
@@ -122,8 +122,8 @@ module asb_tx_enc
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       rem_t parity;
-      parity = s3_rem[l] ^ (prev_zero_r ? '0 : head[0][l]);
-      rows[l][ROW_INFO-1:0] = s3_info[l];
+      parity = s3_rem_r[l] ^ (prev_zero_r ? '0 : head[0][l]);
+      rows[l][ROW_INFO-1:0] = s3_info_r[l];
       for (int i = 0; i < ROW_PAR; i++) rows[l][ROW_INFO+i] = parity[ROW_PAR-1-i];
     end
   end
@@ -136,32 +136,33 @@ module asb_tx_enc
     end
 
     asb_tx_rem #(
-      .COLS  (SLICE_COLS),
-      .LANES (LANES)
+      .COLS (SLICE_COLS),
+      .LANES(LANES)
     ) u_rem (
-      .i_clk        (i_clk),
-      .i_en         (en),
-      .i_first      (s3_blk_first),
-      .i_last       (s3_blk_last),
-      .i_chunk      (s3_chunk),
-      .i_lane_valid (s3_lane_valid),
-      .i_bits       (bits),
-      .i_term       (s3_term),
-      .i_next_head  (head[s+1]),
-      .o_head       (head[s])
+      .i_clk       (i_clk),
+      .i_en        (en),
+      .i_first     (s3_blk_first_r),
+      .i_last      (s3_blk_last_r),
+      .i_chunk     (s3_chunk_r),
+      .i_lane_valid(s3_lane_valid_r),
+      .i_bits      (bits),
+      .i_term      (s3_term_r),
+      .i_next_head (head[s+1]),
+      .o_head      (head[s])
     );
   end
 
   assign o_wr            = en;
-  assign o_wr_slot       = s3_grp_slot;
-  assign o_wr_off        = s3_grp_off;
-  assign o_wr_lane_valid = s3_lane_valid;
+  assign o_wr_slot       = s3_grp_slot_r;
+  assign o_wr_off        = s3_grp_off_r;
+  assign o_wr_lane_valid = s3_lane_valid_r;
   assign o_wr_rows       = rows;
-  assign o_wr_last       = s3_grp_last;
+  assign o_wr_last       = s3_grp_last_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // verilog_format: off
 `ifndef SYNTHESIS
   initial begin
     if (SLICES * SLICE_COLS != ROW_BITS) $error("slice width must divide the row");
@@ -169,20 +170,21 @@ module asb_tx_enc
   end
 
   a_lanes_first: assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_active)
-    s3_valid |-> s3_lane_valid[0]);
+    s3_valid_r |-> s3_lane_valid_r[0]);
   a_group_fit: assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_active)
-    s3_valid |-> ((4'(s3_grp_off) + 4'(s3_chunk)) <= 4'd7));
+    s3_valid_r |-> ((4'(s3_grp_off_r) + 4'(s3_chunk_r)) <= 4'(GRP_ROWS)));
 
   // the remainder slices have no reset, so their chunk is checked here
   a_chunk: assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_active)
-    en |-> (s3_chunk != 2'd0));
+    en |-> (s3_chunk_r != 2'd0));
 `endif
 
   if (LANES > 1) begin : g_a_prefix
 `ifndef SYNTHESIS
     a_lanes_prefix: assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_active)
-      s3_valid |-> ((s3_lane_valid[LANES-1:1] & ~s3_lane_valid[LANES-2:0]) == '0));
+      s3_valid_r |-> ((s3_lane_valid_r[LANES-1:1] & ~s3_lane_valid_r[LANES-2:0]) == '0));
 `endif
   end
+  // verilog_format: on
 
 endmodule

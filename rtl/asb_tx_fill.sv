@@ -29,8 +29,10 @@ module asb_tx_fill
     end
   end
 
+  // verilog_format: off
 `ifndef SYNTHESIS
   a_state_live: assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != '0);
 `endif
+  // verilog_format: on
 
 endmodule

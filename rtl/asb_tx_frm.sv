@@ -12,30 +12,30 @@ module asb_tx_frm
   parameter int WIN_W = LANES * ROW_INFO,
   parameter int START = 480
 ) (
-  input  logic                          i_clk,
-  input  logic                          i_rst_n,
-  input  logic                          i_active,
-  input  map_e                          i_map,
-  input  logic                          i_stall,
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_active,
+  input map_e i_map,
+  input logic i_stall,
 
   // client buffer
-  input  logic [AVL_W-1:0]              i_avail,
-  input  logic [WIN_W-1:0]              i_win,
-  output logic                          o_take,
-  output logic [WOFF_W-1:0]             o_take_words,
+  input  logic [ AVL_W-1:0] i_avail,
+  input  logic [ WIN_W-1:0] i_win,
+  output logic              o_take,
+  output logic [WOFF_W-1:0] o_take_words,
 
   // rows towards the encoder
-  output logic                          o_valid,
-  output logic [LANES-1:0]              o_lane_valid,
+  output logic                           o_valid,
+  output logic [LANES-1:0]               o_lane_valid,
   output logic [LANES-1:0][ROW_INFO-1:0] o_info,
-  output logic                          o_blk_first,
-  output logic                          o_blk_last,
-  output logic                          o_grp_slot,
-  output logic [2:0]                    o_grp_off,
-  output logic                          o_grp_last,
-  output rem_t                          o_term,
+  output logic                           o_blk_first,
+  output logic                           o_blk_last,
+  output logic                           o_grp_slot,
+  output logic [      2:0]               o_grp_off,
+  output logic                           o_grp_last,
+  output rem_t                           o_term,
 
-  output logic                          o_underrun
+  output logic o_underrun
 );
 
   localparam int K_W = 2;
@@ -43,34 +43,34 @@ module asb_tx_frm
   // ---------------------------------------------------------------------------
   // Row position
   // ---------------------------------------------------------------------------
-  logic [SF_ROW_W-1:0] sfrow_r;                          // row in superframe
-  logic [ROW_W-1:0]    brow_r;                           // row in block
-  logic [2:0]          goff_r;                           // row in row group
-  logic                gslot_r;                          // group buffer slot
-  rem_t                term_r;                           // x^(1019 - brow) mod g
-  logic                seen_r;                           // client data since start
-  logic                run_r;                            // rows are being built
-  logic [7:0]          wait_r;                           // cycles waiting for the first data
+  logic [SF_ROW_W-1:0] sfrow_r;  // row in superframe
+  logic [   ROW_W-1:0] brow_r;  // row in block
+  logic [         2:0] goff_r;  // row in row group
+  logic                gslot_r;  // group buffer slot
+  rem_t                term_r;  // x^(1019 - brow) mod g
+  logic                seen_r;  // client data since start
+  logic                run_r;  // rows are being built
+  logic [         7:0] wait_r;  // cycles waiting for the first data
 
   // ---------------------------------------------------------------------------
   // Chunk of rows for this cycle, never across a row group or a block
   // ---------------------------------------------------------------------------
-  logic [K_W-1:0] chunk;
+  logic [     K_W-1:0] chunk;
 
   always_comb begin
     chunk = K_W'(LANES);
-    if ((3'd7 - goff_r) < 3'(chunk)) chunk = K_W'(3'd7 - goff_r);
+    if ((3'(GRP_ROWS) - goff_r) < 3'(chunk)) chunk = K_W'(3'(GRP_ROWS) - goff_r);
     if ((ROW_W'(BLK_ROWS) - brow_r) < ROW_W'(chunk)) chunk = K_W'(ROW_W'(BLK_ROWS) - brow_r);
   end
 
   // ---------------------------------------------------------------------------
   // Underrun rule: a row takes its whole size or zero bytes
   // ---------------------------------------------------------------------------
-  logic [LANES-1:0]             lane_valid;
-  logic [LANES-1:0]             lane_data;
-  logic [LANES-1:0][WOFF_W-1:0] lane_off;
-  logic [LANES-1:0][ROW_INFO-1:0] lane_client;
-  logic [WOFF_W-1:0]            take_words;
+  logic [ LANES-1:0]               lane_valid;
+  logic [ LANES-1:0]               lane_data;
+  logic [ LANES-1:0][  WOFF_W-1:0] lane_off;
+  logic [ LANES-1:0][ROW_INFO-1:0] lane_client;
+  logic [WOFF_W-1:0]               take_words;
 
   always_comb begin
     logic [WOFF_W-1:0] cum;
@@ -78,10 +78,9 @@ module asb_tx_frm
     take_words = '0;
     for (int l = 0; l < LANES; l++) begin
       lane_valid[l] = K_W'(l) < chunk;
-      lane_off[l]   = cum;
-      cum           = cum + ((sfrow_r + SF_ROW_W'(l) < SF_ROW_W'(OH_ROWS)) ? WOFF_W'(OH_ROW_WORDS)
-                                                                          : WOFF_W'(ROW_WORDS));
-      lane_data[l]  = lane_valid[l] && (i_avail >= AVL_W'({cum, 2'b00}));
+      lane_off[l] = cum;
+      cum = cum + ((sfrow_r + SF_ROW_W'(l) < SF_ROW_W'(OH_ROWS)) ? WOFF_W'(OH_ROW_WORDS) : WOFF_W'(ROW_WORDS));
+      lane_data[l] = lane_valid[l] && (i_avail >= AVL_W'({cum, 2'b00}));
       if (lane_data[l]) take_words = cum;
       lane_client[l] = lane_data[l] ? ROW_INFO'(i_win >> {lane_off[l], 5'b00000}) : '0;
     end
@@ -111,8 +110,8 @@ module asb_tx_frm
     end
   end
 
-  logic [ROW_W-1:0]    brow_sum;
-  logic [2:0]          goff_sum;
+  logic [   ROW_W-1:0] brow_sum;
+  logic [         2:0] goff_sum;
   logic [SF_ROW_W-1:0] sfrow_sum;
 
   assign brow_sum  = brow_r + ROW_W'(chunk);
@@ -141,8 +140,8 @@ module asb_tx_frm
       if (issue) begin
         sfrow_r <= (sfrow_sum == SF_ROW_W'(SF_ROWS)) ? '0 : sfrow_sum;
         brow_r  <= (brow_sum == ROW_W'(BLK_ROWS)) ? '0 : brow_sum;
-        goff_r  <= (goff_sum == 3'd7) ? 3'd0 : goff_sum;
-        gslot_r <= gslot_r ^ (goff_sum == 3'd7);
+        goff_r  <= (goff_sum == 3'(GRP_ROWS)) ? 3'd0 : goff_sum;
+        gslot_r <= gslot_r ^ (goff_sum == 3'(GRP_ROWS));
         term_r  <= (brow_sum == ROW_W'(BLK_ROWS)) ? COL_TERM0 : term_next;
         seen_r  <= seen_r || lane_data[0];
       end
@@ -152,36 +151,36 @@ module asb_tx_frm
   // ---------------------------------------------------------------------------
   // Stage 1 registers
   // ---------------------------------------------------------------------------
-  logic                                s1_valid;
-  logic [LANES-1:0]                    s1_lane_valid;
-  logic [LANES-1:0][ROW_INFO-1:0]      s1_client;
-  logic [LANES-1:0][SF_ROW_W-1:0]      s1_row;
-  logic                                s1_blk_first;
-  logic                                s1_blk_last;
-  logic                                s1_grp_slot;
-  logic [2:0]                          s1_grp_off;
-  logic                                s1_grp_last;
-  rem_t                                s1_term;
+  logic                           s1_valid_r;
+  logic [LANES-1:0]               s1_lane_valid_r;
+  logic [LANES-1:0][ROW_INFO-1:0] s1_client_r;
+  logic [LANES-1:0][SF_ROW_W-1:0] s1_row;
+  logic                           s1_blk_first_r;
+  logic                           s1_blk_last_r;
+  logic                           s1_grp_slot_r;
+  logic [      2:0]               s1_grp_off_r;
+  logic                           s1_grp_last_r;
+  rem_t                           s1_term_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_active) begin
-      s1_valid <= 1'b0;
+      s1_valid_r <= 1'b0;
     end else if (!i_stall) begin
-      s1_valid <= issue;
+      s1_valid_r <= issue;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_stall) begin
-      s1_lane_valid <= lane_valid;
-      s1_client     <= lane_client;
+      s1_lane_valid_r <= lane_valid;
+      s1_client_r     <= lane_client;
       for (int l = 0; l < LANES; l++) s1_row[l] <= sfrow_r + SF_ROW_W'(l);
-      s1_blk_first  <= (brow_r == '0);
-      s1_blk_last   <= (brow_sum == ROW_W'(BLK_ROWS));
-      s1_grp_slot   <= gslot_r;
-      s1_grp_off    <= goff_r;
-      s1_grp_last   <= (goff_sum == 3'd7);
-      s1_term       <= term_r;
+      s1_blk_first_r <= (brow_r == '0);
+      s1_blk_last_r  <= (brow_sum == ROW_W'(BLK_ROWS));
+      s1_grp_slot_r  <= gslot_r;
+      s1_grp_off_r   <= goff_r;
+      s1_grp_last_r  <= (goff_sum == 3'(GRP_ROWS));
+      s1_term_r      <= term_r;
     end
   end
 
@@ -201,7 +200,7 @@ module asb_tx_frm
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       logic [ROW_INFO-1:0] scr;
-      logic [15:0]         marker;
+      logic [        15:0] marker;
       logic                oh;
 
       scr = SCR_BASE;
@@ -217,12 +216,11 @@ module asb_tx_frm
           info[l][OH_GROUP*m]     = marker[m];
           info[l][OH_GROUP*m + 1] = desc[m % 8];
           for (int t = 0; t < OH_GROUP_DATA; t++) begin
-            info[l][OH_GROUP*m + 2 + t] = s1_client[l][OH_GROUP_DATA*m + t]
-                                        ^ scr[OH_GROUP*m + 2 + t];
+            info[l][OH_GROUP*m + 2 + t] = s1_client_r[l][OH_GROUP_DATA*m + t] ^ scr[OH_GROUP*m + 2 + t];
           end
         end
       end else begin
-        info[l] = s1_client[l] ^ scr;
+        info[l] = s1_client_r[l] ^ scr;
       end
     end
   end
@@ -234,29 +232,30 @@ module asb_tx_frm
     if (!i_rst_n || !i_active) begin
       o_valid <= 1'b0;
     end else if (!i_stall) begin
-      o_valid <= s1_valid;
+      o_valid <= s1_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_stall) begin
-      o_lane_valid <= s1_lane_valid;
+      o_lane_valid <= s1_lane_valid_r;
       o_info       <= info;
-      o_blk_first  <= s1_blk_first;
-      o_blk_last   <= s1_blk_last;
-      o_grp_slot   <= s1_grp_slot;
-      o_grp_off    <= s1_grp_off;
-      o_grp_last   <= s1_grp_last;
-      o_term       <= s1_term;
+      o_blk_first  <= s1_blk_first_r;
+      o_blk_last   <= s1_blk_last_r;
+      o_grp_slot   <= s1_grp_slot_r;
+      o_grp_off    <= s1_grp_off_r;
+      o_grp_last   <= s1_grp_last_r;
+      o_term       <= s1_term_r;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // verilog_format: off
 `ifndef SYNTHESIS
   a_row_range: assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_active)
-    (sfrow_r < SF_ROW_W'(SF_ROWS)) && (brow_r < ROW_W'(BLK_ROWS)) && (goff_r < 3'd7));
+    (sfrow_r < SF_ROW_W'(SF_ROWS)) && (brow_r < ROW_W'(BLK_ROWS)) && (goff_r < 3'(GRP_ROWS)));
   a_chunk_range: assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_active)
     chunk != '0);
 `endif
@@ -267,5 +266,6 @@ module asb_tx_frm
       (lane_data[LANES-1:1] & ~lane_data[LANES-2:0]) == '0);
 `endif
   end
+  // verilog_format: on
 
 endmodule

@@ -8,26 +8,26 @@ module asb_tx_grp
 #(
   parameter int LANES = 3
 ) (
-  input  logic                           i_clk,
-  input  logic                           i_rst_n,
-  input  logic                           i_active,
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_active,
 
   // encoder writes
   input  logic                           i_wr,
   input  logic                           i_wr_slot,
-  input  logic [2:0]                     i_wr_off,
+  input  logic [      2:0]               i_wr_off,
   input  logic [LANES-1:0]               i_wr_lane_valid,
   input  logic [LANES-1:0][ROW_BITS-1:0] i_wr_rows,
   input  logic                           i_wr_last,
-  output logic [1:0]                     o_slot_free,
+  output logic [      1:0]               o_slot_free,
 
   // line cycles
-  input  logic [1:0]                     i_cal_slot,
-  input  logic [1:0]                     i_first_slot,
-  input  logic                           i_fire,
-  output logic                           o_can_fire,
-  output logic                           o_live,
-  output logic [INFO_BITS-1:0]           o_cyc
+  input  logic [          1:0] i_cal_slot,
+  input  logic [          1:0] i_first_slot,
+  input  logic                 i_fire,
+  output logic                 o_can_fire,
+  output logic                 o_live,
+  output logic [INFO_BITS-1:0] o_cyc
 );
 
   // The first cycle of a group reads the whole group and keeps the other two
@@ -40,18 +40,18 @@ module asb_tx_grp
     ST_RUN  = 1'b1
   } st_e;
 
-  logic [ROW_BITS-1:0]                     grp_r [2][GRP_ROWS];
-  logic [1:0]                              ready_r;
-  logic [GRP_TICKS-2:0][INFO_BITS-1:0]     tail_r;
-  st_e                                     st_r;
-  logic [1:0]                              tick_r;     // cycle in the row group
-  logic                                    rd_r;       // slot being read
+  logic [ ROW_BITS-1:0]                grp_r                             [2][GRP_ROWS];
+  logic [          1:0]                ready_r;
+  logic [GRP_TICKS-2:0][INFO_BITS-1:0] tail_r;
+  st_e                                 st_r;
+  logic [          1:0]                tick_r;  // cycle in the row group
+  logic                                rd_r;  // slot being read
 
   // ---------------------------------------------------------------------------
   // Encoder writes
   // ---------------------------------------------------------------------------
-  logic                we    [2][GRP_ROWS];
-  logic [ROW_BITS-1:0] wdata [2][GRP_ROWS];
+  logic                                we                                [2][GRP_ROWS];
+  logic [ ROW_BITS-1:0]                wdata                             [2][GRP_ROWS];
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
@@ -59,8 +59,7 @@ module asb_tx_grp
         we[s][r]    = 1'b0;
         wdata[s][r] = i_wr_rows[0];
         for (int l = 0; l < LANES; l++) begin
-          if (i_wr && (i_wr_slot == 1'(s)) && i_wr_lane_valid[l]
-              && (4'(i_wr_off) + 4'(l) == 4'(r))) begin
+          if (i_wr && (i_wr_slot == 1'(s)) && i_wr_lane_valid[l] && (4'(i_wr_off) + 4'(l) == 4'(r))) begin
             we[s][r]    = 1'b1;
             wdata[s][r] = i_wr_rows[l];
           end
@@ -80,7 +79,7 @@ module asb_tx_grp
   // ---------------------------------------------------------------------------
   // Interleaver read
   // ---------------------------------------------------------------------------
-  logic [GRP_BITS-1:0]                 grp_cur;
+  logic [ GRP_BITS-1:0]                grp_cur;
   logic [GRP_TICKS-1:0][INFO_BITS-1:0] ilv;
 
   always_comb begin
@@ -153,11 +152,13 @@ module asb_tx_grp
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // verilog_format: off
 `ifndef SYNTHESIS
   a_write_free: assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_active)
     i_wr |-> !ready_r[i_wr_slot]);
   a_wait_clean: assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_active)
     (st_r == ST_WAIT) |-> ((tick_r == 2'd0) && !rd_r));
 `endif
+  // verilog_format: on
 
 endmodule

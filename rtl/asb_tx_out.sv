@@ -54,11 +54,13 @@ module asb_tx_out
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // verilog_format: off
 `ifndef SYNTHESIS
   a_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid |-> (wr_idx < LVL_W'(DEPTH)));
   a_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_valid && !i_ready) |=> (o_valid && $stable(o_data)));
 `endif
+  // verilog_format: on
 
 endmodule

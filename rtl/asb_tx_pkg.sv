@@ -12,18 +12,18 @@ package asb_tx_pkg;
   // ---------------------------------------------------------------------------
   // Client buffer
   // ---------------------------------------------------------------------------
-  localparam int BEAT_BYTES   = LINE_BITS / 8;                     // 160
-  localparam int WORD_BITS    = 32;
-  localparam int LINE_WORDS   = LINE_BITS / WORD_BITS;             // 40
-  localparam int ROW_WORDS    = ROW_INFO / WORD_BITS;              // 15
-  localparam int OH_ROW_WORDS = (ROW_INFO - OH_PER_ROW) / WORD_BITS; // 14
-  localparam int OFF_W        = 8;                                 // byte offset in a line
-  localparam int CNT_W        = 8;                                 // bytes in a beat, 0..160
-  localparam int WOFF_W       = 6;                                 // word offset in a line
-  localparam int SPACE_W      = 4;
-  localparam int SPACE_MAX    = 15;
-  localparam int OUT_DEPTH    = 4;                                 // output FIFO entries
-  localparam int REM_COLS     = 30;                                // columns per remainder slice
+  localparam int BEAT_BYTES = LINE_BITS / 8;  // 160
+  localparam int WORD_BITS = 32;
+  localparam int LINE_WORDS = LINE_BITS / WORD_BITS;  // 40
+  localparam int ROW_WORDS = ROW_INFO / WORD_BITS;  // 15
+  localparam int OH_ROW_WORDS = (ROW_INFO - OH_PER_ROW) / WORD_BITS;  // 14
+  localparam int OFF_W = 8;  // byte offset in a line
+  localparam int CNT_W = 8;  // bytes in a beat, 0..160
+  localparam int WOFF_W = 6;  // word offset in a line
+  localparam int SPACE_W = 4;
+  localparam int SPACE_MAX = 15;
+  localparam int OUT_DEPTH = 4;  // output FIFO entries
+  localparam int REM_COLS = 30;  // columns per remainder slice
 
   // rows encoded per engine cycle, by the largest weight the channel can take
   function automatic int ch_lanes(int ch);
@@ -113,8 +113,8 @@ package asb_tx_pkg;
   endfunction
 
   function automatic logic [INFO_BITS-1:0][SCR_W-1:0] fill_out_masks();
-    lfsr_masks_t      s;
-    logic [SCR_W-1:0] b;
+    lfsr_masks_t             s;
+    logic        [SCR_W-1:0] b;
     s = lfsr_unit();
     for (int k = 0; k < INFO_BITS; k++) begin
       b                 = s[30] ^ s[27];
@@ -124,8 +124,8 @@ package asb_tx_pkg;
   endfunction
 
   function automatic lfsr_masks_t fill_step_masks();
-    lfsr_masks_t      s;
-    logic [SCR_W-1:0] b;
+    lfsr_masks_t             s;
+    logic        [SCR_W-1:0] b;
     s = lfsr_unit();
     for (int k = 0; k < INFO_BITS; k++) begin
       b = s[30] ^ s[27];
@@ -134,14 +134,14 @@ package asb_tx_pkg;
     fill_step_masks = s;
   endfunction
 
-  localparam logic [INFO_BITS-1:0][SCR_W-1:0] FILL_OUT  = fill_out_masks();
-  localparam lfsr_masks_t                     FILL_STEP = fill_step_masks();
+  localparam logic [INFO_BITS-1:0][SCR_W-1:0] FILL_OUT = fill_out_masks();
+  localparam lfsr_masks_t FILL_STEP = fill_step_masks();
 
   // ---------------------------------------------------------------------------
   // Overhead row layout
   // ---------------------------------------------------------------------------
-  localparam int OH_GROUP      = 30;                               // columns per marker bit
-  localparam int OH_GROUP_DATA = OH_GROUP - 2;                     // client columns per group
+  localparam int OH_GROUP = 30;  // columns per marker bit
+  localparam int OH_GROUP_DATA = OH_GROUP - 2;  // client columns per group
 
   function automatic logic [ROW_INFO-1:0] oh_col_mask();
     oh_col_mask = '0;
@@ -168,8 +168,8 @@ package asb_tx_pkg;
     for (int j = 0; j < HAM_K; j++) ham_overall_mask[j] = ~(^ham_col(j));
   endfunction
 
-  localparam logic [HAM_R-1:0][HAM_K-1:0] HAM_MASK    = ham_masks();
-  localparam logic [HAM_K-1:0]            HAM_ALL_MASK = ham_overall_mask();
+  localparam logic [HAM_R-1:0][HAM_K-1:0] HAM_MASK = ham_masks();
+  localparam logic [HAM_K-1:0] HAM_ALL_MASK = ham_overall_mask();
 
   // ---------------------------------------------------------------------------
   // Interleaver: group bit (row-major, 510 bits a row) of info bit j of word w

@@ -9,26 +9,26 @@ module asb_tx_rem
   parameter int COLS  = 30,
   parameter int LANES = 3
 ) (
-  input  logic                        i_clk,
-  input  logic                        i_en,
-  input  logic                        i_first,
-  input  logic                        i_last,
-  input  logic [1:0]                  i_chunk,
-  input  logic [LANES-1:0]            i_lane_valid,
-  input  logic [LANES-1:0][COLS-1:0]  i_bits,
-  input  rem_t [LANES-1:0]            i_term,
-  input  rem_t [LANES-1:0]            i_next_head,
-  output rem_t [LANES-1:0]            o_head
+  input  logic                       i_clk,
+  input  logic                       i_en,
+  input  logic                       i_first,
+  input  logic                       i_last,
+  input  logic [      1:0]           i_chunk,
+  input  logic [LANES-1:0]           i_lane_valid,
+  input  logic [LANES-1:0][COLS-1:0] i_bits,
+  input  rem_t [LANES-1:0]           i_term,
+  input  rem_t [LANES-1:0]           i_next_head,
+  output rem_t [LANES-1:0]           o_head
 );
 
   // The current block accumulates its column terms here. At the end of a
   // block the sums move to the previous-block register, which then shifts
   // one column per encoded row so its head always matches the next row.
-  rem_t acc_r    [COLS];
-  rem_t prev_r   [COLS];
-  rem_t prev_ext [COLS+LANES];
-  rem_t acc_nxt  [COLS];
-  rem_t shifted  [COLS];
+  rem_t acc_r   [      COLS];
+  rem_t prev_r  [      COLS];
+  rem_t prev_ext[COLS+LANES];
+  rem_t acc_nxt [      COLS];
+  rem_t shifted [      COLS];
 
   always_comb begin
     for (int c = 0; c < COLS; c++) prev_ext[c] = prev_r[c];

@@ -48,6 +48,17 @@ The single-400G build has channel 0 only (``NUM_CH`` = 1).
 2 Ports
 =======
 
+The parameters of ``asb_tx`` are listed below.
+
+.. table:: Parameters of asb_tx
+
+   ================  =========  ===================================================
+   Parameter         Default    Description
+   ================  =========  ===================================================
+   ``NUM_CH``        4          channels of the build, 1 in the single-400G build
+   ``REM_SLICES``    17         remainder slices per encoder, section 7
+   ================  =========  ===================================================
+
 All ports are in the core clock domain. The ports of ``asb_tx`` are listed
 below.
 
@@ -87,10 +98,12 @@ A beat is taken when its channel has room for a whole beat, or when it is
 to be dropped. ``o_tready`` is low during a core reset and in the first
 cycle after it, so no beat is taken, not even to be dropped, while the
 buffers behind the port are held in reset. A beat presented in the first
-cycle after the reset is taken in the next one. A beat whose TDEST names a channel in transmit soft reset, a
-channel absent from the map or a channel beyond ``NUM_CH`` is taken,
-dropped, and counted by ``o_discard`` of that channel one cycle later (a
-channel beyond ``NUM_CH`` has no counter). The decision uses ``i_tx_rst`` of
+cycle after the reset is taken in the next one.
+
+A beat whose TDEST names a channel in transmit soft reset, a channel absent
+from the map or a channel beyond ``NUM_CH`` is taken, dropped, and counted
+by ``o_discard`` of that channel one cycle later (a channel beyond
+``NUM_CH`` has no counter). The decision uses ``i_tx_rst`` of
 the cycle in which the beat is taken, so a beat in the first cycle after a
 reset ends goes to the buffer. The ingress is never reset by a channel.
 
@@ -180,9 +193,10 @@ fill in its slots, and its slots are never skipped. The fill generator
 steps it by 1,190 outputs for every cycle built, fill or not, so the fill
 of a cycle depends only on its place in the line since the core reset. The
 1,190 outputs and the next state are parities of the state over masks
-built at elaboration (Specification, section 6.1). After
-the Hamming encoders the mapper keeps, per axis, the sign bit and the level
-bit, and the constant bits of the samples are tied.
+built at elaboration (Assabet-FEC Specification, section 6.1).
+
+After the Hamming encoders the mapper keeps, per axis, the sign bit and the
+level bit, and the constant bits of the samples are tied.
 
 6 Resets and start
 ==================
@@ -197,9 +211,9 @@ fills the buffer before the first row is not underrun by the first burst.
 The framer then builds from superframe row 0 with a zero previous block,
 and the superframe starts at the channel's first slot
 (``ch_first_slot``, slot 0 in 1x400G) once its first row group is ready.
-Until then the channel's slots carry fill. Rows zero
-filled before the first client byte, which only happen after the 255-cycle
-wait, do not pulse ``o_underrun``.
+Until then the channel's slots carry fill. Rows zero filled before the
+first client byte, which only happen after the 255-cycle wait, do not pulse
+``o_underrun``.
 
 7 Storage and timing
 ====================
@@ -253,17 +267,19 @@ The latencies are listed below.
 8 Verification
 ==============
 
-The unit testbench (``dv/unit/tx``) runs under cocotb in a Verilator-compatible build, with
-a cocotbext-axi stream source driving the client stream, assertions on and
-every register started from a random value. ``run_tx.py`` builds the
-testbench into ``build/tx`` and runs the tests (``--num-ch 1`` for the
-single-400G build), and pytest reaches both builds through ``test_tx_4ch``
-and ``test_tx_1ch``. Only the ports of the testbench top are visible to
-cocotb, because full visibility slows the simulation by an order of magnitude. The reference model ``txmodel.py`` is written from the
-specification: it frames, scrambles, encodes the staircase by polynomial
-long division, interleaves, Hamming-encodes and maps, and it makes the
-fill of every line cycle. The client drives
-beats by ``o_space`` and checks that ``o_tready`` follows it.
+The unit testbench (``dv/unit/tx``) runs under cocotb, with a cocotbext-axi
+stream source driving the client stream, assertions on and every register
+started from a random value. ``run_tx.py`` builds the testbench into
+``build/tx`` and runs the tests (``--num-ch 1`` for the single-400G build),
+and pytest reaches both builds through ``test_tx_4ch`` and ``test_tx_1ch``.
+Only the ports of the testbench top are visible to cocotb, because full
+visibility slows the simulation by an order of magnitude.
+
+The reference model ``txmodel.py`` is written from the specification. It
+frames, scrambles, encodes the staircase by polynomial long division,
+interleaves, Hamming-encodes and maps, and it makes the fill of every line
+cycle. The client drives beats by ``o_space`` and checks that ``o_tready``
+follows it.
 
 Each test decodes every channel of the captured line. The channel cycles
 before a channel's start must equal the model's fill of the same line
@@ -271,9 +287,10 @@ cycles, and the start is the first cycle that differs. From there the test
 checks symbols on the grid, every Hamming word valid, zero remainders for
 every staircase codeword of every complete block pair (the first block
 against the zero block), and the marker and descriptor in symbols 0 to 7
-and 16 to 23 of every superframe start. It then recovers which rows carry client bytes and which are zero
-filled (any other row fails), rebuilds the channel with the model from the
-client bytes and that row plan, and compares every sample.
+and 16 to 23 of every superframe start. It then recovers which rows carry
+client bytes and which are zero filled (any other row fails), rebuilds the
+channel with the model from the client bytes and that row plan, and
+compares every sample.
 
 The tests are listed below with what they cover.
 
