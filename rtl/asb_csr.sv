@@ -10,41 +10,41 @@ module asb_csr
   parameter bit SCHED_EN = 1'b1,
   parameter bit HIST_EN  = 1'b1
 ) (
-  input  logic                     i_clk,
-  input  logic                     i_rst_n,
-  input  logic                     i_pclk,
-  input  logic                     i_presetn,
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_pclk,
+  input logic i_presetn,
 
   // APB4
-  input  logic                     i_psel,
-  input  logic                     i_penable,
-  input  logic                     i_pwrite,
-  input  logic [11:0]              i_paddr,
-  input  logic [31:0]              i_pwdata,
-  input  logic [3:0]               i_pstrb,
-  input  logic [2:0]               i_pprot,
-  output logic [31:0]              o_prdata,
-  output logic                     o_pready,
-  output logic                     o_pslverr,
+  input  logic        i_psel,
+  input  logic        i_penable,
+  input  logic        i_pwrite,
+  input  logic [11:0] i_paddr,
+  input  logic [31:0] i_pwdata,
+  input  logic [ 3:0] i_pstrb,
+  input  logic [ 2:0] i_pprot,
+  output logic [31:0] o_prdata,
+  output logic        o_pready,
+  output logic        o_pslverr,
 
   // core side
-  output cfg_t                     o_cfg,
-  input  stat_t [NUM_CH-1:0]       i_stat,
-  input  logic  [NUM_CH-1:0]       i_locked,
-  input  logic  [NUM_CH-1:0]       i_hist_valid,
-  input  logic  [NUM_CH-1:0][9:0]  i_hist_slots,
-  input  logic                     i_map_busy,
-  output logic                     o_irq
+  output cfg_t                    o_cfg,
+  input  stat_t [NUM_CH-1:0]      i_stat,
+  input  logic  [NUM_CH-1:0]      i_locked,
+  input  logic  [NUM_CH-1:0]      i_hist_valid,
+  input  logic  [NUM_CH-1:0][9:0] i_hist_slots,
+  input  logic                    i_map_busy,
+  output logic                    o_irq
 );
 
   // ---------------------------------------------------------------------------
   // Register map
   // ---------------------------------------------------------------------------
-  localparam logic [31:0] ID_VALUE      = 32'h4153_4246;
+  localparam logic [31:0] ID_VALUE = 32'h4153_4246;
   localparam logic [15:0] VERSION_MAJOR = 16'd1;
   localparam logic [15:0] VERSION_MINOR = 16'd0;
-  localparam int          EVENTS        = 8;
-  localparam int          INT_W         = EVENTS * NUM_CH;
+  localparam int EVENTS = 8;
+  localparam int INT_W = EVENTS * NUM_CH;
 
   typedef enum logic [7:0] {
     REG_ID         = 8'h00,
@@ -63,11 +63,10 @@ module asb_csr
   } reg_e;
 
   localparam logic [3:0] PAGE_GLOBAL = 4'h0;
-  localparam logic [3:0] PAGE_CNT    = 4'h1;
-  localparam logic [3:0] PAGE_HIST   = 4'h2;
+  localparam logic [3:0] PAGE_CNT = 4'h1;
+  localparam logic [3:0] PAGE_HIST = 4'h2;
 
-  localparam logic [31:0] BUILD_VALUE   = {10'd0, 6'(POOL_LANES), 5'd0, 3'(NUM_CH), 5'd0,
-                                           HIST_EN, SCHED_EN, CHASE_EN};
+  localparam logic [31:0] BUILD_VALUE = {10'd0, 6'(POOL_LANES), 5'd0, 3'(NUM_CH), 5'd0, HIST_EN, SCHED_EN, CHASE_EN};
   localparam logic [31:0] VERSION_VALUE = {VERSION_MAJOR, VERSION_MINOR};
 
   // ---------------------------------------------------------------------------
@@ -78,7 +77,7 @@ module asb_csr
   logic        apb_write;
   logic [11:0] apb_addr;
   logic [31:0] apb_wdata;
-  logic [3:0]  apb_strb;
+  logic [ 3:0] apb_strb;
   logic        apb_link_rst;
   logic        core_ack_r;
   logic        link_echo_r;
@@ -89,31 +88,31 @@ module asb_csr
   logic        resp_retry_r;
 
   asb_csr_apb u_apb (
-    .i_pclk      (i_pclk),
-    .i_presetn   (i_presetn),
-    .i_psel      (i_psel),
-    .i_penable   (i_penable),
-    .i_pwrite    (i_pwrite),
-    .i_paddr     (i_paddr),
-    .i_pwdata    (i_pwdata),
-    .i_pstrb     (i_pstrb),
-    .o_prdata    (o_prdata),
-    .o_pready    (o_pready),
-    .o_pslverr   (o_pslverr),
-    .o_req       (apb_req),
-    .o_tag       (apb_tag),
-    .o_write     (apb_write),
-    .o_addr      (apb_addr),
-    .o_wdata     (apb_wdata),
-    .o_strb      (apb_strb),
-    .o_link_rst  (apb_link_rst),
-    .i_ack       (core_ack_r),
-    .i_link_echo (link_echo_r),
-    .i_busy      (core_busy_r),
-    .i_rdata     (resp_rdata_r),
-    .i_err       (resp_err_r),
-    .i_applied   (resp_applied_r),
-    .i_retry     (resp_retry_r)
+    .i_pclk     (i_pclk),
+    .i_presetn  (i_presetn),
+    .i_psel     (i_psel),
+    .i_penable  (i_penable),
+    .i_pwrite   (i_pwrite),
+    .i_paddr    (i_paddr),
+    .i_pwdata   (i_pwdata),
+    .i_pstrb    (i_pstrb),
+    .o_prdata   (o_prdata),
+    .o_pready   (o_pready),
+    .o_pslverr  (o_pslverr),
+    .o_req      (apb_req),
+    .o_tag      (apb_tag),
+    .o_write    (apb_write),
+    .o_addr     (apb_addr),
+    .o_wdata    (apb_wdata),
+    .o_strb     (apb_strb),
+    .o_link_rst (apb_link_rst),
+    .i_ack      (core_ack_r),
+    .i_link_echo(link_echo_r),
+    .i_busy     (core_busy_r),
+    .i_rdata    (resp_rdata_r),
+    .i_err      (resp_err_r),
+    .i_applied  (resp_applied_r),
+    .i_retry    (resp_retry_r)
   );
 
   logic unused_pprot;
@@ -132,28 +131,28 @@ module asb_csr
     CS_EXEC = 1'b1
   } core_state_e;
 
-  logic        req_s;
-  logic        apb_rst_s;
-  logic        pending;
-  logic        fresh;
-  logic        take;
-  core_state_e cs_r;
-  logic        cap_write_r;
-  logic [11:0] cap_addr_r;
-  logic [31:0] cap_wdata_r;
-  logic [3:0]  cap_strb_r;
-  logic        exec;
+  logic               req_s;
+  logic               apb_rst_s;
+  logic               pending;
+  logic               fresh;
+  logic               take;
+  core_state_e        cs_r;
+  logic               cap_write_r;
+  logic        [11:0] cap_addr_r;
+  logic        [31:0] cap_wdata_r;
+  logic        [ 3:0] cap_strb_r;
+  logic               exec;
 
   // The flops fill from the APB side's toggle and indication, which the APB
   // reset defines, so they need no reset of their own.
   asb_sync #(
-    .WIDTH  (2),
-    .STAGES (2)
+    .WIDTH (2),
+    .STAGES(2)
   ) u_sync (
-    .i_clk   (i_clk),
-    .i_rst_n (1'b1),
-    .i_d     ({apb_req, apb_link_rst}),
-    .o_q     ({req_s, apb_rst_s})
+    .i_clk  (i_clk),
+    .i_rst_n(1'b1),
+    .i_d    ({apb_req, apb_link_rst}),
+    .o_q    ({req_s, apb_rst_s})
   );
 
   // A toggle that differs from the acknowledge is a new request only while
@@ -215,10 +214,10 @@ module asb_csr
   // ---------------------------------------------------------------------------
   // Address decode
   // ---------------------------------------------------------------------------
-  logic [3:0]  page;
-  logic [7:0]  offset;
-  logic [1:0]  ch_sel;
-  logic [3:0]  word;
+  logic [ 3:0] page;
+  logic [ 7:0] offset;
+  logic [ 1:0] ch_sel;
+  logic [ 3:0] word;
   logic        ch_ok;
   logic        hit_global;
   logic        hit_cnt;
@@ -258,29 +257,27 @@ module asb_csr
   logic wr_snapshot;
   logic wr_map_clr;
 
-  assign wr_map        = exec && wr_hit(offset, REG_MAP, hit_global, cap_write_r) && cap_strb_r[0];
-  assign wr_rx_rst     = exec && wr_hit(offset, REG_RX_RST, hit_global, cap_write_r);
-  assign wr_tx_rst     = exec && wr_hit(offset, REG_TX_RST, hit_global, cap_write_r);
-  assign wr_scale      = exec && wr_hit(offset, REG_SCALE, hit_global, cap_write_r);
-  assign wr_sync       = exec && wr_hit(offset, REG_SYNC, hit_global, cap_write_r);
+  assign wr_map = exec && wr_hit(offset, REG_MAP, hit_global, cap_write_r) && cap_strb_r[0];
+  assign wr_rx_rst = exec && wr_hit(offset, REG_RX_RST, hit_global, cap_write_r);
+  assign wr_tx_rst = exec && wr_hit(offset, REG_TX_RST, hit_global, cap_write_r);
+  assign wr_scale = exec && wr_hit(offset, REG_SCALE, hit_global, cap_write_r);
+  assign wr_sync = exec && wr_hit(offset, REG_SYNC, hit_global, cap_write_r);
   assign wr_int_status = exec && wr_hit(offset, REG_INT_STATUS, hit_global, cap_write_r);
   assign wr_int_enable = exec && wr_hit(offset, REG_INT_ENABLE, hit_global, cap_write_r);
-  assign wr_snapshot   = exec && wr_hit(offset, REG_SNAPSHOT, hit_global, cap_write_r)
-                         && cap_strb_r[0] && cap_wdata_r[0];
-  assign wr_map_clr    = exec && wr_hit(offset, REG_MAP_CLR, hit_global, cap_write_r)
-                         && cap_strb_r[0] && cap_wdata_r[0];
+  assign wr_snapshot = exec && wr_hit(offset, REG_SNAPSHOT, hit_global, cap_write_r) && cap_strb_r[0] && cap_wdata_r[0];
+  assign wr_map_clr = exec && wr_hit(offset, REG_MAP_CLR, hit_global, cap_write_r) && cap_strb_r[0] && cap_wdata_r[0];
 
   // ---------------------------------------------------------------------------
   // Configuration registers
   // ---------------------------------------------------------------------------
-  logic [1:0]        map_r;
+  logic [       1:0] map_r;
   logic              refused_r;
   logic [NUM_CH-1:0] rx_rst_r;
   logic [NUM_CH-1:0] tx_rst_r;
-  logic [15:0]       scale_r;
-  logic [3:0]        thr_r;
-  logic [3:0]        lock_r;
-  logic [3:0]        unlock_r;
+  logic [      15:0] scale_r;
+  logic [       3:0] thr_r;
+  logic [       3:0] lock_r;
+  logic [       3:0] unlock_r;
   logic              map_ok;
 
   // a map change needs every channel in both soft resets, no closing beat
@@ -300,16 +297,16 @@ module asb_csr
     end else begin
       if (wr_map) begin
         if (map_ok) map_r <= SCHED_EN ? cap_wdata_r[1:0] : 2'd0;
-        else        refused_r <= 1'b1;
+        else refused_r <= 1'b1;
       end else if (wr_map_clr) begin
         refused_r <= 1'b0;
       end
       if (wr_rx_rst) rx_rst_r <= (rx_rst_r & ~wmask[NUM_CH-1:0]) | (cap_wdata_r[NUM_CH-1:0] & wmask[NUM_CH-1:0]);
       if (wr_tx_rst) tx_rst_r <= (tx_rst_r & ~wmask[NUM_CH-1:0]) | (cap_wdata_r[NUM_CH-1:0] & wmask[NUM_CH-1:0]);
-      if (wr_scale)  scale_r  <= (scale_r & ~wmask[15:0]) | (cap_wdata_r[15:0] & wmask[15:0]);
+      if (wr_scale) scale_r <= (scale_r & ~wmask[15:0]) | (cap_wdata_r[15:0] & wmask[15:0]);
       if (wr_sync) begin
-        if (cap_strb_r[0]) thr_r    <= cap_wdata_r[3:0];
-        if (cap_strb_r[1]) lock_r   <= cap_wdata_r[11:8];
+        if (cap_strb_r[0]) thr_r <= cap_wdata_r[3:0];
+        if (cap_strb_r[1]) lock_r <= cap_wdata_r[11:8];
         if (cap_strb_r[2]) unlock_r <= cap_wdata_r[19:16];
       end
     end
@@ -337,14 +334,16 @@ module asb_csr
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
-      int_event[EVENTS*c +: EVENTS] = {i_stat[c].stale != '0,
-                                       i_stat[c].tx_underrun,
-                                       i_stat[c].egr_drop,
-                                       i_stat[c].late_reject != '0,
-                                       i_stat[c].abandon,
-                                       i_stat[c].uncorr_blk,
-                                       i_stat[c].lock,
-                                       i_stat[c].lof};
+      int_event[EVENTS*c +: EVENTS] = {
+        i_stat[c].stale != '0,
+        i_stat[c].tx_underrun,
+        i_stat[c].egr_drop,
+        i_stat[c].late_reject != '0,
+        i_stat[c].abandon,
+        i_stat[c].uncorr_blk,
+        i_stat[c].lock,
+        i_stat[c].lof
+      };
     end
   end
 
@@ -373,23 +372,23 @@ module asb_csr
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_ch
     asb_csr_cnt u_cnt (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_stat  (i_stat[c]),
-      .i_snap  (wr_snapshot),
-      .i_raddr (word),
-      .o_rdata (cnt_rdata[c])
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_stat (i_stat[c]),
+      .i_snap (wr_snapshot),
+      .i_raddr(word),
+      .o_rdata(cnt_rdata[c])
     );
 
     if (HIST_EN) begin : g_hist
       asb_csr_hist u_hist (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_valid (i_hist_valid[c]),
-        .i_slots (i_hist_slots[c]),
-        .i_snap  (wr_snapshot),
-        .i_raddr (word),
-        .o_rdata (hist_rdata[c])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(i_hist_valid[c]),
+        .i_slots(i_hist_slots[c]),
+        .i_snap (wr_snapshot),
+        .i_raddr(word),
+        .o_rdata(hist_rdata[c])
       );
     end else begin : g_no_hist
       logic unused_hist;
@@ -457,6 +456,7 @@ module asb_csr
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // verilog_format: off
 `ifndef SYNTHESIS
   // The core side of the crossing is checked once the APB indication has
   // defined it, because the core reset does not.
@@ -505,5 +505,6 @@ module asb_csr
     a_single_map: assert property (p_single_map);
   end
 `endif
+  // verilog_format: on
 
 endmodule

@@ -3,11 +3,11 @@
 // =============================================================================
 
 module asb_csr_apb #(
-  parameter int GRACE  = 32,                             // APB cycles to wait for the crossing
-  parameter int SETTLE = 14                              // APB cycles before the echo is believed
+  parameter int GRACE  = 32,  // APB cycles to wait for the crossing
+  parameter int SETTLE = 14   // APB cycles before the echo is believed
 ) (
-  input  logic        i_pclk,
-  input  logic        i_presetn,
+  input logic i_pclk,
+  input logic i_presetn,
 
   // APB4
   input  logic        i_psel,
@@ -15,7 +15,7 @@ module asb_csr_apb #(
   input  logic        i_pwrite,
   input  logic [11:0] i_paddr,
   input  logic [31:0] i_pwdata,
-  input  logic [3:0]  i_pstrb,
+  input  logic [ 3:0] i_pstrb,
   output logic [31:0] o_prdata,
   output logic        o_pready,
   output logic        o_pslverr,
@@ -26,26 +26,26 @@ module asb_csr_apb #(
   output logic        o_write,
   output logic [11:0] o_addr,
   output logic [31:0] o_wdata,
-  output logic [3:0]  o_strb,
+  output logic [ 3:0] o_strb,
   output logic        o_link_rst,
 
   // from the core domain
-  input  logic        i_ack,
-  input  logic        i_link_echo,
-  input  logic        i_busy,
-  input  logic [31:0] i_rdata,
-  input  logic        i_err,
-  input  logic        i_applied,
-  input  logic        i_retry
+  input logic        i_ack,
+  input logic        i_link_echo,
+  input logic        i_busy,
+  input logic [31:0] i_rdata,
+  input logic        i_err,
+  input logic        i_applied,
+  input logic        i_retry
 );
 
   typedef enum logic [1:0] {
     ST_IDLE = 2'd0,
     ST_REQ  = 2'd1,
-    ST_DONE = 2'd2                                       // PREADY cycle of an answered access
+    ST_DONE = 2'd2   // PREADY cycle of an answered access
   } state_e;
 
-  localparam int GRACE_W  = $clog2(GRACE + 1);
+  localparam int GRACE_W = $clog2(GRACE + 1);
   localparam int SETTLE_W = $clog2(SETTLE + 1);
 
   // ---------------------------------------------------------------------------
@@ -56,13 +56,13 @@ module asb_csr_apb #(
   logic busy_s;
 
   asb_sync #(
-    .WIDTH  (3),
-    .STAGES (2)
+    .WIDTH (3),
+    .STAGES(2)
   ) u_sync (
-    .i_clk   (i_pclk),
-    .i_rst_n (i_presetn),
-    .i_d     ({i_ack, i_link_echo, i_busy}),
-    .o_q     ({ack_s, echo_s, busy_s})
+    .i_clk  (i_pclk),
+    .i_rst_n(i_presetn),
+    .i_d    ({i_ack, i_link_echo, i_busy}),
+    .o_q    ({ack_s, echo_s, busy_s})
   );
 
   // ---------------------------------------------------------------------------
@@ -106,15 +106,15 @@ module asb_csr_apb #(
   // ---------------------------------------------------------------------------
   // Access state
   // ---------------------------------------------------------------------------
-  state_e             state_r;
-  state_e             state_nxt;
-  logic [GRACE_W-1:0] grace_r;
-  logic               access;
-  logic               in_step;
-  logic               start;
-  logic               done_ok;
-  logic               done_err;
-  logic               pready_r;
+  state_e               state_r;
+  state_e               state_nxt;
+  logic   [GRACE_W-1:0] grace_r;
+  logic                 access;
+  logic                 in_step;
+  logic                 start;
+  logic                 done_ok;
+  logic                 done_err;
+  logic                 pready_r;
 
   assign access  = i_psel && i_penable && !pready_r;
   assign in_step = (ack_s == o_req);
@@ -212,6 +212,7 @@ module asb_csr_apb #(
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // verilog_format: off
 `ifndef SYNTHESIS
   property p_pready_pulse;
     @(posedge i_pclk) disable iff (!i_presetn) o_pready |=> !o_pready;
@@ -258,5 +259,6 @@ module asb_csr_apb #(
   endproperty
   a_no_ready_in_reset: assert property (p_no_ready_in_reset);
 `endif
+  // verilog_format: on
 
 endmodule

@@ -5,15 +5,15 @@
 module asb_csr_cnt
   import asb_pkg::*;
 (
-  input  logic        i_clk,
-  input  logic        i_rst_n,
-  input  stat_t       i_stat,
-  input  logic        i_snap,
-  input  logic [3:0]  i_raddr,
-  output logic [31:0] o_rdata
+  input  logic         i_clk,
+  input  logic         i_rst_n,
+  input  stat_t        i_stat,
+  input  logic         i_snap,
+  input  logic  [ 3:0] i_raddr,
+  output logic  [31:0] o_rdata
 );
 
-  localparam int WIDE_W   = 48;
+  localparam int WIDE_W = 48;
   localparam int NARROW_N = 12;
 
   typedef enum logic [3:0] {
@@ -70,15 +70,15 @@ module asb_csr_cnt
   // The shadow takes the value that includes the increment registered in the
   // snapshot cycle, so an event counts in the snapshot exactly when it came
   // before the SNAPSHOT write.
-  logic [WIDE_W-1:0]              prefec_r;
-  logic [WIDE_W-1:0]              corr_r;
-  logic [NARROW_N-1:0][31:0]      narrow_r;
-  logic [WIDE_W-1:0]              prefec_sh_r;
-  logic [WIDE_W-1:0]              corr_sh_r;
-  logic [NARROW_N-1:0][31:0]      narrow_sh_r;
-  logic [WIDE_W-1:0]              prefec_nxt;
-  logic [WIDE_W-1:0]              corr_nxt;
-  logic [NARROW_N-1:0][31:0]      narrow_nxt;
+  logic [  WIDE_W-1:0]       prefec_r;
+  logic [  WIDE_W-1:0]       corr_r;
+  logic [NARROW_N-1:0][31:0] narrow_r;
+  logic [  WIDE_W-1:0]       prefec_sh_r;
+  logic [  WIDE_W-1:0]       corr_sh_r;
+  logic [NARROW_N-1:0][31:0] narrow_sh_r;
+  logic [  WIDE_W-1:0]       prefec_nxt;
+  logic [  WIDE_W-1:0]       corr_nxt;
+  logic [NARROW_N-1:0][31:0] narrow_nxt;
 
   always_comb begin
     prefec_nxt = prefec_r + WIDE_W'(stat_r.prefec);

@@ -8,9 +8,9 @@ module asb_csr_hist
   input  logic        i_clk,
   input  logic        i_rst_n,
   input  logic        i_valid,
-  input  logic [9:0]  i_slots,
+  input  logic [ 9:0] i_slots,
   input  logic        i_snap,
-  input  logic [3:0]  i_raddr,
+  input  logic [ 3:0] i_raddr,
   output logic [31:0] o_rdata
 );
 
@@ -36,7 +36,7 @@ module asb_csr_hist
   logic [HIST_BINS-1:0][31:0] bins_r;
   logic [HIST_BINS-1:0][31:0] bins_sh_r;
   logic [HIST_BINS-1:0][31:0] bins_nxt;
-  logic [31:0]                bin_inc;
+  logic [         31:0]       bin_inc;
 
   // one incrementer, shared by the bins
   assign bin_inc = bins_r[bin_r] + 32'd1;

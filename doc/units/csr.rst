@@ -17,8 +17,9 @@ applied in one core cycle, and completes on the APB when the acknowledge
 returns with an answer word that says whether it was applied. The core
 side of the crossing keeps running through a core reset, and an APB reset
 indication with its echo brings the two sides back in step after an APB
-reset. The register map is the one of the Interface document, and
-``sw/asb_regs.h`` gives it to software.
+reset. The register map is the one of the Assabet-FEC Interface, section 4,
+and ``sw/asb_regs.h`` gives it to software. The unit is split into the
+modules of the following table.
 
 .. table:: Submodules
 
@@ -31,7 +32,59 @@ reset. The register map is the one of the Interface document, and
    ``asb_csr_hist``    ``i_clk``    histogram and shadows of one channel
    ==================  ===========  ==========================================
 
-2 Crossing
+2 Ports
+=======
+
+The parameters of ``asb_csr`` are listed below. The build parameters are
+those of ``asb_top``.
+
+.. table:: Parameters of asb_csr
+
+   ==============  =========  =====================================================
+   Parameter       Default    Description
+   ==============  =========  =====================================================
+   ``NUM_CH``      4          channels of the build, 1 in the single-400G build
+   ``CHASE_EN``    1          Chase decoder built, reported in BUILD
+   ``SCHED_EN``    1          scheduler built, MAP writable
+   ``HIST_EN``     1          histograms built and mapped
+   ==============  =========  =====================================================
+
+``asb_csr_apb`` has two timing parameters of its own, ``GRACE`` (32 APB
+cycles, the wait of an access for a ready crossing) and ``SETTLE`` (14 APB
+cycles, the time after an APB reset in which the echo is ignored).
+
+The ports of ``asb_csr`` are listed below. The APB ports are in the
+``i_pclk`` domain and all others in the core clock domain.
+
+.. table:: Ports of asb_csr
+
+   ==================  ===  ======================  ===============================================
+   Port                Dir  Width                   Description
+   ==================  ===  ======================  ===============================================
+   ``i_clk``           in   1                       core clock
+   ``i_rst_n``         in   1                       core reset, synchronous, active low
+   ``i_pclk``          in   1                       APB clock
+   ``i_presetn``       in   1                       APB reset, synchronous, active low
+   ``i_psel``          in   1                       APB select
+   ``i_penable``       in   1                       APB enable
+   ``i_pwrite``        in   1                       APB write
+   ``i_paddr``         in   12                      byte address
+   ``i_pwdata``        in   32                      write data
+   ``i_pstrb``         in   4                       byte strobes
+   ``i_pprot``         in   3                       ignored
+   ``o_prdata``        out  32                      read data
+   ``o_pready``        out  1                       access complete
+   ``o_pslverr``       out  1                       access refused or unmapped
+   ``o_cfg``           out  ``cfg_t``               map, soft resets, scales and lock settings
+   ``i_stat``          in   ``stat_t`` per channel  statistics increments, section 6
+   ``i_locked``        in   1 per channel           frame lock, read in STATUS
+   ``i_hist_valid``    in   1 per channel           decode slot count valid, section 6
+   ``i_hist_slots``    in   10 per channel          decode slots of a block time
+   ``i_map_busy``      in   1                       closing beat pending or flip path busy
+   ``o_irq``           out  1                       interrupt, section 7
+   ==================  ===  ======================  ===============================================
+
+3 Crossing
 ==========
 
 Each access crosses to the core as a two-phase handshake. At the first
@@ -41,7 +94,7 @@ new value of ``req``. The core side sees ``req`` through ``asb_sync``, and a
 request is pending while ``req`` differs from ``ack``. The core copies the
 payload, applies the access in the next cycle (state EXEC) and inverts
 ``ack``. In the same cycle it writes the answer word: the read data, the
-error flag of section 4, ``applied`` and ``retry``. The APB side sees
+error flag of section 5, ``applied`` and ``retry``. The APB side sees
 ``ack`` through ``asb_sync`` and reads the answer word in the first cycle in
 which ``ack`` equals ``req``. The word was written at the edge that moved
 ``ack``, so it has been stable for at least one APB cycle by then. With a
@@ -54,18 +107,18 @@ indication arrives, so the latency of the synchronizers cannot change it.
 
 .. table:: Answers
 
-   =========  =======  ===============================================  ============================
-   applied    retry    Written by the core when                         APB side
-   =========  =======  ===============================================  ============================
-   1          0        the access was applied (EXEC, core out of reset)  PREADY, PSLVERR if the
-                                                                        error flag is set
-   0          0        the core reset was asserted in the cycle in      PREADY with PSLVERR
+   =========  =======  ==================================================  ============================
+   applied    retry    Written by the core when                            APB side
+   =========  =======  ==================================================  ============================
+   1          0        the access was applied (EXEC, core out of reset)    PREADY, PSLVERR if the
+                                                                           error flag is set
+   0          0        the core reset was asserted in the cycle in         PREADY with PSLVERR
                        which it would have taken or applied the
                        request
-   0          1        the toggle was moved back by an APB reset (tag   request sent again
+   0          1        the toggle was moved back by an APB reset (tag      request sent again
                        differs), or the core was realigning to the
                        APB indication
-   =========  =======  ===============================================  ============================
+   =========  =======  ==================================================  ============================
 
 Two indications cross besides the toggles. The APB side sends ``link_rst``,
 and the core sends an echo of it (``link_echo``) and ``busy``, which is high
@@ -123,7 +176,7 @@ The APB side has the three states below.
    DONE      the PREADY cycle of an answered access
    ========  =====================================================================
 
-3 Resets
+4 Resets
 ========
 
 Every control flop of the APB side is reset by the APB reset: the toggle,
@@ -172,38 +225,37 @@ still in flight from before. The APB side therefore ignores the echo for
 ``SETTLE`` (14) APB cycles after the reset, which covers that time while the
 core clock period is at most twice the APB period. This is the one place
 where the crossing rests on the synchronizer latency, and only on its upper
-bound of three cycles. The crossing proof found the sequence, three APB
-resets a few cycles apart, before the wait was added. The link then reopens
+bound of three cycles. The link then reopens
 within 5 core cycles plus 20 APB cycles after the APB reset ends.
 
 When both resets come close together, each acts as it does alone. The core
 side keeps answering through the core reset, and the APB side waits for the
 link as after an APB reset alone.
 
-4 Register behaviour
+5 Register behaviour
 ====================
 
 Addresses are decoded on ``paddr[11:8]`` (page), the channel in
 ``paddr[7:6]`` and the word in ``paddr[5:2]``. An address with ``paddr[1:0]``
 not zero, an address past VERSION in page 0, a channel absent from the build,
 a histogram address in a build without ``HIST_EN``, and any page above 2 end
-with PSLVERR and no effect.
+with PSLVERR and no effect. The access rules are listed below.
 
 .. table:: Access rules
 
    =================  ==================================================================
    Register           Behaviour
    =================  ==================================================================
-   RW                 byte strobes select the bytes written; reserved bits read zero
+   RW                 byte strobes select the bytes written, reserved bits read zero
    RO                 writes are ignored without error
-   INT_STATUS         a written 1 clears its bit where its byte is strobed; an event in
+   INT_STATUS         a written 1 clears its bit where its byte is strobed, an event in
                       the cycle of the clear keeps the bit set
-   SNAPSHOT, MAP_CLR  act on bit 0 when byte 0 is strobed; read as zero
+   SNAPSHOT, MAP_CLR  act on bit 0 when byte 0 is strobed, read as zero
    MAP                applied only when every channel of the build has RX_RST and TX_RST
-                      set and ``i_map_busy`` is low in the core cycle of the write;
-                      otherwise refused with PSLVERR and STATUS[8] set; a write without
-                      byte 0 strobed has no effect; reads 0 in a build without
-                      ``SCHED_EN``
+                      set and ``i_map_busy`` is low in the core cycle of the write,
+                      otherwise refused with PSLVERR and STATUS[8] set. A write without
+                      byte 0 strobed has no effect. Reads 0 in a build without
+                      ``SCHED_EN``.
    STATUS             bit 9 reads ``!i_map_busy`` of the cycle of the read
    VERSION            a constant built from ``VERSION_MAJOR`` and ``VERSION_MINOR``,
                       which are changed together with the Interface document
@@ -212,7 +264,7 @@ with PSLVERR and no effect.
 RX_RST, TX_RST, INT_STATUS and INT_ENABLE implement only the bits of the
 channels of the build.
 
-5 Counters and histograms
+6 Counters and histograms
 =========================
 
 Each channel has two 48-bit counters (PREFEC and CORR) and twelve 32-bit
@@ -226,7 +278,7 @@ cycle is in the snapshot and an event in that cycle goes to the next one.
 Each ``i_hist_valid`` pulse of a channel adds one to bin
 ``min(15, i_hist_slots >> 4)`` of its 32-bit histogram.
 
-6 Interrupts
+7 Interrupts
 ============
 
 INT_STATUS bit ``8 ch + e`` is set by the event of the table below, taken
@@ -248,11 +300,10 @@ cycle for cycle. ``o_irq`` is registered from ``|(INT_STATUS & INT_ENABLE)``.
    7     stale operation          ``stale`` not zero
    ====  =======================  ==================================
 
-7 Verification
+8 Verification
 ==============
 
-``dv/unit/csr/test_csr.py`` runs under cocotb in a Verilator-compatible
-build, with an ``ApbMaster`` of cocotbext-apb. The core clock is 2.5 ns in
+``dv/unit/csr/test_csr.py`` runs under cocotb, with an ``ApbMaster`` of cocotbext-apb. The core clock is 2.5 ns in
 every run, and the runs are listed below. The APB periods are not multiples
 of the core period, so the phase of the two clocks drifts through each run.
 Accesses whose outcome depends on a reset use a direct bus driver in the
@@ -286,8 +337,8 @@ Every run executes every test below.
    ``test_unmapped``           PSLVERR with no effect on every class of unmapped address,
                                every histogram address of a build without histograms
    ``test_snapshot_counting``  snapshots against random traffic, exact to the cycle of
-                               the SNAPSHOT write; an event in that cycle; wrap of 32-bit
-                               and 48-bit counters; LATE_REJECT by its value
+                               the SNAPSHOT write, an event in that cycle, wrap of 32-bit
+                               and 48-bit counters, LATE_REJECT by its value
    ``test_histograms``         bins and the clamp into bin 15
    ``test_map_write``          refusal with PSLVERR for each missing reset, a pending
                                closing beat and a busy flip path, STATUS[8] and STATUS[9],
@@ -307,8 +358,8 @@ Every run executes every test below.
                                whole or absent, counters running on, an access set up in
                                the first APB cycle after the reset
    ``test_apb_reset_pair``     two APB resets a few APB cycles apart cutting an access, then
-                               two SNAPSHOT writes, each applied once before its PREADY;
-                               an access cut in its setup phase has no effect
+                               two SNAPSHOT writes, each applied once before its PREADY,
+                               an access cut in its setup phase without effect
    ``test_apb_reset_startup``  APB resets close together as the core leaves its reset, then
                                two SNAPSHOT writes without PSLVERR, each applied once
    ``test_both_resets``        core and APB resets close together in both orders cutting an
