@@ -375,7 +375,7 @@ about two and a half minutes.
 flop unknown, releases the two resets apart, resets each domain alone, and
 fails if an output or a control flop of the crossing is unknown after its
 domain leaves reset or if an access returns a wrong value. ``make test``
-runs it in a four-state simulator (``tools/README.rst``).
+runs it in a four-state simulator (Tools of the Flow, section 1).
 
 The crossing proof (``formal/asb_csr.sby``) runs on the smallest build. It
 replaces ``asb_sync`` by a model (``formal/asb_sync_fv.sv``) in which each
