@@ -11,77 +11,81 @@ package asb_flip_pkg;
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int FLIPS     = POOL_LANES * BCH_T;         // error positions per result
-  localparam int BANK_W    = 6;
-  localparam int KEY_W     = 1 + CW_HI_W;                // {row half, hi}
-  localparam int PAIR_W    = CW_HI_W + BANK_W;           // {hi, lane} of one toggled bit
-  localparam int WR_PORTS  = 2;                          // queue writes per bank and cycle
+  localparam int FLIPS = POOL_LANES * BCH_T;  // error positions per result
+  localparam int BANK_W = 6;
+  localparam int KEY_W = 1 + CW_HI_W;  // {row half, hi}
+  localparam int PAIR_W = CW_HI_W + BANK_W;  // {hi, lane} of one toggled bit
+  localparam int WR_PORTS = 2;  // queue writes per bank and cycle
 
-  localparam int RS_DEPTH  = 16;                         // result records, all channels
-  localparam int RS_W      = 4;
-  localparam int CV_DEPTH  = 16;                         // stored column vectors, all channels
-  localparam int CV_W      = 4;
-  localparam int TQ_DEPTH  = 16;                         // toggle entries per bank
-  localparam int SQ_DEPTH  = 16;                         // update entries per bank
-  localparam int Q_W       = 4;
-  localparam int QCNT_W    = 5;
-  localparam int CVCNT_W   = 4;                          // lane-mask entries per bank and vector
+  localparam int RS_DEPTH = 16;  // result records, all channels
+  localparam int RS_W = 4;
+  localparam int CV_DEPTH = 16;  // stored column vectors, all channels
+  localparam int CV_W = 4;
+  localparam int TQ_DEPTH = 16;  // toggle entries per bank
+  localparam int SQ_DEPTH = 16;  // update entries per bank
+  localparam int Q_W = 4;
+  localparam int QCNT_W = 5;
+  localparam int CVCNT_W = 4;  // lane-mask entries per bank and vector
+  localparam int EVT_TICKS_W = 8;  // ticks to the next block event
+  localparam int STAT_W = 6;  // statistics per channel and cycle
+  localparam int STAT_MAX = 2 ** STAT_W - 1;
+  localparam int BANK_OPS_W = 8;  // queue entries of all banks in a cycle, 0..96
 
   // ---------------------------------------------------------------------------
-  // Admission. Times are counted in cycles after the decision cycle. The toggle
-  // service figures follow from a memory that accepts a request presented
-  // continuously within 2 cycles of the previous accept and takes at most 2
-  // cycles of any 10 for the channel's readout and clears (rate 5/2, latency 5).
+  // Admission
   // ---------------------------------------------------------------------------
-  localparam int TIME_W    = 12;                         // horizons, 0..4095
-  localparam int SLACK_W   = 14;                         // signed slacks
-  localparam int BL_W      = 9;                          // admitted entries per bank, 16 records of 22
-  localparam int NKEY_W    = 5;                          // entries of one record in one bank
-  localparam int TURN_W    = 4;                          // merge turns of one record
-  localparam int TOG_LAT   = 5;
-  localparam int BLK_TICKS_MIN = 218;                    // ticks between two block events, at least
-  localparam int DL_MARGIN = 9;                          // event tick, store lag, input age, plus one
-  localparam int E_MAX     = 3;                          // later events are checked as E3
-  localparam int K_W       = 9;                          // service cycles of one record in one bank
+  // Times are counted in cycles after the decision cycle. The toggle service
+  // figures assume a memory that accepts a request presented continuously
+  // within 2 cycles of the previous accept and takes at most 2 cycles of any
+  // 10 for the channel's readout and clears (rate 5/2, latency 5).
+  localparam int TIME_W = 12;  // horizons, 0..4095
+  localparam int SLACK_W = 14;  // signed slacks
+  localparam int BL_W = 9;  // admitted entries per bank, 16 records of 22
+  localparam int NKEY_W = 5;  // entries of one record in one bank
+  localparam int TURN_W = 4;  // merge turns of one record
+  localparam int TOG_LAT = 5;
+  localparam int BLK_TICKS_MIN = 218;  // ticks between two block events, at least
+  localparam int DL_MARGIN = 9;  // event tick, store lag, input age, plus one
+  localparam int E_MAX = 3;  // later events are checked as E3
+  localparam int K_W = 9;  // service cycles of one record in one bank
 
   typedef logic signed [SLACK_W-1:0] slack_t;
-  typedef logic signed [SLACK_W:0]   thr_t;
+  typedef logic signed [SLACK_W:0] thr_t;
 
   // checks of one bank, formed in stage A and compared in stage D
   typedef struct packed {
-    logic              tv;                               // toggle entries present
-    logic              uv;                               // update entries present
-    logic [5:0]        t3;                               // toggle service of the entries
-    logic [5:0]        t3m;                              // the same less one, where entries exist
+    logic              tv;      // toggle entries present
+    logic              uv;      // update entries present
+    logic [5:0]        t3;      // toggle service of the entries
+    logic [5:0]        t3m;     // the same less one, where entries exist
     logic [NKEY_W-1:0] nt;
     logic [NKEY_W-1:0] nu;
-    logic [NKEY_W-1:0] num;                              // the same less one, where entries exist
+    logic [NKEY_W-1:0] num;     // the same less one, where entries exist
     logic [K_W-1:0]    kt;
     logic [K_W-1:0]    kwt;
     logic [K_W-1:0]    ku;
     logic [K_W-1:0]    kwu;
-    slack_t            qt;                               // bound on the toggle horizon
+    slack_t            qt;      // bound on the toggle horizon
     slack_t            qu;
-    slack_t            r;                                // bound on the merge horizon
-    slack_t            rw;                               // the same when the record may wait
-    thr_t              rw_tog;                           // rw for the waits on gh, uh and the
-    thr_t              rw_upd;                           // column vectors, moved to the state side
+    slack_t            r;       // bound on the merge horizon
+    slack_t            rw;      // the same when the record may wait
+    thr_t              rw_tog;  // rw for the waits on gh, uh and the
+    thr_t              rw_upd;  // column vectors, moved to the state side
     thr_t              rw_cv;
-    logic signed [6:0] ft;                               // queue space left after the record
+    logic signed [6:0] ft;      // queue space left after the record
     logic signed [6:0] fu;
   } bank_chk_t;
 
-  // Toggle service of n entries, ceil(5 n / 2) cycles: two a request and at
-  // most two readout or clear cycles of the channel in any ten.
+  // toggle service of n entries, ceil(5 n / 2) cycles
   function automatic logic [7:0] tog_cost(logic [NKEY_W-1:0] n);
     tog_cost = (8'(n) * 8'd5 + 8'd1) >> 1;
   endfunction
 
-  localparam int BUSY_W    = 6;
-  localparam int PEND_W    = 11;
-  localparam int STALE_W   = 14;
-  localparam int PUSH_W    = 7;                          // updates written in one cycle, 0..96
-  localparam int OPS_W     = 9;                          // entries of one record, 0..336
+  localparam int BUSY_W = 6;
+  localparam int PEND_W = 11;
+  localparam int STALE_W = 14;
+  localparam int PUSH_W = 7;  // updates written in one cycle, 0..96
+  localparam int OPS_W = 9;  // entries of one record, 0..336
 
   // ---------------------------------------------------------------------------
   // Types
@@ -95,29 +99,29 @@ package asb_flip_pkg;
 
   // one error position, split by half and bank
   typedef struct packed {
-    logic               row;                             // index 510 and up
-    logic [BANK_W-1:0]  bank;                            // (index mod 510) mod 48
-    logic [CW_HI_W-1:0] hi;                              // (index mod 510) / 48
+    logic               row;   // index 510 and up
+    logic [BANK_W-1:0]  bank;  // (index mod 510) mod 48
+    logic [CW_HI_W-1:0] hi;    // (index mod 510) / 48
   } flip_t;
 
   // accepted results of one issue cycle
   typedef struct packed {
     iss_t                               iss;
     logic [POOL_LANES-1:0][CW_HI_W-1:0] lane_hi;
-    logic [FLIPS-1:0]                   fv;              // flip f = 3 lane + k is present
+    logic [FLIPS-1:0]                   fv;       // flip f = 3 lane + k is present
     flip_t [FLIPS-1:0]                  flip;
-    logic [POOL_LANES-1:0]              tv;              // lane has row-half flips
+    logic [POOL_LANES-1:0]              tv;       // lane has row-half flips
     logic                               has_col;
     logic                               has_row;
   } rec_t;
 
-  // toggle entry; a sparse payload holds up to three {hi, lane} pairs, a lane
-  // payload is a lane mask over the stored column vector cv
+  // Toggle entry. A sparse payload holds up to three {hi, lane} pairs, and a
+  // lane payload is a lane mask over the stored column vector cv.
   typedef struct packed {
     logic                  lanes;
-    logic [SLOT_W-1:0]     slot;                         // block slot
-    logic [CW_HI_W-1:0]    hi;                           // row / 48
-    logic [1:0]            cnt;                          // sparse pairs used, 1..3
+    logic [SLOT_W-1:0]     slot;     // block slot
+    logic [CW_HI_W-1:0]    hi;       // row / 48
+    logic [1:0]            cnt;      // sparse pairs used, 1..3
     logic [POOL_LANES-1:0] payload;
     logic [CV_W-1:0]       cv;
     stamp_t                stamp;
@@ -125,20 +129,20 @@ package asb_flip_pkg;
 
   // syndrome update entry
   typedef struct packed {
-    logic [SLOT_W-1:0]  slot;                            // group slot
-    logic [CW_HI_W-1:0] hi;                              // codeword / 48
+    logic [SLOT_W-1:0]  slot;   // group slot
+    logic [CW_HI_W-1:0] hi;     // codeword / 48
     logic [SYN_W-1:0]   val;
     stamp_t             stamp;
   } syn_ent_t;
 
-  localparam int HI_N      = (ROW_BITS + POOL_LANES - 1) / POOL_LANES;   // 11 row indices
-  localparam int NKEY_MAX  = 2 * HI_N;
+  localparam int HI_N = (ROW_BITS + POOL_LANES - 1) / POOL_LANES;  // 11 row indices
+  localparam int NKEY_MAX = 2 * HI_N;
 
   // keys of one record in one bank, as bitmaps over the row index
   typedef struct packed {
-    logic [HI_N-1:0] col;                                // column keys: a toggle and an update each
-    logic [HI_N-1:0] row;                                // row keys: an update each
-    logic            tog;                                // the lane's own row-half toggle
+    logic [HI_N-1:0] col;  // column keys: a toggle and an update each
+    logic [HI_N-1:0] row;  // row keys: an update each
+    logic            tog;  // the lane's own row-half toggle
   } bank_keys_t;
 
   // keys of one record in one bank still to be merged
@@ -147,11 +151,10 @@ package asb_flip_pkg;
     logic [HI_N-1:0] row;
   } pkeys_t;
 
-  localparam int KEY_N     = 2 ** KEY_W;                 // key values {half, hi}
+  localparam int KEY_N = 2 ** KEY_W;  // key values {half, hi}
 
   // ---------------------------------------------------------------------------
-  // Partitions: each channel owns a share of a pool of depth entries in
-  // proportion to its weight
+  // Channel partitions by weight
   // ---------------------------------------------------------------------------
   function automatic int part_size(map_e map, int ch, int num_ch, int depth);
     if (num_ch == 1) begin
@@ -171,7 +174,9 @@ package asb_flip_pkg;
     if (num_ch == 1) begin
       turn_shift = 2'd0;
     end else begin
+      // verilog_format: off
       case (ch_weight(map, ch))
+      // verilog_format: on
         3'd4:    turn_shift = 2'd0;
         3'd2:    turn_shift = 2'd1;
         default: turn_shift = 2'd2;
@@ -196,25 +201,27 @@ package asb_flip_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Generation check: the target slot held distance role_iss from the arriving
-  // block at issue; it is recycled once the channel has advanced so far that
-  // the distance reaches the window size
+  // Generation check
   // ---------------------------------------------------------------------------
+  // The target slot held distance role_iss from the arriving block at issue.
+  // It is recycled once the channel has advanced so far that the distance
+  // reaches the window size.
+  localparam int SF_POS_N = 4 * SF_BLOCKS;  // block positions of the superframe count
+
   function automatic logic [4:0] sf_pos(logic [1:0] sf_cnt, logic [SLOT_W-1:0] arr_blk);
     sf_pos = (5'(sf_cnt) << 3) - 5'(sf_cnt) + 5'(arr_blk);
   endfunction
 
-  function automatic logic gen_stale(logic [1:0] sf_iss, logic [SLOT_W-1:0] arr_iss,
-                                     logic [SLOT_W-1:0] tgt,
+  function automatic logic gen_stale(logic [1:0] sf_iss, logic [SLOT_W-1:0] arr_iss, logic [SLOT_W-1:0] tgt,
                                      logic [1:0] sf_now, logic [SLOT_W-1:0] arr_now);
     logic [4:0] now_pos;
     logic [4:0] iss_pos;
     logic [4:0] adv;
     logic [4:0] dist_now;
-    now_pos = sf_pos(sf_now, arr_now);
-    iss_pos = sf_pos(sf_iss, arr_iss);
-    adv      = (now_pos >= iss_pos) ? (now_pos - iss_pos) : (now_pos + 5'd28 - iss_pos);
-    dist_now = 5'(slot_sub(arr_iss, tgt)) + adv;
+    now_pos   = sf_pos(sf_now, arr_now);
+    iss_pos   = sf_pos(sf_iss, arr_iss);
+    adv       = (now_pos >= iss_pos) ? (now_pos - iss_pos) : (now_pos + 5'(SF_POS_N) - iss_pos);
+    dist_now  = 5'(slot_sub(arr_iss, tgt)) + adv;
     gen_stale = (adv >= 5'(WIN_SLOTS)) || (dist_now >= 5'(WIN_SLOTS));
   endfunction
 
@@ -249,18 +256,18 @@ package asb_flip_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Held toggle request: the form and, for a lane entry, the row index of the
-  // bit of every lane, else up to three {hi, lane} pairs in the low bits. An
-  // unused field is all ones, an index past the last row index, so it sets
-  // no bit. The 510-bit mask is decoded from it at the port.
+  // Held toggle request
   // ---------------------------------------------------------------------------
+  // A lane entry holds the row index of the bit of every lane, a sparse entry
+  // up to three {hi, lane} pairs in the low bits. An unused field is all ones,
+  // an index past the last row index, so it sets no bit. The 510-bit mask is
+  // decoded from it at the port.
   typedef struct packed {
     logic                               lanes;
     logic [POOL_LANES-1:0][CW_HI_W-1:0] hi;
   } tog_req_t;
 
-  function automatic tog_req_t tog_req(logic lanes, logic [1:0] cnt,
-                                       logic [POOL_LANES-1:0] payload,
+  function automatic tog_req_t tog_req(logic lanes, logic [1:0] cnt, logic [POOL_LANES-1:0] payload,
                                        logic [POOL_LANES-1:0][CW_HI_W-1:0] cv_hi);
     logic [POOL_LANES*CW_HI_W-1:0] bits;
     bits = '1;
@@ -282,8 +289,8 @@ package asb_flip_pkg;
   function automatic logic [ROW_BITS-1:0] tog_req_mask(tog_req_t req);
     /* verilator no_inline_task */
     logic [POOL_LANES*CW_HI_W-1:0] bits;
-    logic [BANK_W-1:0]             lane;
-    logic [CW_HI_W-1:0]            hi;
+    logic [            BANK_W-1:0] lane;
+    logic [           CW_HI_W-1:0] hi;
     bits = req.hi;
     tog_req_mask = '0;
     for (int p = 0; p < ROW_BITS; p++) begin
@@ -300,8 +307,7 @@ package asb_flip_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Lowest entry and end of the entries that a channel's share can hold
-  // under any map. A channel reads its own entries from this range alone.
+  // Entry range of a channel under any map
   // ---------------------------------------------------------------------------
   localparam int MAPS = 2 ** $bits(map_e);
 
@@ -324,21 +330,19 @@ package asb_flip_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Merged key of one entry: its update value and, for a toggle, the lowest
-  // and the highest lane, and whether more lanes lie between
+  // Merged key of one entry
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic               wide;
-    logic               one;
-    logic [PAIR_W-1:0]  pair_lo;                         // {hi, lane} of the lowest lane
-    logic [PAIR_W-1:0]  pair_hi;                         // {hi, lane} of the highest lane
-    logic [SYN_W-1:0]   val;
+    logic              wide;
+    logic              one;
+    logic [PAIR_W-1:0] pair_lo;  // {hi, lane} of the lowest lane
+    logic [PAIR_W-1:0] pair_hi;  // {hi, lane} of the highest lane
+    logic [SYN_W-1:0]  val;
   } key_form_t;
 
-  function automatic key_form_t key_form(logic [POOL_LANES-1:0] lm, logic col,
-                                         logic [POOL_LANES-1:0][CW_HI_W-1:0] lane_hi,
-                                         logic [POOL_LANES-1:0][SYN_W-1:0] p_row,
-                                         logic [POOL_LANES-1:0][SYN_W-1:0] p_col);
+  function automatic key_form_t key_form(
+      logic [POOL_LANES-1:0] lm, logic col, logic [POOL_LANES-1:0][CW_HI_W-1:0] lane_hi,
+      logic [POOL_LANES-1:0][SYN_W-1:0] p_row, logic [POOL_LANES-1:0][SYN_W-1:0] p_col);
     /* verilator no_inline_task */
     logic [POOL_LANES-1:0] below;
     logic [POOL_LANES-1:0] above;
@@ -361,7 +365,7 @@ package asb_flip_pkg;
     for (int l = 0; l < POOL_LANES; l++) begin
       key_form.pair_lo |= {PAIR_W{lo[l]}} & {lane_hi[l], BANK_W'(l)};
       key_form.pair_hi |= {PAIR_W{hi[l]}} & {lane_hi[l], BANK_W'(l)};
-      key_form.val     ^= {SYN_W{lm[l]}} & (col ? p_col[l] : p_row[l]);
+      key_form.val ^= {SYN_W{lm[l]}} & (col ? p_col[l] : p_row[l]);
     end
   endfunction
 
