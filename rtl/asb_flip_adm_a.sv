@@ -8,91 +8,90 @@ module asb_flip_adm_a
 #(
   parameter int NUM_CH = MAX_CH
 ) (
-  input  map_e                                  i_map,
-  input  logic [NUM_CH-1:0][SLOT_W-1:0]         i_arr_blk,
-  input  logic [NUM_CH-1:0][1:0]                i_sf_cnt,
-  input  logic [NUM_CH-1:0][7:0]                i_evt_ticks,
+  input map_e                               i_map,
+  input logic [NUM_CH-1:0][     SLOT_W-1:0] i_arr_blk,
+  input logic [NUM_CH-1:0][            1:0] i_sf_cnt,
+  input logic [NUM_CH-1:0][EVT_TICKS_W-1:0] i_evt_ticks,
 
-  // record one cycle after the pool result; its epoch and role are not used
+  // record one cycle after the pool result
   /* verilator lint_off UNUSEDSIGNAL */
-  input  iss_t                                  i_iss,
+  input iss_t                   i_iss,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                                  i_has_col,
-  input  logic                                  i_has_row,
-  input  bank_keys_t [BANKS-1:0]                i_keys,
+  input logic                   i_has_col,
+  input logic                   i_has_row,
+  input bank_keys_t [BANKS-1:0] i_keys,
 
   // bank checks and record terms of stage D
-  output logic                                  o_passed,
-  output bank_chk_t [BANKS-1:0]                 o_chk,
-  output logic [K_W-1:0]                        o_m_k,
-  output logic [K_W-1:0]                        o_m_x,
-  output logic [K_W-1:0]                        o_g_k,
-  output logic [K_W-1:0]                        o_g_x,
-  output logic [K_W-1:0]                        o_u_k,
-  output logic [K_W-1:0]                        o_u_x,
-  output logic [NKEY_W-1:0]                     o_u_n,
-  output logic [TIME_W:0]                       o_g_m1,
-  output logic [TIME_W:0]                       o_u_m1,
-  output logic [K_W:0]                          o_g_c,
-  output logic [K_W:0]                          o_g_cw,
-  output logic [K_W:0]                          o_u_c,
-  output logic [K_W:0]                          o_u_cw,
-  output logic [NKEY_W-1:0]                     o_nt_max,
-  output logic [OPS_W-1:0]                      o_ops_n
+  output logic                   o_passed,
+  output bank_chk_t [ BANKS-1:0] o_chk,
+  output logic      [   K_W-1:0] o_m_k,
+  output logic      [   K_W-1:0] o_m_x,
+  output logic      [   K_W-1:0] o_g_k,
+  output logic      [   K_W-1:0] o_g_x,
+  output logic      [   K_W-1:0] o_u_k,
+  output logic      [   K_W-1:0] o_u_x,
+  output logic      [NKEY_W-1:0] o_u_n,
+  output logic      [  TIME_W:0] o_g_m1,
+  output logic      [  TIME_W:0] o_u_m1,
+  output logic      [     K_W:0] o_g_c,
+  output logic      [     K_W:0] o_g_cw,
+  output logic      [     K_W:0] o_u_c,
+  output logic      [     K_W:0] o_u_cw,
+  output logic      [NKEY_W-1:0] o_nt_max,
+  output logic      [ OPS_W-1:0] o_ops_n
 );
 
   localparam int CHX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
 
   localparam slack_t SLACK_MAX = slack_t'((1 << (SLACK_W - 1)) - 1);
-  localparam slack_t SLACK_NO  = slack_t'(-1);
+  localparam slack_t SLACK_NO = slack_t'(-1);
 
   function automatic logic [CHX_W-1:0] chx(logic [CHX_W-1:0] ch);
     chx = (NUM_CH == 1) ? '0 : ch;
   endfunction
 
-
   // ---------------------------------------------------------------------------
   // Channel constants of the map
   // ---------------------------------------------------------------------------
-  logic [NUM_CH-1:0][1:0]        sh;
+  logic [NUM_CH-1:0][       1:0] sh;
   logic [NUM_CH-1:0][QCNT_W-1:0] tq_size;
   logic [NUM_CH-1:0][QCNT_W-1:0] sq_size;
-  logic [NUM_CH-1:0][CV_W:0]     cv_size;
+  logic [NUM_CH-1:0][    CV_W:0] cv_size;
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
       sh[c]      = turn_shift(i_map, ch_t'(c), NUM_CH);
       tq_size[c] = QCNT_W'(part_size(i_map, c, NUM_CH, TQ_DEPTH));
       sq_size[c] = QCNT_W'(part_size(i_map, c, NUM_CH, SQ_DEPTH));
-      cv_size[c] = (CV_W+1)'(part_size(i_map, c, NUM_CH, CV_DEPTH));
+      cv_size[c] = (CV_W + 1)'(part_size(i_map, c, NUM_CH, CV_DEPTH));
     end
   end
 
   // ---------------------------------------------------------------------------
   // Counts, deadline classes and slacks of every bank
   // ---------------------------------------------------------------------------
-  logic [CHX_W-1:0] a_ch;
-  logic [1:0]       a_sh;
-  logic [4:0]       a_dist;
-  logic             a_passed;
-  slack_t [E_MAX:1] a_dl;
+  logic   [CHX_W-1:0] a_ch;
+  logic   [      1:0] a_sh;
+  logic   [      4:0] a_dist;
+  logic               a_passed;
+  slack_t [  E_MAX:1] a_dl;
 
   assign a_ch = chx(CHX_W'(i_iss.ch));
   assign a_sh = sh[chx(a_ch)];
 
-  // distance of the issuing group slot from the arriving block now
+  // distance from the arriving block
   always_comb begin
     logic [4:0] now_pos;
     logic [4:0] iss_pos;
     logic [4:0] adv;
-    now_pos = sf_pos(i_sf_cnt[chx(a_ch)], i_arr_blk[chx(a_ch)]);
-    iss_pos = sf_pos(i_iss.sf_cnt, i_iss.arr_blk);
-    adv     = (now_pos >= iss_pos) ? (now_pos - iss_pos) : (now_pos + 5'd28 - iss_pos);
-    a_dist  = 5'(slot_sub(i_iss.arr_blk, i_iss.slot)) + adv;
-    a_passed = (i_has_col && (a_dist >= 5'd6)) || (i_has_row && (a_dist >= 5'd7));
+    now_pos  = sf_pos(i_sf_cnt[chx(a_ch)], i_arr_blk[chx(a_ch)]);
+    iss_pos  = sf_pos(i_iss.sf_cnt, i_iss.arr_blk);
+    adv      = (now_pos >= iss_pos) ? (now_pos - iss_pos) : (now_pos + 5'(SF_POS_N) - iss_pos);
+    a_dist   = 5'(slot_sub(i_iss.arr_blk, i_iss.slot)) + adv;
+    a_passed = (i_has_col && (a_dist >= 5'(WIN_SLOTS - 1))) || (i_has_row && (a_dist >= 5'(WIN_SLOTS)));
   end
 
-  // last cycle, after the decision, at which an operation due at event k may land
+  // deadline of each block event
   always_comb begin
     slack_t ticks_left;
     ticks_left = (i_evt_ticks[chx(a_ch)] == '0) ? slack_t'(-1) : slack_t'(i_evt_ticks[chx(a_ch)]) - slack_t'(1);
@@ -102,9 +101,9 @@ module asb_flip_adm_a
   end
 
   function automatic slack_t dl_of(slack_t [E_MAX:1] dl, logic signed [5:0] k);
-    if (k <= 6'sd1)      dl_of = dl[1];
+    if (k <= 6'sd1) dl_of = dl[1];
     else if (k == 6'sd2) dl_of = dl[2];
-    else                 dl_of = dl[3];
+    else dl_of = dl[3];
   endfunction
 
   slack_t a_dl_ct;
@@ -112,8 +111,8 @@ module asb_flip_adm_a
   slack_t a_dl_cu;
   slack_t a_dl_ru;
 
-  // toggles are due when their block exits, updates when the flag of their
-  // group is taken with the exiting block
+  // Toggles are due when their block exits, and updates when the flag of
+  // their group is taken with the exiting block.
   always_comb begin
     logic signed [5:0] d;
     d       = $signed({1'b0, a_dist});
@@ -139,7 +138,7 @@ module asb_flip_adm_a
     end
   end
 
-  // entries of the record over all banks
+  // record entries over all banks
   logic [OPS_W-1:0] a_ops_n;
 
   always_comb begin
@@ -147,7 +146,7 @@ module asb_flip_adm_a
     for (int b = 0; b < BANKS; b++) a_ops_n += OPS_W'(a_nt[b]) + OPS_W'(a_nu[b]);
   end
 
-  // record maxima by thermometer: level k is set when some bank reaches k
+  // record maxima by thermometer
   logic [TURN_W-1:0] a_turns_max;
   logic [NKEY_W-1:0] a_nt_max;
   logic [NKEY_W-1:0] a_nu_max;
@@ -165,30 +164,26 @@ module asb_flip_adm_a
       ge_nu    = 1'b0;
       for (int b = 0; b < BANKS; b++) begin
         ge_turns |= (a_turns[b] >= TURN_W'(k));
-        ge_nt    |= (a_nt[b] >= NKEY_W'(k));
-        ge_nu    |= (a_nu[b] >= NKEY_W'(k));
+        ge_nt |= (a_nt[b] >= NKEY_W'(k));
+        ge_nu |= (a_nu[b] >= NKEY_W'(k));
       end
       if (ge_turns) a_turns_max = TURN_W'(k);
-      if (ge_nt)    a_nt_max    = NKEY_W'(k);
-      if (ge_nu)    a_nu_max    = NKEY_W'(k);
+      if (ge_nt) a_nt_max = NKEY_W'(k);
+      if (ge_nu) a_nu_max = NKEY_W'(k);
     end
   end
 
-  // service figures of one bank: time to land its entries after the record's
-  // first merge turn, and the extra wait of a record larger than the share
-  function automatic logic [K_W-1:0] tog_k(logic [TURN_W-1:0] turns, logic [NKEY_W-1:0] nt,
-                                           logic [1:0] s);
+  // bank service time and oversize wait
+  function automatic logic [K_W-1:0] tog_k(logic [TURN_W-1:0] turns, logic [NKEY_W-1:0] nt, logic [1:0] s);
     tog_k = (K_W'(turns) << s) + K_W'(TOG_LAT) + K_W'(tog_cost(nt));
   endfunction
 
-  function automatic logic [K_W-1:0] tog_x(logic [NKEY_W-1:0] nt, logic [QCNT_W-1:0] size,
-                                           logic [1:0] s);
-    tog_x = (K_W'(nt) > K_W'(size))
-            ? ((K_W'(1) << s) + K_W'(TOG_LAT) + K_W'(tog_cost(NKEY_W'(nt - NKEY_W'(size))))) : '0;
+  function automatic logic [K_W-1:0] tog_x(logic [NKEY_W-1:0] nt, logic [QCNT_W-1:0] size, logic [1:0] s);
+    tog_x = (K_W'(nt) > K_W'(size)) ? ((K_W'(1) << s) + K_W'(TOG_LAT) + K_W'(tog_cost(NKEY_W'(nt - NKEY_W'(size))))) :
+        '0;
   endfunction
 
-  function automatic logic [K_W-1:0] syn_x(logic [NKEY_W-1:0] nu, logic [QCNT_W-1:0] size,
-                                           logic [1:0] s);
+  function automatic logic [K_W-1:0] syn_x(logic [NKEY_W-1:0] nu, logic [QCNT_W-1:0] size, logic [1:0] s);
     syn_x = (K_W'(nu) > K_W'(size)) ? ((K_W'(1) << s) + K_W'(1) + (K_W'(nu) - K_W'(size))) : '0;
   endfunction
 
@@ -239,16 +234,15 @@ module asb_flip_adm_a
       a_chk[b].qu = a_chk[b].uv ? (dlu - slack_t'(a_nu[b])) : SLACK_MAX;
       a_chk[b].r  = (rt < ru) ? rt : ru;
       a_chk[b].rw = (rwt < rwu) ? rwt : rwu;
-      if (a_chk[b].r < slack_t'(3))  a_chk[b].r  = SLACK_NO;
+      if (a_chk[b].r < slack_t'(3)) a_chk[b].r = SLACK_NO;
       if (a_chk[b].rw < slack_t'(3)) a_chk[b].rw = SLACK_NO;
       a_chk[b].rw_tog = thr_t'(a_chk[b].rw) + thr_t'(2 * tq_size[chx(a_ch)]) - thr_t'(2 * a_nt_max);
       a_chk[b].rw_upd = thr_t'(a_chk[b].rw) + thr_t'(sq_size[chx(a_ch)]) - thr_t'(a_nu_max);
-      a_chk[b].rw_cv  = thr_t'(a_chk[b].rw) - thr_t'(cv_size[chx(a_ch)]);
+      a_chk[b].rw_cv = thr_t'(a_chk[b].rw) - thr_t'(cv_size[chx(a_ch)]);
       a_chk[b].ft = 7'(tq_size[chx(a_ch)]) - 7'(a_nt[b]);
       a_chk[b].fu = 7'(sq_size[chx(a_ch)]) - 7'(a_nu[b]);
     end
   end
-
 
   // ---------------------------------------------------------------------------
   // Record terms
@@ -256,8 +250,8 @@ module asb_flip_adm_a
   logic [K_W-1:0] xt_max;
   logic [K_W-1:0] xu_max;
 
-  assign xt_max   = tog_x(a_nt_max, tq_size[chx(a_ch)], a_sh);
-  assign xu_max   = syn_x(a_nu_max, sq_size[chx(a_ch)], a_sh);
+  assign xt_max = tog_x(a_nt_max, tq_size[chx(a_ch)], a_sh);
+  assign xu_max = syn_x(a_nu_max, sq_size[chx(a_ch)], a_sh);
 
   assign o_passed = a_passed;
   assign o_chk    = a_chk;
