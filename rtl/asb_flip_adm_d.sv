@@ -8,57 +8,57 @@ module asb_flip_adm_d
 #(
   parameter int NUM_CH = MAX_CH
 ) (
-  input  logic                                  i_clk,
-  input  logic                                  i_rst_n,
-  input  map_e                                  i_map,
-  input  epoch_t [NUM_CH-1:0]                   i_epoch,
-  input  logic [NUM_CH-1:0]                     i_flush,
+  input logic                i_clk,
+  input logic                i_rst_n,
+  input map_e                i_map,
+  input epoch_t [NUM_CH-1:0] i_epoch,
+  input logic   [NUM_CH-1:0] i_flush,
 
-  // record in stage A; its role and issue stamp are not used
-  input  logic                                  i_valid,
+  // record in stage A
+  input logic              i_valid,
   /* verilator lint_off UNUSEDSIGNAL */
-  input  iss_t                                  i_iss,
+  input iss_t              i_iss,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                                  i_ops,
-  input  logic                                  i_has_col,
-  input  logic                                  i_has_row,
-  input  logic [5:0]                            i_cw,
+  input logic              i_ops,
+  input logic              i_has_col,
+  input logic              i_has_row,
+  input logic [STAT_W-1:0] i_cw,
 
   // bank checks and record terms of stage A
-  input  logic                                  i_passed,
-  input  bank_chk_t [BANKS-1:0]                 i_chk,
-  input  logic [K_W-1:0]                        i_m_k,
-  input  logic [K_W-1:0]                        i_m_x,
-  input  logic [K_W-1:0]                        i_g_k,
-  input  logic [K_W-1:0]                        i_g_x,
-  input  logic [K_W-1:0]                        i_u_k,
-  input  logic [K_W-1:0]                        i_u_x,
-  input  logic [NKEY_W-1:0]                     i_u_n,
-  input  logic [TIME_W:0]                       i_g_m1,
-  input  logic [TIME_W:0]                       i_u_m1,
-  input  logic [K_W:0]                          i_g_c,
-  input  logic [K_W:0]                          i_g_cw,
-  input  logic [K_W:0]                          i_u_c,
-  input  logic [K_W:0]                          i_u_cw,
-  input  logic [NKEY_W-1:0]                     i_nt_max,
-  input  logic [OPS_W-1:0]                      i_ops_n,
+  input logic                   i_passed,
+  input bank_chk_t [ BANKS-1:0] i_chk,
+  input logic      [   K_W-1:0] i_m_k,
+  input logic      [   K_W-1:0] i_m_x,
+  input logic      [   K_W-1:0] i_g_k,
+  input logic      [   K_W-1:0] i_g_x,
+  input logic      [   K_W-1:0] i_u_k,
+  input logic      [   K_W-1:0] i_u_x,
+  input logic      [NKEY_W-1:0] i_u_n,
+  input logic      [  TIME_W:0] i_g_m1,
+  input logic      [  TIME_W:0] i_u_m1,
+  input logic      [     K_W:0] i_g_c,
+  input logic      [     K_W:0] i_g_cw,
+  input logic      [     K_W:0] i_u_c,
+  input logic      [     K_W:0] i_u_cw,
+  input logic      [NKEY_W-1:0] i_nt_max,
+  input logic      [ OPS_W-1:0] i_ops_n,
 
   // entries leaving the queues and freed column vectors
-  input  logic [BANKS-1:0][NUM_CH-1:0]          i_tog_pop,
-  input  logic [BANKS-1:0][NUM_CH-1:0]          i_syn_pop,
-  input  logic [NUM_CH-1:0]                     i_cv_free,
+  input logic [ BANKS-1:0][NUM_CH-1:0] i_tog_pop,
+  input logic [ BANKS-1:0][NUM_CH-1:0] i_syn_pop,
+  input logic [NUM_CH-1:0]             i_cv_free,
 
   // decision, registered
-  output logic                                  o_acc,
-  output logic                                  o_rej,
-  output logic [NUM_CH-1:0][5:0]                o_late_reject,
+  output logic                          o_acc,
+  output logic                          o_rej,
+  output logic [NUM_CH-1:0][STAT_W-1:0] o_late_reject,
 
-  // admitted entries not yet taken from their queues, at an epoch change
-  output logic [NUM_CH-1:0][STALE_W-1:0]        o_flush_ops,
+  // entries left at an epoch change
+  output logic [NUM_CH-1:0][STALE_W-1:0] o_flush_ops,
 
   // records in the two stages
-  output logic [NUM_CH-1:0][WIN_SLOTS-1:0]      o_pend,
-  output logic [NUM_CH-1:0]                     o_busy
+  output logic [NUM_CH-1:0][WIN_SLOTS-1:0] o_pend,
+  output logic [NUM_CH-1:0]                o_busy
 );
 
   localparam int CHX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
@@ -72,46 +72,46 @@ module asb_flip_adm_d
   // ---------------------------------------------------------------------------
   logic [NUM_CH-1:0][QCNT_W-1:0] tq_size;
   logic [NUM_CH-1:0][QCNT_W-1:0] sq_size;
-  logic [NUM_CH-1:0][CV_W:0]     cv_size;
+  logic [NUM_CH-1:0][    CV_W:0] cv_size;
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
       tq_size[c] = QCNT_W'(part_size(i_map, c, NUM_CH, TQ_DEPTH));
       sq_size[c] = QCNT_W'(part_size(i_map, c, NUM_CH, SQ_DEPTH));
-      cv_size[c] = (CV_W+1)'(part_size(i_map, c, NUM_CH, CV_DEPTH));
+      cv_size[c] = (CV_W + 1)'(part_size(i_map, c, NUM_CH, CV_DEPTH));
     end
   end
 
   // ---------------------------------------------------------------------------
   // Stage A to D registers
   // ---------------------------------------------------------------------------
-  logic [CHX_W-1:0]      a_ch;
-  logic                  d_valid_r;
-  logic [CHX_W-1:0]      d_ch_r;
-  logic [NUM_CH-1:0]     d_sel_r;                        // the channel again, one-hot
-  epoch_t                d_epoch_r;
-  logic [SLOT_W-1:0]     d_slot_r;
-  logic                  d_ops_r;
-  logic                  d_has_col_r;
-  logic                  d_has_row_r;
-  logic                  d_passed_r;
-  logic [5:0]            d_cw_r;
-  bank_chk_t [BANKS-1:0] d_chk_r;
-  logic [K_W-1:0]        d_m_k_r;                        // merge turns of the record, in cycles
-  logic [K_W-1:0]        d_m_x_r;                        // extra wait of an oversize record
-  logic [K_W-1:0]        d_g_k_r;
-  logic [K_W-1:0]        d_g_x_r;
-  logic [K_W-1:0]        d_u_k_r;
-  logic [K_W-1:0]        d_u_x_r;
-  logic [NKEY_W-1:0]     d_u_n_r;
-  logic [TIME_W:0]       d_g_m1_r;                       // g_t3 less one, as a 13-bit addend
-  logic [TIME_W:0]       d_u_m1_r;
-  logic [K_W:0]          d_g_c_r;                        // bank maximum past first + c wins
-  logic [K_W:0]          d_g_cw_r;
-  logic [K_W:0]          d_u_c_r;
-  logic [K_W:0]          d_u_cw_r;
-  logic [NKEY_W-1:0]     d_nt_max_r;
-  logic [OPS_W-1:0]      d_ops_n_r;
+  logic      [ CHX_W-1:0] a_ch;
+  logic                   d_valid_r;
+  logic      [ CHX_W-1:0] d_ch_r;
+  logic      [NUM_CH-1:0] d_sel_r;  // the channel again, one-hot
+  epoch_t                 d_epoch_r;
+  logic      [SLOT_W-1:0] d_slot_r;
+  logic                   d_ops_r;
+  logic                   d_has_col_r;
+  logic                   d_has_row_r;
+  logic                   d_passed_r;
+  logic      [STAT_W-1:0] d_cw_r;
+  bank_chk_t [ BANKS-1:0] d_chk_r;
+  logic      [   K_W-1:0] d_m_k_r;  // merge turns of the record, in cycles
+  logic      [   K_W-1:0] d_m_x_r;  // extra wait of an oversize record
+  logic      [   K_W-1:0] d_g_k_r;
+  logic      [   K_W-1:0] d_g_x_r;
+  logic      [   K_W-1:0] d_u_k_r;
+  logic      [   K_W-1:0] d_u_x_r;
+  logic      [NKEY_W-1:0] d_u_n_r;
+  logic      [  TIME_W:0] d_g_m1_r;  // g_t3 less one
+  logic      [  TIME_W:0] d_u_m1_r;
+  logic      [     K_W:0] d_g_c_r;  // bank maximum past first + c wins
+  logic      [     K_W:0] d_g_cw_r;
+  logic      [     K_W:0] d_u_c_r;
+  logic      [     K_W:0] d_u_cw_r;
+  logic      [NKEY_W-1:0] d_nt_max_r;
+  logic      [ OPS_W-1:0] d_ops_n_r;
 
   assign a_ch = chx(CHX_W'(i_iss.ch));
 
@@ -153,30 +153,29 @@ module asb_flip_adm_d
     end
   end
 
-
   // ---------------------------------------------------------------------------
   // Backlog horizons
   // ---------------------------------------------------------------------------
   // Horizons are kept as cycles from the present and count down by one a
   // cycle: toggle accept and update landing per bank (ht, hu), last merge turn
   // of the admitted records (mh), and bounds over all banks (gh, uh).
-  logic [NUM_CH-1:0][BANKS-1:0][TIME_W-1:0] ht_r;
-  logic [NUM_CH-1:0][BANKS-1:0][TIME_W-1:0] hu_r;
-  logic [NUM_CH-1:0][BANKS-1:0][BL_W-1:0]   blt_r;
-  logic [NUM_CH-1:0][BANKS-1:0][BL_W-1:0]   blu_r;
-  logic [NUM_CH-1:0][TIME_W-1:0]            mh_r;
-  logic [NUM_CH-1:0][TIME_W-1:0]            gh_r;
-  logic [NUM_CH-1:0][TIME_W-1:0]            uh_r;
-  logic [NUM_CH-1:0][CV_W:0]                cvq_r;
+  logic [NUM_CH-1:0][ BANKS-1:0][TIME_W-1:0] ht_r;
+  logic [NUM_CH-1:0][ BANKS-1:0][TIME_W-1:0] hu_r;
+  logic [NUM_CH-1:0][ BANKS-1:0][  BL_W-1:0] blt_r;
+  logic [NUM_CH-1:0][ BANKS-1:0][  BL_W-1:0] blu_r;
+  logic [NUM_CH-1:0][TIME_W-1:0]             mh_r;
+  logic [NUM_CH-1:0][TIME_W-1:0]             gh_r;
+  logic [NUM_CH-1:0][TIME_W-1:0]             uh_r;
+  logic [NUM_CH-1:0][    CV_W:0]             cvq_r;
 
-  logic                            d_live;
-  logic                            may_wait;
-  logic                            accept;
-  logic [BANKS-1:0][TIME_W:0]      ht_new;
-  logic [BANKS-1:0][TIME_W:0]      hu_new;
-  logic [TIME_W:0]                 mh_new;
-  logic [TIME_W:0]                 gh_new;
-  logic [TIME_W:0]                 uh_new;
+  logic                       d_live;
+  logic                       may_wait;
+  logic                       accept;
+  logic [BANKS-1:0][TIME_W:0] ht_new;
+  logic [BANKS-1:0][TIME_W:0] hu_new;
+  logic [ TIME_W:0]           mh_new;
+  logic [ TIME_W:0]           gh_new;
+  logic [ TIME_W:0]           uh_new;
 
   function automatic logic [TIME_W:0] tmax(logic [TIME_W:0] a, logic [TIME_W:0] b);
     tmax = (a > b) ? a : b;
@@ -199,18 +198,18 @@ module asb_flip_adm_d
   logic [NUM_CH-1:0][TIME_W-1:0] ht_peak_r;
   logic [NUM_CH-1:0][TIME_W-1:0] hu_peak_r;
   logic [NUM_CH-1:0]             took_r;
-  logic [TIME_W:0]               took_g_cmp_r;
-  logic [TIME_W:0]               took_g_term_r;
-  logic [TIME_W:0]               took_g_m1_r;
-  logic [TIME_W:0]               took_u_cmp_r;
-  logic [TIME_W:0]               took_u_term_r;
-  logic [TIME_W:0]               took_u_m1_r;
-  logic [NUM_CH-1:0][TIME_W:0]   ht_bound;
-  logic [NUM_CH-1:0][TIME_W:0]   hu_bound;
-  logic [TIME_W:0]               g_cmp;
-  logic [TIME_W:0]               g_term;
-  logic [TIME_W:0]               u_cmp;
-  logic [TIME_W:0]               u_term;
+  logic [  TIME_W:0]             took_g_cmp_r;
+  logic [  TIME_W:0]             took_g_term_r;
+  logic [  TIME_W:0]             took_g_m1_r;
+  logic [  TIME_W:0]             took_u_cmp_r;
+  logic [  TIME_W:0]             took_u_term_r;
+  logic [  TIME_W:0]             took_u_m1_r;
+  logic [NUM_CH-1:0][  TIME_W:0] ht_bound;
+  logic [NUM_CH-1:0][  TIME_W:0] hu_bound;
+  logic [  TIME_W:0]             g_cmp;
+  logic [  TIME_W:0]             g_term;
+  logic [  TIME_W:0]             u_cmp;
+  logic [  TIME_W:0]             u_term;
 
   // Tournament over the banks padded to 64, three rounds of four. Each round
   // takes its six compares side by side and picks one-hot, which is about
@@ -236,13 +235,13 @@ module asb_flip_adm_d
     pick[2] = !ge02 && !ge12 && ge23;
     pick[3] = !ge03 && !ge13 && !ge23;
     max4 = '0;
-    for (int i = 0; i < 4; i++) max4 |= {(TIME_W+1){pick[i]}} & v[i];
+    for (int i = 0; i < 4; i++) max4 |= {(TIME_W + 1) {pick[i]}} & v[i];
   endfunction
 
   function automatic logic [TIME_W-1:0] bank_max(logic [BANKS-1:0][TIME_W-1:0] h);
     logic [(1 << (2 * MAX_ROUNDS))-1:0][TIME_W:0] level;
     level = '0;
-    for (int b = 0; b < BANKS; b++) level[b] = (TIME_W+1)'(h[b]);
+    for (int b = 0; b < BANKS; b++) level[b] = (TIME_W + 1)'(h[b]);
     for (int k = MAX_ROUNDS - 1; k >= 0; k--) begin
       for (int i = 0; i < (1 << (2 * k)); i++) begin
         level[i] = max4(level[4*i +: 4]);
@@ -258,7 +257,7 @@ module asb_flip_adm_d
     end
   end
 
-  // bound on the largest bank horizon of this cycle
+  // largest bank horizon bound
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
       if (took_r[c]) begin
@@ -267,8 +266,8 @@ module asb_flip_adm_d
         hu_bound[c] = ((TIME_W+1)'(hu_peak_r[c]) > took_u_cmp_r)
                       ? (TIME_W+1)'(hu_peak_r[c]) + took_u_m1_r : took_u_term_r;
       end else begin
-        ht_bound[c] = (TIME_W+1)'(dec_sat(ht_peak_r[c]));
-        hu_bound[c] = (TIME_W+1)'(dec_sat(hu_peak_r[c]));
+        ht_bound[c] = (TIME_W + 1)'(dec_sat(ht_peak_r[c]));
+        hu_bound[c] = (TIME_W + 1)'(dec_sat(hu_peak_r[c]));
       end
     end
   end
@@ -282,23 +281,23 @@ module asb_flip_adm_d
   // checks already reduced over the banks.
   typedef logic signed [TIME_W+1:0] rel_t;
 
-  logic [TIME_W-1:0]  m;
-  logic [TIME_W-1:0]  g;
-  logic [TIME_W-1:0]  u;
-  logic               wait_t;
-  logic               wait_u;
-  logic               wait_cv;
-  rel_t               rel_tog;
-  rel_t               rel_upd;
-  logic [TIME_W:0]    rel_cv;
-  logic [BANKS-1:0]   fit;
-  logic [BANKS-1:0]   now_ok;
-  logic [BANKS-1:0]   m_ok;
-  logic [BANKS-1:0]   tog_ok;
-  logic [BANKS-1:0]   upd_ok;
-  logic [BANKS-1:0]   cv_ok;
-  logic               ok_now;
-  logic               ok_wait;
+  logic [TIME_W-1:0] m;
+  logic [TIME_W-1:0] g;
+  logic [TIME_W-1:0] u;
+  logic              wait_t;
+  logic              wait_u;
+  logic              wait_cv;
+  rel_t              rel_tog;
+  rel_t              rel_upd;
+  logic [  TIME_W:0] rel_cv;
+  logic [ BANKS-1:0] fit;
+  logic [ BANKS-1:0] now_ok;
+  logic [ BANKS-1:0] m_ok;
+  logic [ BANKS-1:0] tog_ok;
+  logic [ BANKS-1:0] upd_ok;
+  logic [ BANKS-1:0] cv_ok;
+  logic              ok_now;
+  logic              ok_wait;
 
   // The start of a waiting record is the longest path of the loop. Its inputs
   // are selected by a one-hot copy of the channel, away from the wide bank
@@ -307,16 +306,16 @@ module asb_flip_adm_d
   logic [NUM_CH-1:0] wait_u_ch;
   logic [QCNT_W-1:0] tq_sel;
   logic [QCNT_W-1:0] sq_sel;
-  logic [CV_W:0]     cv_sel;
-  logic [CV_W:0]     cvq_sel;
+  logic [    CV_W:0] cv_sel;
+  logic [    CV_W:0] cvq_sel;
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
       wait_t_ch[c] = 1'b0;
       wait_u_ch[c] = 1'b0;
       for (int b = 0; b < BANKS; b++) begin
-        wait_t_ch[c] |= ($signed({2'b0, blt_r[c][b]}) > (BL_W+2)'(d_chk_r[b].ft));
-        wait_u_ch[c] |= ($signed({2'b0, blu_r[c][b]}) > (BL_W+2)'(d_chk_r[b].fu));
+        wait_t_ch[c] |= ($signed({2'b0, blt_r[c][b]}) > (BL_W + 2)'(d_chk_r[b].ft));
+        wait_u_ch[c] |= ($signed({2'b0, blu_r[c][b]}) > (BL_W + 2)'(d_chk_r[b].fu));
       end
     end
   end
@@ -330,13 +329,13 @@ module asb_flip_adm_d
     cv_sel  = '0;
     cvq_sel = '0;
     for (int c = 0; c < NUM_CH; c++) begin
-      m       |= {TIME_W{d_sel_r[c]}} & mh_r[c];
-      g       |= {TIME_W{d_sel_r[c]}} & gh_r[c];
-      u       |= {TIME_W{d_sel_r[c]}} & uh_r[c];
-      tq_sel  |= {QCNT_W{d_sel_r[c]}} & tq_size[c];
-      sq_sel  |= {QCNT_W{d_sel_r[c]}} & sq_size[c];
-      cv_sel  |= {(CV_W+1){d_sel_r[c]}} & cv_size[c];
-      cvq_sel |= {(CV_W+1){d_sel_r[c]}} & cvq_r[c];
+      m |= {TIME_W{d_sel_r[c]}} & mh_r[c];
+      g |= {TIME_W{d_sel_r[c]}} & gh_r[c];
+      u |= {TIME_W{d_sel_r[c]}} & uh_r[c];
+      tq_sel |= {QCNT_W{d_sel_r[c]}} & tq_size[c];
+      sq_sel |= {QCNT_W{d_sel_r[c]}} & sq_size[c];
+      cv_sel |= {(CV_W + 1) {d_sel_r[c]}} & cv_size[c];
+      cvq_sel |= {(CV_W + 1) {d_sel_r[c]}} & cvq_r[c];
     end
 
     d_live = d_valid_r && (d_epoch_r == i_epoch[chx(d_ch_r)]) && !i_flush[chx(d_ch_r)];
@@ -355,23 +354,22 @@ module asb_flip_adm_d
     // on the last accept or landing less those spacings.
     rel_tog = rel_t'(g) - rel_t'(2 * tq_sel) + rel_t'(2 * d_nt_max_r);
     rel_upd = rel_t'(u) - rel_t'(sq_sel) + rel_t'(d_u_n_r);
-    rel_cv  = (TIME_W+1)'(g) + (TIME_W+1)'(cv_sel);
+    rel_cv  = (TIME_W + 1)'(g) + (TIME_W + 1)'(cv_sel);
 
     // The candidates are compared in the form g < rw - (g's offset), with the
     // offsets taken off in stage A. A candidate below zero needs no compare of
     // its own: where the record could start at m, the slack is at least 3.
     for (int b = 0; b < BANKS; b++) begin
-      fit[b]    = ($signed({2'b0, ht_r[chx(d_ch_r)][b]}) <= d_chk_r[b].qt)
-                  && ($signed({2'b0, hu_r[chx(d_ch_r)][b]}) <= d_chk_r[b].qu);
+      fit[b] = ($signed({2'b0, ht_r[chx(d_ch_r)][b]}) <= d_chk_r[b].qt) &&
+          ($signed({2'b0, hu_r[chx(d_ch_r)][b]}) <= d_chk_r[b].qu);
       now_ok[b] = ($signed({2'b0, m}) < d_chk_r[b].r);
-      m_ok[b]   = ($signed({2'b0, m}) < d_chk_r[b].rw);
+      m_ok[b] = ($signed({2'b0, m}) < d_chk_r[b].rw);
       tog_ok[b] = ($signed({3'b0, g}) < d_chk_r[b].rw_tog);
       upd_ok[b] = ($signed({3'b0, u}) < d_chk_r[b].rw_upd);
-      cv_ok[b]  = ($signed({3'b0, g}) < d_chk_r[b].rw_cv);
+      cv_ok[b] = ($signed({3'b0, g}) < d_chk_r[b].rw_cv);
     end
     ok_now  = &(fit & now_ok);
-    ok_wait = (&(fit & m_ok)) && (!wait_t || (&tog_ok)) && (!wait_u || (&upd_ok))
-              && (!wait_cv || (&cv_ok));
+    ok_wait = (&(fit & m_ok)) && (!wait_t || (&tog_ok)) && (!wait_u || (&upd_ok)) && (!wait_cv || (&cv_ok));
     accept  = d_live && (!d_ops_r || (!d_passed_r && (may_wait ? ok_wait : ok_now)));
   end
 
@@ -386,10 +384,10 @@ module asb_flip_adm_d
 
   typedef logic [CANDS-1:0][TIME_W:0] cand_t;
 
-  cand_t            cand;
-  logic [CANDS-1:0] incl;
-  logic [CANDS-1:0] pick_w;
-  logic [CANDS-1:0] pick_n;
+  cand_t             cand;
+  logic  [CANDS-1:0] incl;
+  logic  [CANDS-1:0] pick_w;
+  logic  [CANDS-1:0] pick_n;
 
   always_comb begin
     cand[0] = (TIME_W+1)'(2);
@@ -410,16 +408,15 @@ module asb_flip_adm_d
     pick_n[0] = !pick_n[1];
   end
 
-  // first plus kn, or plus kw for a waiting record
-  function automatic logic [TIME_W:0] first_plus(logic mw, logic [CANDS-1:0] pw,
-                                                  logic [CANDS-1:0] pn, cand_t c,
-                                                  logic [TIME_W:0] kn, logic [TIME_W:0] kw);
+  // first turn plus service
+  function automatic logic [TIME_W:0] first_plus(logic mw, logic [CANDS-1:0] pw, logic [CANDS-1:0] pn, cand_t c,
+                                                 logic [TIME_W:0] kn, logic [TIME_W:0] kw);
     logic [TIME_W:0] sum_w;
     logic [TIME_W:0] sum_n;
     sum_w = '0;
     sum_n = '0;
-    for (int i = 0; i < CANDS; i++) sum_w |= {(TIME_W+1){pw[i]}} & (c[i] + kw);
-    for (int i = 0; i < 2; i++) sum_n |= {(TIME_W+1){pn[i]}} & (c[i] + kn);
+    for (int i = 0; i < CANDS; i++) sum_w |= {(TIME_W + 1) {pw[i]}} & (c[i] + kw);
+    for (int i = 0; i < 2; i++) sum_n |= {(TIME_W + 1) {pn[i]}} & (c[i] + kn);
     first_plus = mw ? sum_w : sum_n;
   endfunction
 
@@ -428,32 +425,40 @@ module asb_flip_adm_d
   // maximum. A taken bank has entries, and the first turn is at least 3.
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
+      // verilog_format: off
       ht_new[b] = tmax((TIME_W+1)'(ht_r[chx(d_ch_r)][b]) + (TIME_W+1)'(d_chk_r[b].t3m),
                        first_plus(may_wait, pick_w, pick_n, cand,
                                   (TIME_W+1)'(d_chk_r[b].kt), (TIME_W+1)'(d_chk_r[b].kwt)));
+      // verilog_format: on
+      // verilog_format: off
       hu_new[b] = tmax((TIME_W+1)'(hu_r[chx(d_ch_r)][b]) + (TIME_W+1)'(d_chk_r[b].num),
                        first_plus(may_wait, pick_w, pick_n, cand,
                                   (TIME_W+1)'(d_chk_r[b].ku), (TIME_W+1)'(d_chk_r[b].kwu)));
+      // verilog_format: on
     end
-    mh_new = first_plus(may_wait, pick_w, pick_n, cand, (TIME_W+1)'(d_m_k_r) - 1'b1,
-                        (TIME_W+1)'(d_m_k_r) + (TIME_W+1)'(d_m_x_r) - 1'b1);
+    mh_new = first_plus(
+      may_wait,
+      pick_w,
+      pick_n,
+      cand,
+      (TIME_W + 1)'(d_m_k_r) - 1'b1,
+      (TIME_W + 1)'(d_m_k_r) + (TIME_W + 1)'(d_m_x_r) - 1'b1
+    );
 
     // The bounds over all banks take the bank bound where it exceeds the
     // record's own term. The test is a compare of the bound against the
     // first turn plus a constant of stage A, beside the add.
-    g_cmp  = first_plus(may_wait, pick_w, pick_n, cand, (TIME_W+1)'(d_g_c_r),
-                        (TIME_W+1)'(d_g_cw_r));
-    g_term = first_plus(may_wait, pick_w, pick_n, cand, (TIME_W+1)'(d_g_k_r),
-                        (TIME_W+1)'(d_g_k_r) + (TIME_W+1)'(d_g_x_r));
-    u_cmp  = first_plus(may_wait, pick_w, pick_n, cand, (TIME_W+1)'(d_u_c_r),
-                        (TIME_W+1)'(d_u_cw_r));
-    u_term = first_plus(may_wait, pick_w, pick_n, cand, (TIME_W+1)'(d_u_k_r),
-                        (TIME_W+1)'(d_u_k_r) + (TIME_W+1)'(d_u_x_r));
+    g_cmp = first_plus(may_wait, pick_w, pick_n, cand, (TIME_W + 1)'(d_g_c_r), (TIME_W + 1)'(d_g_cw_r));
+    g_term = first_plus(may_wait, pick_w, pick_n, cand, (TIME_W + 1)'(d_g_k_r),
+                        (TIME_W + 1)'(d_g_k_r) + (TIME_W + 1)'(d_g_x_r));
+    u_cmp = first_plus(may_wait, pick_w, pick_n, cand, (TIME_W + 1)'(d_u_c_r), (TIME_W + 1)'(d_u_cw_r));
+    u_term = first_plus(may_wait, pick_w, pick_n, cand, (TIME_W + 1)'(d_u_k_r),
+                        (TIME_W + 1)'(d_u_k_r) + (TIME_W + 1)'(d_u_x_r));
     gh_new = '0;
     uh_new = '0;
     for (int c = 0; c < NUM_CH; c++) begin
-      gh_new |= {(TIME_W+1){d_sel_r[c]}} & ((ht_bound[c] > g_cmp) ? ht_bound[c] + d_g_m1_r : g_term);
-      uh_new |= {(TIME_W+1){d_sel_r[c]}} & ((hu_bound[c] > u_cmp) ? hu_bound[c] + d_u_m1_r : u_term);
+      gh_new |= {(TIME_W + 1) {d_sel_r[c]}} & ((ht_bound[c] > g_cmp) ? ht_bound[c] + d_g_m1_r : g_term);
+      uh_new |= {(TIME_W + 1) {d_sel_r[c]}} & ((hu_bound[c] > u_cmp) ? hu_bound[c] + d_u_m1_r : u_term);
     end
   end
 
@@ -508,17 +513,21 @@ module asb_flip_adm_d
           blt_r[c][b] <= blt_r[c][b] + (take ? BL_W'(d_chk_r[b].nt) : '0) - BL_W'(i_tog_pop[b][c]);
           blu_r[c][b] <= blu_r[c][b] + (take ? BL_W'(d_chk_r[b].nu) : '0) - BL_W'(i_syn_pop[b][c]);
         end
-        mh_r[c]  <= take ? clip(mh_new) : dec_sat(mh_r[c]);
+        mh_r[c] <= take ? clip(mh_new) : dec_sat(mh_r[c]);
+        // verilog_format: off
         gh_r[c]  <= take ? clip(gh_new) : tog_empty[c] ? tmin(dec_sat(clip(ht_bound[c])), GH_EMPTY)
                                                       : dec_sat(clip(ht_bound[c]));
+        // verilog_format: on
+        // verilog_format: off
         uh_r[c]  <= take ? clip(uh_new) : syn_empty[c] ? tmin(dec_sat(clip(hu_bound[c])), UH_EMPTY)
                                                       : dec_sat(clip(hu_bound[c]));
+        // verilog_format: on
         ht_peak_r[c] <= ht_max[c];
         hu_peak_r[c] <= hu_max[c];
-        took_r[c]    <= take;
-        cvq_r[c] <= cvq_r[c] + (CV_W+1)'(take && d_has_col_r) - (CV_W+1)'(i_cv_free[c]);
+        took_r[c] <= take;
+        cvq_r[c] <= cvq_r[c] + (CV_W + 1)'(take && d_has_col_r) - (CV_W + 1)'(i_cv_free[c]);
 
-        // epoch change: the channel's backlog is gone with its partition
+        // epoch change
         if (i_flush[c]) begin
           ht_r[c]  <= '0;
           hu_r[c]  <= '0;
@@ -549,17 +558,18 @@ module asb_flip_adm_d
   end
 
   // ---------------------------------------------------------------------------
-  // Admitted entries not yet taken, the sum of blt and blu over the banks. An
-  // epoch change reports what is left as discarded.
+  // Admitted entries not yet taken
   // ---------------------------------------------------------------------------
+  // The count is the sum of blt and blu over the banks. An epoch change
+  // reports what is left as discarded.
   logic [NUM_CH-1:0][STALE_W-1:0] ops_r;
   logic [NUM_CH-1:0][STALE_W-1:0] ops_left;
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
-      logic [7:0] pops;
+      logic [BANK_OPS_W-1:0] pops;
       pops = '0;
-      for (int b = 0; b < BANKS; b++) pops += 8'(i_tog_pop[b][c]) + 8'(i_syn_pop[b][c]);
+      for (int b = 0; b < BANKS; b++) pops += BANK_OPS_W'(i_tog_pop[b][c]) + BANK_OPS_W'(i_syn_pop[b][c]);
       ops_left[c] = ops_r[c] - STALE_W'(pops);
     end
   end
@@ -618,19 +628,19 @@ module asb_flip_adm_d
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chk
-    // admitted entries never leave a queue faster than they were admitted
+    // no pop beyond the backlog
     for (genvar b = 0; b < BANKS; b++) begin : g_bank
-      a_blt : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush[c])
-        i_tog_pop[b][c] |-> (blt_r[c][b] != '0));
-      a_blu : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush[c])
-        i_syn_pop[b][c] |-> (blu_r[c][b] != '0));
+      a_blt :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush[c]) i_tog_pop[b][c] |-> (blt_r[c][b] != '0));
+      a_blu :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush[c]) i_syn_pop[b][c] |-> (blu_r[c][b] != '0));
     end
 
-    a_cvq : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush[c])
-      i_cv_free[c] |-> (cvq_r[c] != '0));
+    a_cvq :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush[c]) i_cv_free[c] |-> (cvq_r[c] != '0));
   end
 
-  // the running count of admitted entries is the sum of the bank backlogs
+  // entry count equals bank backlogs
   for (genvar c = 0; c < NUM_CH; c++) begin : g_ops
     logic [STALE_W-1:0] backlog;
 
@@ -639,19 +649,21 @@ module asb_flip_adm_d
       for (int b = 0; b < BANKS; b++) backlog += STALE_W'(blt_r[c][b]) + STALE_W'(blu_r[c][b]);
     end
 
-    a_ops : assert property (@(posedge i_clk) disable iff (!i_rst_n) ops_r[c] == backlog);
+    a_ops :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) ops_r[c] == backlog);
   end
 
-  // while entries are queued, the all-bank bounds are never below a bank horizon
+  // all-bank bounds over bank horizons
   for (genvar c = 0; c < NUM_CH; c++) begin : g_bound
-    a_gh_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !tog_empty[c] |-> (gh_r[c] >= ht_max[c]));
-    a_uh_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !syn_empty[c] |-> (uh_r[c] >= hu_max[c]));
+    a_gh_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !tog_empty[c] |-> (gh_r[c] >= ht_max[c]));
+    a_uh_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !syn_empty[c] |-> (uh_r[c] >= hu_max[c]));
   end
 
-  // an admitted record never asks a horizon past the counter range
-  a_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  // horizons within the counter range
+  a_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     accept && d_ops_r |-> !mh_new[TIME_W] && !gh_new[TIME_W] && !uh_new[TIME_W]);
 `endif
 
