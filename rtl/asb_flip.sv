@@ -9,62 +9,62 @@ module asb_flip
   parameter int NUM_CH      = MAX_CH,
   parameter int BUILT_BANKS = BANKS
 ) (
-  input  logic                                         i_clk,
-  input  logic                                         i_rst_n,
-  input  map_e                                         i_map,
-  input  epoch_t [NUM_CH-1:0]                          i_epoch,
-  input  logic [NUM_CH-1:0][SLOT_W-1:0]                i_arr_blk,
-  input  logic [NUM_CH-1:0][1:0]                       i_sf_cnt,
-  input  logic [NUM_CH-1:0][7:0]                       i_evt_ticks,
+  input logic                                 i_clk,
+  input logic                                 i_rst_n,
+  input map_e                                 i_map,
+  input epoch_t [NUM_CH-1:0]                  i_epoch,
+  input logic   [NUM_CH-1:0][     SLOT_W-1:0] i_arr_blk,
+  input logic   [NUM_CH-1:0][            1:0] i_sf_cnt,
+  input logic   [NUM_CH-1:0][EVT_TICKS_W-1:0] i_evt_ticks,
 
-  // issue bus at the scheduler output; only channel, slot and epoch are used
-  input  logic                                         i_iss_valid,
+  // issue bus at the scheduler output
+  input logic i_iss_valid,
   /* verilator lint_off UNUSEDSIGNAL */
-  input  iss_t                                         i_iss,
+  input iss_t i_iss,
   /* verilator lint_on UNUSEDSIGNAL */
 
   // pool results
-  input  logic                                         i_res_valid,
-  input  iss_t                                         i_res_iss,
-  input  logic [BANKS-1:0]                             i_res_lane_valid,
-  input  logic [BANKS-1:0][CW_HI_W-1:0]                i_res_lane_hi,
-  input  logic [BANKS-1:0]                             i_res_accept,
-  input  logic [BANKS-1:0]                             i_res_fail,
-  input  logic [BANKS-1:0]                             i_res_reject,
-  input  logic [BANKS-1:0][1:0]                        i_res_nerr,
-  input  logic [BANKS-1:0][BCH_T-1:0][POS_W-1:0]       i_res_pos,
+  input logic                                     i_res_valid,
+  input iss_t                                     i_res_iss,
+  input logic [BANKS-1:0]                         i_res_lane_valid,
+  input logic [BANKS-1:0][CW_HI_W-1:0]            i_res_lane_hi,
+  input logic [BANKS-1:0]                         i_res_accept,
+  input logic [BANKS-1:0]                         i_res_fail,
+  input logic [BANKS-1:0]                         i_res_reject,
+  input logic [BANKS-1:0][        1:0]            i_res_nerr,
+  input logic [BANKS-1:0][  BCH_T-1:0][POS_W-1:0] i_res_pos,
 
   // own clears
-  output logic [BANKS-1:0]                             o_clr_valid,
-  output ch_t                                          o_clr_ch,
-  output logic [SLOT_W-1:0]                            o_clr_slot,
-  output logic [BANKS-1:0][CW_HI_W-1:0]                o_clr_hi,
+  output logic [ BANKS-1:0]              o_clr_valid,
+  output ch_t                            o_clr_ch,
+  output logic [SLOT_W-1:0]              o_clr_slot,
+  output logic [ BANKS-1:0][CW_HI_W-1:0] o_clr_hi,
 
   // crossing updates, one port per channel and syndrome bank
-  output logic [NUM_CH-1:0][BANKS-1:0]                 o_upd_valid,
-  output logic [NUM_CH-1:0][BANKS-1:0][SLOT_W-1:0]     o_upd_slot,
-  output logic [NUM_CH-1:0][BANKS-1:0][CW_HI_W-1:0]    o_upd_hi,
-  output logic [NUM_CH-1:0][BANKS-1:0][SYN_W-1:0]      o_upd_val,
+  output logic [NUM_CH-1:0][BANKS-1:0]              o_upd_valid,
+  output logic [NUM_CH-1:0][BANKS-1:0][ SLOT_W-1:0] o_upd_slot,
+  output logic [NUM_CH-1:0][BANKS-1:0][CW_HI_W-1:0] o_upd_hi,
+  output logic [NUM_CH-1:0][BANKS-1:0][  SYN_W-1:0] o_upd_val,
 
   // toggles, one request per channel and toggle bank
-  output logic [NUM_CH-1:0][BANKS-1:0]                 o_tog_valid,
-  input  logic [NUM_CH-1:0][BANKS-1:0]                 i_tog_ready,
-  output logic [NUM_CH-1:0][BANKS-1:0][SLOT_W-1:0]     o_tog_slot,
-  output logic [NUM_CH-1:0][BANKS-1:0][CW_HI_W-1:0]    o_tog_hi,
-  output logic [NUM_CH-1:0][BANKS-1:0][ROW_BITS-1:0]   o_tog_mask,
+  output logic [NUM_CH-1:0][BANKS-1:0]               o_tog_valid,
+  input  logic [NUM_CH-1:0][BANKS-1:0]               i_tog_ready,
+  output logic [NUM_CH-1:0][BANKS-1:0][  SLOT_W-1:0] o_tog_slot,
+  output logic [NUM_CH-1:0][BANKS-1:0][ CW_HI_W-1:0] o_tog_hi,
+  output logic [NUM_CH-1:0][BANKS-1:0][ROW_BITS-1:0] o_tog_mask,
 
   // state towards the scheduler
-  output logic [NUM_CH-1:0][WIN_SLOTS-1:0]             o_busy,
-  output logic [NUM_CH-1:0][WIN_SLOTS-1:0]             o_pend,
-  output logic [NUM_CH-1:0]                            o_share_ok,
-  output logic [NUM_CH-1:0]                            o_idle,
+  output logic [NUM_CH-1:0][WIN_SLOTS-1:0] o_busy,
+  output logic [NUM_CH-1:0][WIN_SLOTS-1:0] o_pend,
+  output logic [NUM_CH-1:0]                o_share_ok,
+  output logic [NUM_CH-1:0]                o_idle,
 
   // statistics, per channel and cycle
-  output logic [NUM_CH-1:0]                            o_stall,
-  output logic [NUM_CH-1:0][5:0]                       o_stale,
-  output logic [NUM_CH-1:0][5:0]                       o_tail_reject,
-  output logic [NUM_CH-1:0][5:0]                       o_late_reject,
-  output logic [NUM_CH-1:0][5:0]                       o_dec_fail
+  output logic [NUM_CH-1:0]             o_stall,
+  output logic [NUM_CH-1:0][STAT_W-1:0] o_stale,
+  output logic [NUM_CH-1:0][STAT_W-1:0] o_tail_reject,
+  output logic [NUM_CH-1:0][STAT_W-1:0] o_late_reject,
+  output logic [NUM_CH-1:0][STAT_W-1:0] o_dec_fail
 );
 
   localparam int CHX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
@@ -79,10 +79,10 @@ module asb_flip
   // ---------------------------------------------------------------------------
   // Calendar and epoch changes
   // ---------------------------------------------------------------------------
-  logic [1:0]           cal_r;
-  epoch_t [NUM_CH-1:0]  epoch_r;
-  logic [NUM_CH-1:0]    epoch_chg;
-  map_e                 map_r;
+  logic   [       1:0] cal_r;
+  epoch_t [NUM_CH-1:0] epoch_r;
+  logic   [NUM_CH-1:0] epoch_chg;
+  map_e                map_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -101,26 +101,25 @@ module asb_flip
     map_r <= i_map;
   end
 
-  // An epoch change empties the channel's partition in the same cycle.
+  // epoch change per channel
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) epoch_chg[c] = (i_epoch[c] != epoch_r[c]);
   end
 
   // ---------------------------------------------------------------------------
-  // Result intake: stale check, lanes whose flips apply, record of the flips
-  // and the keys it makes in every bank
+  // Result intake and bank keys
   // ---------------------------------------------------------------------------
-  logic                    [CHX_W-1:0] res_ch;
-  logic                    res_cur;
-  logic                    res_live;
-  logic [BANKS-1:0]        act_raw;
-  logic [BANKS-1:0]        act;
-  logic [FLIPS-1:0]        fv_raw;
-  logic [BANKS-1:0]        tv_raw;
-  logic                    col_raw;
-  rec_t                    rec;
-  logic                    rec_store;
-  bank_keys_t [BANKS-1:0]  keys;
+  logic       [CHX_W-1:0] res_ch;
+  logic                   res_cur;
+  logic                   res_live;
+  logic       [BANKS-1:0] act_raw;
+  logic       [BANKS-1:0] act;
+  logic       [FLIPS-1:0] fv_raw;
+  logic       [BANKS-1:0] tv_raw;
+  logic                   col_raw;
+  rec_t                   rec;
+  logic                   rec_store;
+  bank_keys_t [BANKS-1:0] keys;
 
   // A layout build drops the flips whose update or toggle falls in a bank
   // that it leaves out.
@@ -132,11 +131,11 @@ module asb_flip
 
   always_comb begin
     flip_t flip;
-    res_cur  = i_res_valid && (i_res_iss.epoch == i_epoch[chx(res_ch)]);
-    res_live = res_cur && !gen_stale(i_res_iss.sf_cnt, i_res_iss.arr_blk, i_res_iss.slot,
-                                     i_sf_cnt[chx(res_ch)], i_arr_blk[chx(res_ch)]);
-    act_raw  = i_res_lane_valid & i_res_accept & ~i_res_fail & ~i_res_reject;
-    act      = act_raw & {BANKS{res_live}};
+    res_cur = i_res_valid && (i_res_iss.epoch == i_epoch[chx(res_ch)]);
+    res_live = res_cur &&
+        !gen_stale(i_res_iss.sf_cnt, i_res_iss.arr_blk, i_res_iss.slot, i_sf_cnt[chx(res_ch)], i_arr_blk[chx(res_ch)]);
+    act_raw = i_res_lane_valid & i_res_accept & ~i_res_fail & ~i_res_reject;
+    act = act_raw & {BANKS{res_live}};
 
     // The generation check comes from the block counters at the input and
     // settles late, so the flips are formed without it and gated last.
@@ -166,8 +165,8 @@ module asb_flip
   // codeword, a row key {1, hi} updates codeword b + 48 hi. Every key bit is
   // a flat OR over the flips, because a chain of conditional ORs per bank
   // does not finish synthesis.
-  logic [HI_N-1:0][FLIPS-1:0]  col_at;
-  logic [HI_N-1:0][FLIPS-1:0]  row_at;
+  logic [ HI_N-1:0][FLIPS-1:0] col_at;
+  logic [ HI_N-1:0][FLIPS-1:0] row_at;
   logic [BANKS-1:0][FLIPS-1:0] in_bank;
 
   always_comb begin
@@ -195,20 +194,20 @@ module asb_flip
   end
 
   // ---------------------------------------------------------------------------
-  // Record pipeline: admission stage A, decision stage D, then the merge
+  // Record pipeline
   // ---------------------------------------------------------------------------
   logic                    a_valid_r;
   logic                    a_ops_r;
   rec_t                    a_rec_r;
-  bank_keys_t [BANKS-1:0]  a_keys_r;
-  pkeys_t [BANKS-1:0]      d_keys_r;
-  pkeys_t [BANKS-1:0]      m_keys_r;
-  logic [BANKS-1:0]        a_act_r;
-  logic [5:0]              a_cw_r;
+  bank_keys_t [ BANKS-1:0] a_keys_r;
+  pkeys_t     [ BANKS-1:0] d_keys_r;
+  pkeys_t     [ BANKS-1:0] m_keys_r;
+  logic       [ BANKS-1:0] a_act_r;
+  logic       [STAT_W-1:0] a_cw_r;
   logic                    d_ops_r;
   rec_t                    d_rec_r;
-  logic [BANKS-1:0]        d_act_r;
-  logic                    m_valid_r;
+  logic       [ BANKS-1:0] d_act_r;
+  logic                    m_valid;
   rec_t                    m_rec_r;
   logic                    adm_acc;
   logic                    adm_rej;
@@ -228,7 +227,7 @@ module asb_flip
       a_rec_r  <= rec;
       a_keys_r <= keys;
       a_act_r  <= act;
-      a_cw_r   <= 6'($countones(act));
+      a_cw_r   <= STAT_W'($countones(act));
     end
     if (a_valid_r) begin
       d_ops_r <= a_ops_r;
@@ -243,9 +242,9 @@ module asb_flip
   // The event ticks and block counters are taken into stage A one cycle old,
   // as a snapshot of the result cycle, so that no input port starts the long
   // slack arithmetic. The deadline margin counts the extra cycle.
-  logic [NUM_CH-1:0][SLOT_W-1:0] adm_arr_blk_r;
-  logic [NUM_CH-1:0][1:0]        adm_sf_cnt_r;
-  logic [NUM_CH-1:0][7:0]        adm_ticks_r;
+  logic [NUM_CH-1:0][     SLOT_W-1:0] adm_arr_blk_r;
+  logic [NUM_CH-1:0][            1:0] adm_sf_cnt_r;
+  logic [NUM_CH-1:0][EVT_TICKS_W-1:0] adm_ticks_r;
 
   always_ff @(posedge i_clk) begin
     adm_arr_blk_r <= i_arr_blk;
@@ -255,62 +254,63 @@ module asb_flip
 
   logic [NUM_CH-1:0][WIN_SLOTS-1:0] adm_pend;
   logic [NUM_CH-1:0]                adm_busy;
-  logic [BANKS-1:0][NUM_CH-1:0]     tog_pop;
-  logic [BANKS-1:0][NUM_CH-1:0]     syn_pop;
+  logic [ BANKS-1:0][   NUM_CH-1:0] tog_pop;
+  logic [ BANKS-1:0][   NUM_CH-1:0] syn_pop;
   logic [NUM_CH-1:0]                cv_free;
-  logic [NUM_CH-1:0][STALE_W-1:0]   flush_ops;
+  logic [NUM_CH-1:0][  STALE_W-1:0] flush_ops;
 
   asb_flip_adm #(
-    .NUM_CH (NUM_CH)
+    .NUM_CH(NUM_CH)
   ) u_adm (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .i_map         (map_r),
-    .i_epoch       (i_epoch),
-    .i_arr_blk     (adm_arr_blk_r),
-    .i_sf_cnt      (adm_sf_cnt_r),
-    .i_evt_ticks   (adm_ticks_r),
-    .i_flush       (epoch_chg),
-    .i_valid       (a_valid_r),
-    .i_iss         (a_rec_r.iss),
-    .i_ops         (a_ops_r),
-    .i_has_col     (a_rec_r.has_col),
-    .i_has_row     (a_rec_r.has_row),
-    .i_keys        (a_keys_r),
-    .i_cw          (a_cw_r),
-    .i_tog_pop     (tog_pop),
-    .i_syn_pop     (syn_pop),
-    .i_cv_free     (cv_free),
-    .o_acc         (adm_acc),
-    .o_rej         (adm_rej),
-    .o_late_reject (o_late_reject),
-    .o_flush_ops   (flush_ops),
-    .o_pend        (adm_pend),
-    .o_busy        (adm_busy)
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_map        (map_r),
+    .i_epoch      (i_epoch),
+    .i_arr_blk    (adm_arr_blk_r),
+    .i_sf_cnt     (adm_sf_cnt_r),
+    .i_evt_ticks  (adm_ticks_r),
+    .i_flush      (epoch_chg),
+    .i_valid      (a_valid_r),
+    .i_iss        (a_rec_r.iss),
+    .i_ops        (a_ops_r),
+    .i_has_col    (a_rec_r.has_col),
+    .i_has_row    (a_rec_r.has_row),
+    .i_keys       (a_keys_r),
+    .i_cw         (a_cw_r),
+    .i_tog_pop    (tog_pop),
+    .i_syn_pop    (syn_pop),
+    .i_cv_free    (cv_free),
+    .o_acc        (adm_acc),
+    .o_rej        (adm_rej),
+    .o_late_reject(o_late_reject),
+    .o_flush_ops  (flush_ops),
+    .o_pend       (adm_pend),
+    .o_busy       (adm_busy)
   );
 
-  // the decision is registered, so the record and its clears leave one cycle on
+  // record beside the registered decision
   always_ff @(posedge i_clk) begin
     m_ops_r <= d_ops_r;
   end
 
   always_comb begin
-    m_valid_r = adm_acc && m_ops_r && !epoch_chg[chx(CHX_W'(m_rec_r.iss.ch))];
+    m_valid = adm_acc && m_ops_r && !epoch_chg[chx(CHX_W'(m_rec_r.iss.ch))];
   end
 
   // ---------------------------------------------------------------------------
-  // Own clears of an admitted record, applied by the store at the end of the
-  // cycle. Busy drops at the same edge for every result of the epoch.
+  // Own clears
   // ---------------------------------------------------------------------------
-  logic [BANKS-1:0]  m_act_r;
-  logic              a_cnt_r;
-  logic              d_cnt_r;
-  logic              a_lv_r;
-  logic              d_lv_r;
-  logic              cnt_valid_r;
-  logic [CHX_W-1:0]  cnt_ch_r;
-  logic [SLOT_W-1:0] cnt_slot_r;
-  epoch_t            cnt_epoch_r;
+  // The store applies the clears at the end of the cycle. Busy drops at the
+  // same edge for every result of the epoch.
+  logic   [ BANKS-1:0] m_act_r;
+  logic                a_cnt_r;
+  logic                d_cnt_r;
+  logic                a_lv_r;
+  logic                d_lv_r;
+  logic                cnt_valid_r;
+  logic   [ CHX_W-1:0] cnt_ch_r;
+  logic   [SLOT_W-1:0] cnt_slot_r;
+  epoch_t              cnt_epoch_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -343,84 +343,84 @@ module asb_flip
   // ---------------------------------------------------------------------------
   // Merge stage and bank queues
   // ---------------------------------------------------------------------------
-  logic [NUM_CH-1:0]                         rec_free;
-  logic [NUM_CH-1:0]                         rec_stale;
-  logic [NUM_CH-1:0][WIN_SLOTS-1:0]          merge_pend;
-  logic [NUM_CH-1:0]                         merge_busy;
-  logic [BANKS-1:0][NUM_CH-1:0][1:0]         tog_room;
-  logic [BANKS-1:0][NUM_CH-1:0][1:0]         syn_room;
-  ch_t                                       rsv_ch;
-  logic [BANKS-1:0][1:0]                     tog_rsv;
-  logic [BANKS-1:0][1:0]                     syn_rsv;
-  ch_t                                       wr_ch;
-  logic [BANKS-1:0][WR_PORTS-1:0]            tog_wr;
-  tog_ent_t [BANKS-1:0][WR_PORTS-1:0]        tog_ent;
-  logic [BANKS-1:0][WR_PORTS-1:0]            syn_wr;
-  syn_ent_t [BANKS-1:0][WR_PORTS-1:0]        syn_ent;
-  logic                                      wr_cur;
-  logic [SLOT_W-1:0]                         wr_slot;
-  logic [PUSH_W-1:0]                         wr_row_cnt;
-  logic [PUSH_W-1:0]                         wr_col_cnt;
-  logic [CV_DEPTH-1:0][POOL_LANES-1:0][CW_HI_W-1:0] cv;
-  logic [BANKS-1:0][NUM_CH-1:0]              cv_pop;
-  logic [BANKS-1:0][NUM_CH-1:0][CV_W-1:0]    cv_pop_idx;
+  logic     [  NUM_CH-1:0]                              rec_free;
+  logic     [  NUM_CH-1:0]                              rec_stale;
+  logic     [  NUM_CH-1:0][ WIN_SLOTS-1:0]              merge_pend;
+  logic     [  NUM_CH-1:0]                              merge_busy;
+  logic     [   BANKS-1:0][    NUM_CH-1:0][        1:0] tog_room;
+  logic     [   BANKS-1:0][    NUM_CH-1:0][        1:0] syn_room;
+  ch_t                                                  rsv_ch;
+  logic     [   BANKS-1:0][           1:0]              tog_rsv;
+  logic     [   BANKS-1:0][           1:0]              syn_rsv;
+  ch_t                                                  wr_ch;
+  logic     [   BANKS-1:0][  WR_PORTS-1:0]              tog_wr;
+  tog_ent_t [   BANKS-1:0][  WR_PORTS-1:0]              tog_ent;
+  logic     [   BANKS-1:0][  WR_PORTS-1:0]              syn_wr;
+  syn_ent_t [   BANKS-1:0][  WR_PORTS-1:0]              syn_ent;
+  logic                                                 wr_cur;
+  logic     [  SLOT_W-1:0]                              wr_slot;
+  logic     [  PUSH_W-1:0]                              wr_row_cnt;
+  logic     [  PUSH_W-1:0]                              wr_col_cnt;
+  logic     [CV_DEPTH-1:0][POOL_LANES-1:0][CW_HI_W-1:0] cv;
+  logic     [   BANKS-1:0][    NUM_CH-1:0]              cv_pop;
+  logic     [   BANKS-1:0][    NUM_CH-1:0][   CV_W-1:0] cv_pop_idx;
 
   asb_flip_merge #(
-    .NUM_CH      (NUM_CH),
-    .BUILT_BANKS (BUILT_BANKS)
+    .NUM_CH     (NUM_CH),
+    .BUILT_BANKS(BUILT_BANKS)
   ) u_merge (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_map        (map_r),
-    .i_cal        (cal_r),
-    .i_epoch      (i_epoch),
-    .i_arr_blk    (i_arr_blk),
-    .i_flush      (epoch_chg),
-    .i_rec_valid  (m_valid_r),
-    .i_rec        (m_rec_r),
-    .i_rec_keys   (m_keys_r),
-    .o_rec_free   (rec_free),
-    .o_rec_stale  (rec_stale),
-    .o_pend       (merge_pend),
-    .i_tog_room   (tog_room),
-    .i_syn_room   (syn_room),
-    .o_rsv_ch     (rsv_ch),
-    .o_tog_rsv    (tog_rsv),
-    .o_syn_rsv    (syn_rsv),
-    .o_wr_ch      (wr_ch),
-    .o_tog_wr     (tog_wr),
-    .o_tog_ent    (tog_ent),
-    .o_syn_wr     (syn_wr),
-    .o_syn_ent    (syn_ent),
-    .o_wr_cur     (wr_cur),
-    .o_wr_slot    (wr_slot),
-    .o_wr_row_cnt (wr_row_cnt),
-    .o_wr_col_cnt (wr_col_cnt),
-    .o_cv         (cv),
-    .i_cv_pop     (cv_pop),
-    .i_cv_pop_idx (cv_pop_idx),
-    .o_cv_free    (cv_free),
-    .o_busy       (merge_busy)
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_map       (map_r),
+    .i_cal       (cal_r),
+    .i_epoch     (i_epoch),
+    .i_arr_blk   (i_arr_blk),
+    .i_flush     (epoch_chg),
+    .i_rec_valid (m_valid),
+    .i_rec       (m_rec_r),
+    .i_rec_keys  (m_keys_r),
+    .o_rec_free  (rec_free),
+    .o_rec_stale (rec_stale),
+    .o_pend      (merge_pend),
+    .i_tog_room  (tog_room),
+    .i_syn_room  (syn_room),
+    .o_rsv_ch    (rsv_ch),
+    .o_tog_rsv   (tog_rsv),
+    .o_syn_rsv   (syn_rsv),
+    .o_wr_ch     (wr_ch),
+    .o_tog_wr    (tog_wr),
+    .o_tog_ent   (tog_ent),
+    .o_syn_wr    (syn_wr),
+    .o_syn_ent   (syn_ent),
+    .o_wr_cur    (wr_cur),
+    .o_wr_slot   (wr_slot),
+    .o_wr_row_cnt(wr_row_cnt),
+    .o_wr_col_cnt(wr_col_cnt),
+    .o_cv        (cv),
+    .i_cv_pop    (cv_pop),
+    .i_cv_pop_idx(cv_pop_idx),
+    .o_cv_free   (cv_free),
+    .o_busy      (merge_busy)
   );
 
-  logic [BANKS-1:0][NUM_CH-1:0]              dec_valid;
-  logic [BANKS-1:0][NUM_CH-1:0][SLOT_W-1:0]  dec_slot;
-  logic [BANKS-1:0][NUM_CH-1:0][1:0]         syn_stale;
-  logic [BANKS-1:0][NUM_CH-1:0][1:0]         tog_stale;
-  logic [BANKS-1:0][NUM_CH-1:0]              syn_busy;
-  logic [BANKS-1:0][NUM_CH-1:0]              tog_busy;
-  logic [BANKS-1:0][NUM_CH-1:0]              syn_held;
-  logic [BANKS-1:0][NUM_CH-1:0]              tog_held;
+  logic [BANKS-1:0][NUM_CH-1:0]             dec_valid;
+  logic [BANKS-1:0][NUM_CH-1:0][SLOT_W-1:0] dec_slot;
+  logic [BANKS-1:0][NUM_CH-1:0][       1:0] syn_stale;
+  logic [BANKS-1:0][NUM_CH-1:0][       1:0] tog_stale;
+  logic [BANKS-1:0][NUM_CH-1:0]             syn_busy;
+  logic [BANKS-1:0][NUM_CH-1:0]             tog_busy;
+  logic [BANKS-1:0][NUM_CH-1:0]             syn_held;
+  logic [BANKS-1:0][NUM_CH-1:0]             tog_held;
 
   // per-bank views of the channel-major ports
-  logic [BANKS-1:0][NUM_CH-1:0]              upd_valid;
-  logic [BANKS-1:0][NUM_CH-1:0][SLOT_W-1:0]  upd_slot;
-  logic [BANKS-1:0][NUM_CH-1:0][CW_HI_W-1:0] upd_hi;
-  logic [BANKS-1:0][NUM_CH-1:0][SYN_W-1:0]   upd_val;
-  logic [BANKS-1:0][NUM_CH-1:0]              tog_valid;
-  logic [BANKS-1:0][NUM_CH-1:0]              tog_ready;
-  logic [BANKS-1:0][NUM_CH-1:0][SLOT_W-1:0]  tog_slot;
-  logic [BANKS-1:0][NUM_CH-1:0][CW_HI_W-1:0] tog_hi;
+  logic [BANKS-1:0][NUM_CH-1:0]               upd_valid;
+  logic [BANKS-1:0][NUM_CH-1:0][  SLOT_W-1:0] upd_slot;
+  logic [BANKS-1:0][NUM_CH-1:0][ CW_HI_W-1:0] upd_hi;
+  logic [BANKS-1:0][NUM_CH-1:0][   SYN_W-1:0] upd_val;
+  logic [BANKS-1:0][NUM_CH-1:0]               tog_valid;
+  logic [BANKS-1:0][NUM_CH-1:0]               tog_ready;
+  logic [BANKS-1:0][NUM_CH-1:0][  SLOT_W-1:0] tog_slot;
+  logic [BANKS-1:0][NUM_CH-1:0][ CW_HI_W-1:0] tog_hi;
   logic [BANKS-1:0][NUM_CH-1:0][ROW_BITS-1:0] tog_bits;
 
   always_comb begin
@@ -441,61 +441,61 @@ module asb_flip
 
   for (genvar b = 0; b < BUILT_BANKS; b++) begin : g_bank
     asb_flip_syn_bank #(
-      .NUM_CH (NUM_CH)
+      .NUM_CH(NUM_CH)
     ) u_syn (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_map         (map_r),
-      .i_epoch       (i_epoch),
-      .i_sf_cnt      (i_sf_cnt),
-      .i_arr_blk     (i_arr_blk),
-      .i_flush       (epoch_chg),
-      .i_rsv_ch      (rsv_ch),
-      .i_rsv         (syn_rsv[b]),
-      .o_room        (syn_room[b]),
-      .i_wr_ch       (wr_ch),
-      .i_wr          (syn_wr[b]),
-      .i_wr_ent      (syn_ent[b]),
-      .o_upd_valid   (upd_valid[b]),
-      .o_upd_slot    (upd_slot[b]),
-      .o_upd_hi      (upd_hi[b]),
-      .o_upd_val     (upd_val[b]),
-      .o_pop         (syn_pop[b]),
-      .o_dec_valid   (dec_valid[b]),
-      .o_dec_slot    (dec_slot[b]),
-      .o_stale       (syn_stale[b]),
-      .o_held        (syn_held[b]),
-      .o_busy        (syn_busy[b])
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_map      (map_r),
+      .i_epoch    (i_epoch),
+      .i_sf_cnt   (i_sf_cnt),
+      .i_arr_blk  (i_arr_blk),
+      .i_flush    (epoch_chg),
+      .i_rsv_ch   (rsv_ch),
+      .i_rsv      (syn_rsv[b]),
+      .o_room     (syn_room[b]),
+      .i_wr_ch    (wr_ch),
+      .i_wr       (syn_wr[b]),
+      .i_wr_ent   (syn_ent[b]),
+      .o_upd_valid(upd_valid[b]),
+      .o_upd_slot (upd_slot[b]),
+      .o_upd_hi   (upd_hi[b]),
+      .o_upd_val  (upd_val[b]),
+      .o_pop      (syn_pop[b]),
+      .o_dec_valid(dec_valid[b]),
+      .o_dec_slot (dec_slot[b]),
+      .o_stale    (syn_stale[b]),
+      .o_held     (syn_held[b]),
+      .o_busy     (syn_busy[b])
     );
 
     asb_flip_tog_bank #(
-      .NUM_CH (NUM_CH)
+      .NUM_CH(NUM_CH)
     ) u_tog (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_map         (map_r),
-      .i_epoch       (i_epoch),
-      .i_sf_cnt      (i_sf_cnt),
-      .i_arr_blk     (i_arr_blk),
-      .i_flush       (epoch_chg),
-      .i_rsv_ch      (rsv_ch),
-      .i_rsv         (tog_rsv[b]),
-      .o_room        (tog_room[b]),
-      .i_wr_ch       (wr_ch),
-      .i_wr          (tog_wr[b]),
-      .i_wr_ent      (tog_ent[b]),
-      .i_cv          (cv),
-      .o_cv_pop      (cv_pop[b]),
-      .o_cv_pop_idx  (cv_pop_idx[b]),
-      .o_tog_valid   (tog_valid[b]),
-      .i_tog_ready   (tog_ready[b]),
-      .o_tog_slot    (tog_slot[b]),
-      .o_tog_hi      (tog_hi[b]),
-      .o_tog_mask    (tog_bits[b]),
-      .o_pop         (tog_pop[b]),
-      .o_stale       (tog_stale[b]),
-      .o_held        (tog_held[b]),
-      .o_busy        (tog_busy[b])
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_map       (map_r),
+      .i_epoch     (i_epoch),
+      .i_sf_cnt    (i_sf_cnt),
+      .i_arr_blk   (i_arr_blk),
+      .i_flush     (epoch_chg),
+      .i_rsv_ch    (rsv_ch),
+      .i_rsv       (tog_rsv[b]),
+      .o_room      (tog_room[b]),
+      .i_wr_ch     (wr_ch),
+      .i_wr        (tog_wr[b]),
+      .i_wr_ent    (tog_ent[b]),
+      .i_cv        (cv),
+      .o_cv_pop    (cv_pop[b]),
+      .o_cv_pop_idx(cv_pop_idx[b]),
+      .o_tog_valid (tog_valid[b]),
+      .i_tog_ready (tog_ready[b]),
+      .o_tog_slot  (tog_slot[b]),
+      .o_tog_hi    (tog_hi[b]),
+      .o_tog_mask  (tog_bits[b]),
+      .o_pop       (tog_pop[b]),
+      .o_stale     (tog_stale[b]),
+      .o_held      (tog_held[b]),
+      .o_busy      (tog_busy[b])
     );
   end
 
@@ -527,10 +527,11 @@ module asb_flip
   end
 
   // ---------------------------------------------------------------------------
-  // Busy: issue cycles of a group slot whose own clears have not been applied.
-  // Pending: crossing updates into a slot not yet applied. Both restart at an
-  // epoch change, and operations of an older epoch never touch them.
+  // Busy and pending counts
   // ---------------------------------------------------------------------------
+  // Busy counts the issue cycles of a group slot whose own clears have not been
+  // applied, and pending the crossing updates into a slot not yet applied. Both
+  // restart at an epoch change, and operations of an older epoch never touch them.
   logic [NUM_CH-1:0][WIN_SLOTS-1:0][BUSY_W-1:0] busy_r;
   logic [NUM_CH-1:0][WIN_SLOTS-1:0][PEND_W-1:0] pend_r;
 
@@ -545,12 +546,12 @@ module asb_flip
           logic              dec;
           logic [PEND_W-1:0] p_inc;
           logic [PEND_W-1:0] p_dec;
-          logic [BANKS-1:0]  dec_at;
+          logic [ BANKS-1:0] dec_at;
 
-          inc = i_iss_valid && (chx(CHX_W'(i_iss.ch)) == CHX_W'(c)) && (i_iss.slot == SLOT_W'(s))
-                && (i_iss.epoch == i_epoch[c]);
-          dec = cnt_valid_r && (chx(cnt_ch_r) == CHX_W'(c)) && (cnt_slot_r == SLOT_W'(s))
-                && (cnt_epoch_r == i_epoch[c]);
+          inc = i_iss_valid && (chx(CHX_W'(i_iss.ch)) == CHX_W'(c)) && (i_iss.slot == SLOT_W'(s)) &&
+              (i_iss.epoch == i_epoch[c]);
+          dec = cnt_valid_r && (chx(cnt_ch_r) == CHX_W'(c)) && (cnt_slot_r == SLOT_W'(s)) &&
+              (cnt_epoch_r == i_epoch[c]);
 
           p_inc = '0;
           if (wr_cur && (chx(CHX_W'(wr_ch)) == CHX_W'(c))) begin
@@ -584,14 +585,15 @@ module asb_flip
   end
 
   // ---------------------------------------------------------------------------
-  // Result space reservation: an issue takes a record until its result is
-  // dropped or rejected, or its record has been merged
+  // Result space reservation
   // ---------------------------------------------------------------------------
-  // The merge frees a record late in its cycle, so the free is registered and
-  // released one cycle later. The reservation stays one cycle conservative.
+  // An issue holds a record until its result is dropped or rejected, or its
+  // record has been merged. The merge frees a record late in its cycle, so the
+  // free is registered and released one cycle later, which keeps the
+  // reservation one cycle conservative.
   logic [NUM_CH-1:0]         rec_free_r;
   logic [NUM_CH-1:0][RS_W:0] resv_r;
-  logic [CHX_W-1:0]          rej_ch_r;
+  logic [ CHX_W-1:0]         rej_ch_r;
 
   always_ff @(posedge i_clk) begin
     rej_ch_r <= CHX_W'(d_rec_r.iss.ch);
@@ -617,20 +619,20 @@ module asb_flip
         // A result with nothing to merge is known late, after the
         // generation check, so both counts and their checks are formed
         // ahead and it picks between them.
-        take   = i_iss_valid && (chx(CHX_W'(i_iss.ch)) == CHX_W'(c)) && (i_iss.epoch == i_epoch[c]);
-        size   = (RS_W+1)'(part_size(map_r, c, NUM_CH, RS_DEPTH));
-        drop   = res_cur && (chx(res_ch) == CHX_W'(c)) && !rec_store;
+        take = i_iss_valid && (chx(CHX_W'(i_iss.ch)) == CHX_W'(c)) && (i_iss.epoch == i_epoch[c]);
+        size = (RS_W + 1)'(part_size(map_r, c, NUM_CH, RS_DEPTH));
+        drop = res_cur && (chx(res_ch) == CHX_W'(c)) && !rec_store;
         n_keep = resv_r[c]
                  + (RS_W+1)'(take)
                  - (RS_W+1)'(m_ops_r && adm_rej && (rej_ch_r == CHX_W'(c)))
                  - (RS_W+1)'(rec_free_r[c]);
         n_drop = n_keep - 1'b1;
         if (epoch_chg[c]) begin
-          n_keep = (RS_W+1)'(take);
-          n_drop = (RS_W+1)'(take);
+          n_keep = (RS_W + 1)'(take);
+          n_drop = (RS_W + 1)'(take);
         end
-        ok_keep = ((RS_W+2)'(n_keep) + (RS_W+2)'(2) <= (RS_W+2)'(size));
-        ok_drop = ((RS_W+2)'(n_drop) + (RS_W+2)'(2) <= (RS_W+2)'(size));
+        ok_keep = ((RS_W + 2)'(n_keep) + (RS_W + 2)'(2) <= (RS_W + 2)'(size));
+        ok_drop = ((RS_W + 2)'(n_drop) + (RS_W + 2)'(2) <= (RS_W + 2)'(size));
 
         resv_r[c]     <= drop ? n_drop : n_keep;
         o_share_ok[c] <= drop ? ok_drop : ok_keep;
@@ -640,8 +642,7 @@ module asb_flip
   end
 
   // ---------------------------------------------------------------------------
-  // Idle: nothing of the channel's epoch in the pool, the admission stages,
-  // the result space, the column vectors or the queues
+  // Idle channels
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -651,52 +652,52 @@ module asb_flip
         logic queued;
         queued = 1'b0;
         for (int b = 0; b < BANKS; b++) queued |= syn_busy[b][c] || tog_busy[b][c];
+        // verilog_format: off
         o_idle[c] <= epoch_chg[c]
                      || ((resv_r[c] == '0) && !adm_busy[c] && !merge_busy[c] && !queued
-                         && !(m_valid_r && (chx(CHX_W'(m_rec_r.iss.ch)) == CHX_W'(c))));
+                         && !(m_valid && (chx(CHX_W'(m_rec_r.iss.ch)) == CHX_W'(c))));
+        // verilog_format: on
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Statistics. Stale discards can exceed the 6-bit increment in one cycle,
-  // so they are held in a backlog and reported 63 at a time.
+  // Statistics
   // ---------------------------------------------------------------------------
-  logic [NUM_CH-1:0][STALE_W-1:0] stale_acc_r;
-  logic [NUM_CH-1:0]              rec_stale_r;
-  logic [NUM_CH-1:0][7:0]         flush_held_r;
-  logic [NUM_CH-1:0][1:0]         flush_res_r;
+  // Stale discards can exceed the 6-bit increment in one cycle, so they are
+  // held in a backlog and reported 63 at a time.
+  logic [NUM_CH-1:0][   STALE_W-1:0] stale_acc_r;
+  logic [NUM_CH-1:0]                 rec_stale_r;
+  logic [NUM_CH-1:0][BANK_OPS_W-1:0] flush_held_r;
+  logic [NUM_CH-1:0][           1:0] flush_res_r;
 
-  // An epoch change discards the live results in the two admission stages
-  // and the requests and updates held at the bank outputs. The admission
-  // counts the entries still in the records and queues.
+  // Epoch change discards in the admission stages and bank outputs. The
+  // entries still in the records and queues are counted by the admission.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       flush_held_r <= '0;
       flush_res_r  <= '0;
     end else begin
       for (int c = 0; c < NUM_CH; c++) begin
-        logic [7:0]       held;
-        logic [BANKS-1:0] tog_ch;
-        logic [BANKS-1:0] syn_ch;
-        logic             a_res;
-        logic             d_res;
+        logic [BANK_OPS_W-1:0] held;
+        logic [     BANKS-1:0] tog_ch;
+        logic [     BANKS-1:0] syn_ch;
+        logic                  a_res;
+        logic                  d_res;
         for (int b = 0; b < BANKS; b++) begin
           tog_ch[b] = tog_held[b][c];
           syn_ch[b] = syn_held[b][c];
         end
-        held = 8'($countones(tog_ch)) + 8'($countones(syn_ch));
-        a_res = a_cnt_r && a_lv_r && (chx(CHX_W'(a_rec_r.iss.ch)) == CHX_W'(c))
-                && (a_rec_r.iss.epoch == epoch_r[c]);
-        d_res = d_cnt_r && d_lv_r && (chx(CHX_W'(d_rec_r.iss.ch)) == CHX_W'(c))
-                && (d_rec_r.iss.epoch == epoch_r[c]);
+        held  = BANK_OPS_W'($countones(tog_ch)) + BANK_OPS_W'($countones(syn_ch));
+        a_res = a_cnt_r && a_lv_r && (chx(CHX_W'(a_rec_r.iss.ch)) == CHX_W'(c)) && (a_rec_r.iss.epoch == epoch_r[c]);
+        d_res = d_cnt_r && d_lv_r && (chx(CHX_W'(d_rec_r.iss.ch)) == CHX_W'(c)) && (d_rec_r.iss.epoch == epoch_r[c]);
         flush_held_r[c] <= epoch_chg[c] ? held : '0;
         flush_res_r[c]  <= epoch_chg[c] ? 2'(a_res) + 2'(d_res) : '0;
       end
     end
   end
 
-  // record discards are known late in the merge cycle and counted one cycle later
+  // late record discards
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rec_stale_r   <= '0;
@@ -707,30 +708,29 @@ module asb_flip
     end else begin
       rec_stale_r <= rec_stale;
       for (int c = 0; c < NUM_CH; c++) begin
-        logic [STALE_W-1:0]   add;
-        logic [STALE_W-1:0]   acc;
-        logic [5:0]           rej;
-        logic [5:0]           fail;
-        logic [2*BANKS-1:0]   stale_lo;
-        logic [2*BANKS-1:0]   stale_hi;
+        logic [STALE_W-1:0] add;
+        logic [STALE_W-1:0] acc;
+        logic [ STAT_W-1:0] rej;
+        logic [ STAT_W-1:0] fail;
+        logic [2*BANKS-1:0] stale_lo;
+        logic [2*BANKS-1:0] stale_hi;
 
-        // bank discards are 0 to 2 each, counted by their two bits
+        // bank discards, 0 to 2 each
         for (int b = 0; b < BANKS; b++) begin
           stale_lo[2*b]   = syn_stale[b][c][0];
           stale_lo[2*b+1] = tog_stale[b][c][0];
           stale_hi[2*b]   = syn_stale[b][c][1];
           stale_hi[2*b+1] = tog_stale[b][c][1];
         end
-        add = STALE_W'(i_res_valid && (chx(res_ch) == CHX_W'(c)) && !res_live)
-              + STALE_W'(rec_stale_r[c]) + flush_ops[c] + STALE_W'(flush_held_r[c])
-              + STALE_W'(flush_res_r[c])
-              + STALE_W'($countones(stale_lo)) + (STALE_W'($countones(stale_hi)) << 1);
+        add = STALE_W'(i_res_valid && (chx(res_ch) == CHX_W'(c)) && !res_live) + STALE_W'(rec_stale_r[c]) +
+            flush_ops[c] + STALE_W'(flush_held_r[c]) + STALE_W'(flush_res_r[c]) + STALE_W'($countones(stale_lo)) +
+            (STALE_W'($countones(stale_hi)) << 1);
         acc = stale_acc_r[c] - STALE_W'(o_stale[c]) + add;
         stale_acc_r[c] <= acc;
-        o_stale[c]     <= (acc > STALE_W'(63)) ? 6'd63 : acc[5:0];
+        o_stale[c]     <= (acc > STALE_W'(STAT_MAX)) ? STAT_W'(STAT_MAX) : acc[STAT_W-1:0];
 
-        rej  = 6'($countones(i_res_lane_valid & i_res_reject));
-        fail = 6'($countones(i_res_lane_valid & i_res_fail));
+        rej  = STAT_W'($countones(i_res_lane_valid & i_res_reject));
+        fail = STAT_W'($countones(i_res_lane_valid & i_res_fail));
         o_tail_reject[c] <= (res_cur && (chx(res_ch) == CHX_W'(c))) ? rej : '0;
         o_dec_fail[c]    <= (res_cur && (chx(res_ch) == CHX_W'(c))) ? fail : '0;
       end
@@ -741,7 +741,7 @@ module asb_flip
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // tests that provoke recycled slots pass +asb_flip_stale_ok
+  // recycled slots allowed by plusarg
   logic stale_ok;
 
   initial stale_ok = $test$plusargs("asb_flip_stale_ok");
@@ -752,58 +752,61 @@ module asb_flip
 
   always_ff @(posedge i_clk) arr_seen_r <= i_arr_blk;
 
-  // A record still in admission at a block event must not carry operations
-  // into the exiting block or the old FROZEN and G1 groups. The same holds
-  // for the merge input register.
-  function automatic logic late_rec(logic [SLOT_W-1:0] slot, logic has_col, logic has_row,
-                                    logic [SLOT_W-1:0] a_now);
+  // record late for a block event
+  function automatic logic late_rec(logic [SLOT_W-1:0] slot, logic has_col, logic has_row, logic [SLOT_W-1:0] a_now);
     logic [SLOT_W-1:0] below;
     logic [SLOT_W-1:0] above;
     logic [SLOT_W-1:0] old_g1;
-    below    = slot_sub(slot, SLOT_W'(1));
-    above    = slot_add(slot, SLOT_W'(1));
-    old_g1   = slot_sub(a_now, SLOT_W'(ROLE_FROZEN));
+    below = slot_sub(slot, SLOT_W'(1));
+    above = slot_add(slot, SLOT_W'(1));
+    old_g1 = slot_sub(a_now, SLOT_W'(ROLE_FROZEN));
     late_rec = (has_col && ((below == a_now) || (below == old_g1)))
                || (has_row && ((above == a_now) || (above == old_g1)));
   endfunction
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
-      evt[c]        = (i_arr_blk[c] != arr_seen_r[c]);
-      late_stage[c] = m_valid_r && (chx(CHX_W'(m_rec_r.iss.ch)) == CHX_W'(c))
-                      && late_rec(m_rec_r.iss.slot, m_rec_r.has_col, m_rec_r.has_row, i_arr_blk[c]);
+      evt[c] = (i_arr_blk[c] != arr_seen_r[c]);
+      late_stage[c] = m_valid && (chx(CHX_W'(m_rec_r.iss.ch)) == CHX_W'(c)) &&
+          late_rec(m_rec_r.iss.slot, m_rec_r.has_col, m_rec_r.has_row, i_arr_blk[c]);
     end
   end
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chk
     for (genvar s = 0; s < WIN_SLOTS; s++) begin : g_slot
-      // counts never wrap below zero
-      a_busy : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      // no count below zero
+      a_busy :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !epoch_chg[c] && (busy_r[c][s] == '0) |=> (busy_r[c][s] != '1));
-      a_pend : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      a_pend :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !epoch_chg[c] && (pend_r[c][s] == '0) |=> (pend_r[c][s] != '1));
     end
 
-    // the scheduler never issues past the share
+    // issues within the share
+    // verilog_format: off
     a_share : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       resv_r[c] <= (RS_W+1)'(part_size(map_r, c, NUM_CH, RS_DEPTH)));
+    // verilog_format: on
 
-    // a recycled target slot is a design fault; epoch discards are expected
+    // no recycled target slot
+    // verilog_format: off
     a_gen_stale : assert property (@(posedge i_clk) disable iff (!i_rst_n || stale_ok)
       !(i_res_valid && res_cur && !res_live && (chx(res_ch) == CHX_W'(c))));
+    // verilog_format: on
 
-    // block event: nothing admitted still targets the exiting block or the
-    // FROZEN and G1 groups whose flag is taken
-    a_evt_late : assert property (@(posedge i_clk) disable iff (!i_rst_n || stale_ok)
-      evt[c] |-> !late_stage[c]);
+    // At a block event no admitted record may still target the exiting block
+    // or the FROZEN and G1 groups whose flag is taken.
+    a_evt_late :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || stale_ok) evt[c] |-> !late_stage[c]);
   end
 
-  a_one_result : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_res_valid |-> (int'(i_res_iss.ch) < NUM_CH));
+  a_one_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_res_valid |-> (int'(i_res_iss.ch) < NUM_CH));
 
-  // a decision comes for every record, two cycles after intake
-  a_decision : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (adm_acc || adm_rej) |-> cnt_valid_r);
+  // decision two cycles after intake
+  a_decision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (adm_acc || adm_rej) |-> cnt_valid_r);
 `endif
 
 endmodule
