@@ -6,41 +6,39 @@ module asb_flip_sel
   import asb_pkg::*;
   import asb_flip_pkg::*;
 (
-  input  logic [BANK_W-1:0]                i_bank,
-  input  logic                             i_live,
-  input  logic                             i_cv_ok,
-  input  pkeys_t                           i_pend,
-  input  logic [FLIPS-1:0]                 i_fv,
-  input  flip_t [FLIPS-1:0]                i_flip,
-  input  logic                             i_tog_pend,
-  input  logic [1:0]                       i_tog_room,
-  input  logic [1:0]                       i_syn_room,
+  input logic   [BANK_W-1:0] i_bank,
+  input logic                i_live,
+  input logic                i_cv_ok,
+  input pkeys_t              i_pend,
+  input logic   [ FLIPS-1:0] i_fv,
+  input flip_t  [ FLIPS-1:0] i_flip,
+  input logic                i_tog_pend,
+  input logic   [       1:0] i_tog_room,
+  input logic   [       1:0] i_syn_room,
 
-  output logic                             o_push_tog,
-  output logic [1:0]                       o_push,
-  output logic [1:0][KEY_W-1:0]            o_key,
-  output logic [1:0][POOL_LANES-1:0]       o_lm,
-  output pkeys_t                           o_pend,
-  output logic [1:0]                       o_tog_rsv,
-  output logic [1:0]                       o_syn_rsv,
-  output logic                             o_drained
+  output logic                         o_push_tog,
+  output logic   [1:0]                 o_push,
+  output logic   [1:0][     KEY_W-1:0] o_key,
+  output logic   [1:0][POOL_LANES-1:0] o_lm,
+  output pkeys_t                       o_pend,
+  output logic   [1:0]                 o_tog_rsv,
+  output logic   [1:0]                 o_syn_rsv,
+  output logic                         o_drained
 );
 
   // ---------------------------------------------------------------------------
-  // Lowest and highest pending key of the bank
+  // Lowest and highest pending key
   // ---------------------------------------------------------------------------
   // The pending keys are kept as a bitmap indexed by the key value, so the
   // selection is a priority pick over 22 bits and never compares the flips.
-  // The turn itself needs only the one-hot picks, the number of keys and
-  // their halves. The key values go to the entries and the lane masks.
-  logic [KEY_N-1:0]  pend;
-  logic [KEY_N-1:0]  lo;
-  logic [KEY_N-1:0]  hi;
-  logic [KEY_W-1:0]  key1;
-  logic [KEY_W-1:0]  key2;
-  logic              v1;
-  logic              v2;
-  logic              v3;
+  logic [KEY_N-1:0] pend;
+  logic [KEY_N-1:0] lo;
+  logic [KEY_N-1:0] hi;
+  logic [KEY_W-1:0] key1;
+  logic [KEY_W-1:0] key2;
+  logic             v1;
+  logic             v2;
+  logic             v3;
 
   always_comb begin
     pend = '0;
@@ -64,13 +62,13 @@ module asb_flip_sel
     hi = pend & ~(above >> 1);
   end
 
-  // tree of pairwise picks, with counts of two and three or more beside it
+  // pairwise pick tree and counts
   always_comb begin
-    logic [KEY_N-1:0]             any;
-    logic [KEY_N-1:0]             two;
-    logic [KEY_N-1:0]             three;
-    logic [KEY_N-1:0][KEY_W-1:0]  first;
-    logic [KEY_N-1:0][KEY_W-1:0]  last;
+    logic [KEY_N-1:0]            any;
+    logic [KEY_N-1:0]            two;
+    logic [KEY_N-1:0]            three;
+    logic [KEY_N-1:0][KEY_W-1:0] first;
+    logic [KEY_N-1:0][KEY_W-1:0] last;
     for (int k = 0; k < KEY_N; k++) begin
       any[k]   = pend[k];
       two[k]   = 1'b0;
@@ -82,8 +80,7 @@ module asb_flip_sel
       for (int i = 0; i < w; i++) begin
         first[i] = any[2*i] ? first[2*i] : first[2*i+1];
         last[i]  = any[2*i+1] ? last[2*i+1] : last[2*i];
-        three[i] = three[2*i] || three[2*i+1] || (two[2*i] && any[2*i+1])
-                   || (any[2*i] && two[2*i+1]);
+        three[i] = three[2*i] || three[2*i+1] || (two[2*i] && any[2*i+1]) || (any[2*i] && two[2*i+1]);
         two[i]   = two[2*i] || two[2*i+1] || (any[2*i] && any[2*i+1]);
         any[i]   = any[2*i] || any[2*i+1];
       end
@@ -114,10 +111,11 @@ module asb_flip_sel
   end
 
   // ---------------------------------------------------------------------------
-  // Space: a column key takes a toggle and an update entry, a row key an
-  // update entry, the lane's own row-half toggle a toggle entry; at most two
-  // writes per queue
+  // Queue space
   // ---------------------------------------------------------------------------
+  // A column key takes a toggle and an update entry, a row key an update
+  // entry, and the lane's own row-half toggle a toggle entry. A queue takes at
+  // most two writes.
   logic       col1;
   logic       col2;
   logic       push1;
@@ -125,19 +123,17 @@ module asb_flip_sel
   logic       room2;
   logic [1:0] t_used;
 
-  // The lowest key is a column key while any is pending, and the highest
-  // one while no row key is.
+  // key halves
   always_comb begin
-    col1       = |i_pend.col;
-    col2       = ~|i_pend.row;
+    col1 = |i_pend.col;
+    col2 = ~|i_pend.row;
     o_push_tog = i_live && i_tog_pend && i_tog_room[0];
-    push1      = i_live && v1 && i_syn_room[0]
-                 && (!col1 || (i_cv_ok && (o_push_tog ? i_tog_room[1] : i_tog_room[0])));
-    t_used     = 2'(o_push_tog) + 2'(push1 && col1);
+    push1 = i_live && v1 && i_syn_room[0] && (!col1 || (i_cv_ok && (o_push_tog ? i_tog_room[1] : i_tog_room[0])));
+    t_used = 2'(o_push_tog) + 2'(push1 && col1);
     room2      = i_live && v1 && (push1 ? i_syn_room[1] : i_syn_room[0])
                  && (!col2 || (i_cv_ok && ((t_used == 2'd0) ? i_tog_room[0]
                                           : ((t_used == 2'd1) && i_tog_room[1]))));
-    push2      = v2 && room2;
+    push2 = v2 && room2;
   end
 
   // ---------------------------------------------------------------------------
@@ -153,8 +149,8 @@ module asb_flip_sel
     end
   end
 
-  // The bank is drained when the turn takes its last keys. This follows the
-  // counts and the pushes, not the bitmap left behind.
+  // The bank is drained when the turn takes its last keys, as the counts and
+  // the pushes tell, not the bitmap left behind.
   assign o_drained = !v1 || (push1 && (!v2 || (push2 && !v3)));
   assign o_push    = {push2, push1};
   assign o_key     = {key2, key1};
