@@ -2,38 +2,38 @@
 // asb_flip_form.sv : toggle and update entries of one bank
 // =============================================================================
 
-// Kept as a module in synthesis, so one build serves all 48 banks.
+// one netlist for all 48 banks
 (* keep_hierarchy *)
 module asb_flip_form
   import asb_pkg::*;
   import asb_flip_pkg::*;
 (
-  input  logic                                 i_valid,
-  input  logic [SLOT_W-1:0]                    i_slot,
-  input  stamp_t                               i_stamp,
-  input  logic [CV_W-1:0]                      i_cv,
-  input  logic [POOL_LANES-1:0][CW_HI_W-1:0]   i_lane_hi,
-  input  logic [POOL_LANES-1:0][SYN_W-1:0]     i_p_row,
-  input  logic [POOL_LANES-1:0][SYN_W-1:0]     i_p_col,
+  input logic                                 i_valid,
+  input logic   [    SLOT_W-1:0]              i_slot,
+  input stamp_t                               i_stamp,
+  input logic   [      CV_W-1:0]              i_cv,
+  input logic   [POOL_LANES-1:0][CW_HI_W-1:0] i_lane_hi,
+  input logic   [POOL_LANES-1:0][  SYN_W-1:0] i_p_row,
+  input logic   [POOL_LANES-1:0][  SYN_W-1:0] i_p_col,
 
-  // own row-half toggle of the lane of this bank
-  input  logic                                 i_tog,
-  input  logic [CW_HI_W-1:0]                   i_tog_hi,
-  input  logic [BCH_T-1:0]                     i_tog_v,
-  input  logic [BCH_T-1:0][PAIR_W-1:0]         i_tog_pair,
+  // own row-half toggle
+  input logic                           i_tog,
+  input logic [CW_HI_W-1:0]             i_tog_hi,
+  input logic [  BCH_T-1:0]             i_tog_v,
+  input logic [  BCH_T-1:0][PAIR_W-1:0] i_tog_pair,
 
   // merged keys
-  input  logic [1:0]                           i_push,
-  input  logic [1:0][KEY_W-1:0]                i_key,
-  input  logic [1:0][POOL_LANES-1:0]           i_lm,
+  input logic [1:0]                 i_push,
+  input logic [1:0][     KEY_W-1:0] i_key,
+  input logic [1:0][POOL_LANES-1:0] i_lm,
 
-  output logic [WR_PORTS-1:0]                  o_tog_wr,
-  output tog_ent_t [WR_PORTS-1:0]              o_tog_ent,
-  output logic [WR_PORTS-1:0]                  o_syn_wr,
-  output syn_ent_t [WR_PORTS-1:0]              o_syn_ent,
-  output logic [1:0]                           o_lanes_wr,
-  output logic [1:0]                           o_row_wr,
-  output logic [1:0]                           o_col_wr
+  output logic     [WR_PORTS-1:0] o_tog_wr,
+  output tog_ent_t [WR_PORTS-1:0] o_tog_ent,
+  output logic     [WR_PORTS-1:0] o_syn_wr,
+  output syn_ent_t [WR_PORTS-1:0] o_syn_ent,
+  output logic     [         1:0] o_lanes_wr,
+  output logic     [         1:0] o_row_wr,
+  output logic     [         1:0] o_col_wr
 );
 
   tog_ent_t [2:0] tog_c;
@@ -42,7 +42,7 @@ module asb_flip_form
   logic     [1:0] wide;
 
   // ---------------------------------------------------------------------------
-  // Own row-half toggle: its bits are compacted into sparse pairs
+  // Own row-half toggle as sparse pairs
   // ---------------------------------------------------------------------------
   always_comb begin
     logic [1:0] n;
@@ -50,7 +50,7 @@ module asb_flip_form
     tog_c[0].slot  = i_slot;
     tog_c[0].hi    = i_tog_hi;
     tog_c[0].stamp = i_stamp;
-    n = '0;
+    n              = '0;
     for (int k = 0; k < BCH_T; k++) begin
       if (i_tog_v[k]) begin
         tog_c[0].payload[int'(n)*PAIR_W +: PAIR_W] = i_tog_pair[k];
@@ -62,9 +62,10 @@ module asb_flip_form
   end
 
   // ---------------------------------------------------------------------------
-  // Merged keys. A column key toggles one row of the older block: up to two
-  // lanes go as sparse pairs, more as a lane mask over the column vector.
+  // Merged keys
   // ---------------------------------------------------------------------------
+  // A column key toggles one row of the older block. Up to two lanes go as
+  // sparse pairs, and more as a lane mask over the column vector.
   for (genvar j = 0; j < 2; j++) begin : g_key
     key_form_t kf;
     logic      col;
@@ -101,17 +102,18 @@ module asb_flip_form
   end
 
   // ---------------------------------------------------------------------------
-  // Write ports: toggles packed in order, the second update moves down when
-  // the first key waits
+  // Write ports
   // ---------------------------------------------------------------------------
+  // Toggles are packed in order, and the second update moves down when the
+  // first key waits.
   always_comb begin
     logic [1:0] n;
-    o_tog_wr  = '0;
+    o_tog_wr = '0;
     o_tog_ent = {tog_c[1], tog_c[0]};
     n = '0;
     for (int k = 0; k < 3; k++) begin
       if (tog_v[k] && (n < 2'd2)) begin
-        o_tog_wr[n[0]]  = 1'b1;
+        o_tog_wr[n[0]] = 1'b1;
         o_tog_ent[n[0]] = tog_c[k];
         n = n + 1'b1;
       end
