@@ -2,7 +2,7 @@
 // asb_flip_syn_bank.sv : crossing update queues of one syndrome bank
 // =============================================================================
 
-// Kept as a module in synthesis, so one build serves all 48 banks.
+// one netlist for all 48 banks
 (* keep_hierarchy *)
 module asb_flip_syn_bank
   import asb_pkg::*;
@@ -10,37 +10,37 @@ module asb_flip_syn_bank
 #(
   parameter int NUM_CH = MAX_CH
 ) (
-  input  logic                                 i_clk,
-  input  logic                                 i_rst_n,
-  input  map_e                                 i_map,
-  input  epoch_t [NUM_CH-1:0]                  i_epoch,
-  input  logic [NUM_CH-1:0][1:0]               i_sf_cnt,
-  input  logic [NUM_CH-1:0][SLOT_W-1:0]        i_arr_blk,
-  input  logic [NUM_CH-1:0]                    i_flush,
+  input logic                            i_clk,
+  input logic                            i_rst_n,
+  input map_e                            i_map,
+  input epoch_t [NUM_CH-1:0]             i_epoch,
+  input logic   [NUM_CH-1:0][       1:0] i_sf_cnt,
+  input logic   [NUM_CH-1:0][SLOT_W-1:0] i_arr_blk,
+  input logic   [NUM_CH-1:0]             i_flush,
 
   // reservation by the merge stage
-  input  ch_t                                  i_rsv_ch,
-  input  logic [1:0]                           i_rsv,
-  output logic [NUM_CH-1:0][1:0]               o_room,
+  input  ch_t                    i_rsv_ch,
+  input  logic [       1:0]      i_rsv,
+  output logic [NUM_CH-1:0][1:0] o_room,
 
   // entries, one cycle after their reservation
-  input  ch_t                                  i_wr_ch,
-  input  logic [WR_PORTS-1:0]                  i_wr,
-  input  syn_ent_t [WR_PORTS-1:0]              i_wr_ent,
+  input ch_t                     i_wr_ch,
+  input logic     [WR_PORTS-1:0] i_wr,
+  input syn_ent_t [WR_PORTS-1:0] i_wr_ent,
 
   // one update port per channel towards its store instance
-  output logic [NUM_CH-1:0]                    o_upd_valid,
-  output logic [NUM_CH-1:0][SLOT_W-1:0]        o_upd_slot,
-  output logic [NUM_CH-1:0][CW_HI_W-1:0]       o_upd_hi,
-  output logic [NUM_CH-1:0][SYN_W-1:0]         o_upd_val,
+  output logic [NUM_CH-1:0]              o_upd_valid,
+  output logic [NUM_CH-1:0][ SLOT_W-1:0] o_upd_slot,
+  output logic [NUM_CH-1:0][CW_HI_W-1:0] o_upd_hi,
+  output logic [NUM_CH-1:0][  SYN_W-1:0] o_upd_val,
 
-  // bookkeeping: entries that left the queue, landed updates, discards
-  output logic [NUM_CH-1:0]                    o_pop,
-  output logic [NUM_CH-1:0]                    o_dec_valid,
-  output logic [NUM_CH-1:0][SLOT_W-1:0]        o_dec_slot,
-  output logic [NUM_CH-1:0][1:0]               o_stale,
-  output logic [NUM_CH-1:0]                    o_held,
-  output logic [NUM_CH-1:0]                    o_busy
+  // pops, landings and discards
+  output logic [NUM_CH-1:0]             o_pop,
+  output logic [NUM_CH-1:0]             o_dec_valid,
+  output logic [NUM_CH-1:0][SLOT_W-1:0] o_dec_slot,
+  output logic [NUM_CH-1:0][       1:0] o_stale,
+  output logic [NUM_CH-1:0]             o_held,
+  output logic [NUM_CH-1:0]             o_busy
 );
 
   localparam int CHX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
@@ -68,11 +68,11 @@ module asb_flip_syn_bank
   // ---------------------------------------------------------------------------
   // Storage and pointers
   // ---------------------------------------------------------------------------
-  syn_ent_t                       ent_r [SQ_DEPTH];
-  logic [NUM_CH-1:0][Q_W-1:0]     head_r;
-  logic [NUM_CH-1:0][Q_W-1:0]     tail_r;
-  logic [NUM_CH-1:0][QCNT_W-1:0]  cnt_r;
-  logic [NUM_CH-1:0][QCNT_W-1:0]  used_r;
+  syn_ent_t                          ent_r  [SQ_DEPTH];
+  logic     [NUM_CH-1:0][   Q_W-1:0] head_r;
+  logic     [NUM_CH-1:0][   Q_W-1:0] tail_r;
+  logic     [NUM_CH-1:0][QCNT_W-1:0] cnt_r;
+  logic     [NUM_CH-1:0][QCNT_W-1:0] used_r;
 
   function automatic logic [Q_W-1:0] wrap_inc(logic [Q_W-1:0] idx, logic [QCNT_W-1:0] sz);
     wrap_inc = (QCNT_W'(idx) + 1'b1 >= sz) ? '0 : idx + 1'b1;
@@ -86,29 +86,29 @@ module asb_flip_syn_bank
   end
 
   // ---------------------------------------------------------------------------
-  // Service: every channel takes its own head entry in every cycle. An entry
-  // written into an empty share goes straight to the output.
+  // Service
   // ---------------------------------------------------------------------------
-  logic [CHX_W-1:0]        wch;
-  logic [NUM_CH-1:0]       sel_valid;
-  logic [NUM_CH-1:0]       bypass;
-  // kept as one variable to avoid repeating the read in simulation
-  syn_ent_t [NUM_CH-1:0]   pop_ent /* verilator public_flat_rd */;
-  logic [NUM_CH-1:0]       pop_cur;
-  logic [NUM_CH-1:0]       pop_live;
+  // Every channel takes its own head entry in every cycle. An entry written
+  // into an empty share goes straight to the output.
+  logic     [ CHX_W-1:0] wch;
+  logic     [NUM_CH-1:0] sel_valid;
+  logic     [NUM_CH-1:0] bypass;
+  // One variable, so simulation reads the head once.
+  syn_ent_t [NUM_CH-1:0] pop_ent  /* verilator public_flat_rd */;
+  logic     [NUM_CH-1:0] pop_cur;
+  logic     [NUM_CH-1:0] pop_live;
 
   assign wch = CHX_W'(i_wr_ch);
 
-  // A channel's entries lie in its share, so its head is read from the
-  // entries that the share can take under some map alone.
+  // head entry within the share range
   syn_ent_t [NUM_CH-1:0] head_ent;
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_head
-    localparam int QLO  = part_lo(c, NUM_CH, SQ_DEPTH);
+    localparam int QLO = part_lo(c, NUM_CH, SQ_DEPTH);
     localparam int QEND = part_end(c, NUM_CH, SQ_DEPTH);
 
-    logic [Q_W-1:0] head;
-    syn_ent_t       ent;
+    logic     [Q_W-1:0] head;
+    syn_ent_t           ent;
 
     assign head = base[c] + head_r[c];
 
@@ -125,20 +125,20 @@ module asb_flip_syn_bank
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
       logic own_wr;
-      own_wr       = i_wr[0] && (chx(wch) == CHX_W'(c));
-      bypass[c]    = (cnt_r[c] == '0) && own_wr;
+      own_wr = i_wr[0] && (chx(wch) == CHX_W'(c));
+      bypass[c] = (cnt_r[c] == '0) && own_wr;
       sel_valid[c] = ((cnt_r[c] != '0) || own_wr) && !i_flush[c];
-      pop_ent[c]   = bypass[c] ? i_wr_ent[0] : head_ent[c];
-      pop_cur[c]   = (pop_ent[c].stamp.epoch == i_epoch[c]);
-      pop_live[c]  = pop_cur[c] && !gen_stale(pop_ent[c].stamp.sf_cnt, pop_ent[c].stamp.arr_blk,
-                                              pop_ent[c].slot, i_sf_cnt[c], i_arr_blk[c]);
+      pop_ent[c] = bypass[c] ? i_wr_ent[0] : head_ent[c];
+      pop_cur[c] = (pop_ent[c].stamp.epoch == i_epoch[c]);
+      pop_live[c] = pop_cur[c] &&
+          !gen_stale(pop_ent[c].stamp.sf_cnt, pop_ent[c].stamp.arr_blk, pop_ent[c].slot, i_sf_cnt[c], i_arr_blk[c]);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Queue update
   // ---------------------------------------------------------------------------
-  logic [WR_PORTS-1:0]     wr_q;
+  logic     [WR_PORTS-1:0] wr_q;
   syn_ent_t [WR_PORTS-1:0] wr_q_ent;
 
   always_comb begin
@@ -169,7 +169,7 @@ module asb_flip_syn_bank
         if (sel_valid[c]) begin
           used_n = used_n - 1'b1;
           if (!bypass[c]) begin
-            cnt_n      = cnt_n - 1'b1;
+            cnt_n = cnt_n - 1'b1;
             head_r[c] <= wrap_inc(head_r[c], size[c]);
           end
         end
@@ -185,7 +185,7 @@ module asb_flip_syn_bank
         used_r[c] <= used_n;
         tail_r[c] <= tail_n;
 
-        // epoch change: the partition is emptied at once
+        // epoch change
         if (i_flush[c]) begin
           head_r[c] <= '0;
           tail_r[c] <= '0;
@@ -208,20 +208,20 @@ module asb_flip_syn_bank
   end
 
   // ---------------------------------------------------------------------------
-  // Output registers. An update whose slot is recycled by a block event, or
-  // whose epoch ends, while it waits in the register is withheld.
+  // Output registers
   // ---------------------------------------------------------------------------
-  logic [NUM_CH-1:0]   upd_r;
+  // An update whose slot is recycled by a block event, or whose epoch ends,
+  // while it waits in the register is withheld.
+  logic   [NUM_CH-1:0] upd_r;
   stamp_t [NUM_CH-1:0] upd_stamp_r;
-  logic [NUM_CH-1:0]   held_cur;
-  logic [NUM_CH-1:0]   held_stale;
+  logic   [NUM_CH-1:0] held_cur;
+  logic   [NUM_CH-1:0] held_stale;
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
-      held_cur[c]   = (upd_stamp_r[c].epoch == i_epoch[c]);
-      held_stale[c] = upd_r[c] && (!held_cur[c]
-                                   || gen_stale(upd_stamp_r[c].sf_cnt, upd_stamp_r[c].arr_blk,
-                                                o_upd_slot[c], i_sf_cnt[c], i_arr_blk[c]));
+      held_cur[c] = (upd_stamp_r[c].epoch == i_epoch[c]);
+      held_stale[c] = upd_r[c] && (!held_cur[c] || gen_stale(upd_stamp_r[c].sf_cnt, upd_stamp_r[c].arr_blk,
+                                                             o_upd_slot[c], i_sf_cnt[c], i_arr_blk[c]));
     end
   end
 
@@ -246,11 +246,11 @@ module asb_flip_syn_bank
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CH; c++) begin
-      o_upd_slot[c]     <= pop_ent[c].slot;
-      o_upd_hi[c]       <= pop_ent[c].hi;
-      o_upd_val[c]      <= pop_ent[c].val;
-      upd_stamp_r[c]    <= pop_ent[c].stamp;
-      o_dec_slot[c]     <= pop_ent[c].slot;
+      o_upd_slot[c]  <= pop_ent[c].slot;
+      o_upd_hi[c]    <= pop_ent[c].hi;
+      o_upd_val[c]   <= pop_ent[c].val;
+      upd_stamp_r[c] <= pop_ent[c].stamp;
+      o_dec_slot[c]  <= pop_ent[c].slot;
     end
   end
 
@@ -262,8 +262,7 @@ module asb_flip_syn_bank
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // An entry whose target slot was recycled is a fault, while epoch discards
-  // are expected. Tests that provoke recycling pass +asb_flip_stale_ok.
+  // recycled slots allowed by plusarg
   logic stale_ok;
 
   initial stale_ok = $test$plusargs("asb_flip_stale_ok");
@@ -274,7 +273,7 @@ module asb_flip_syn_bank
 
   always_ff @(posedge i_clk) arr_seen_r <= i_arr_blk;
 
-  // At a block event the old FROZEN slot is the new arriving slot and the
+  // At a block event the old FROZEN slot becomes the arriving slot and the
   // old G1 slot the new FROZEN slot. No queued or held update may target them.
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
@@ -283,8 +282,7 @@ module asb_flip_syn_bank
       evt[c]        = (i_arr_blk[c] != arr_seen_r[c]);
       old_frozen    = i_arr_blk[c];
       old_g1        = slot_sub(i_arr_blk[c], SLOT_W'(ROLE_FROZEN));
-      late_entry[c] = upd_r[c] && held_cur[c]
-                      && ((o_upd_slot[c] == old_frozen) || (o_upd_slot[c] == old_g1));
+      late_entry[c] = upd_r[c] && held_cur[c] && ((o_upd_slot[c] == old_frozen) || (o_upd_slot[c] == old_g1));
       for (int k = 0; k < SQ_DEPTH; k++) begin
         logic [Q_W-1:0] idx;
         idx = base[c] + Q_W'((QCNT_W'(head_r[c]) + QCNT_W'(k) >= size[c])
@@ -299,18 +297,19 @@ module asb_flip_syn_bank
   end
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chk
-    a_used : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (used_r[c] <= size[c]) && (cnt_r[c] <= used_r[c]));
+    a_used :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (used_r[c] <= size[c]) && (cnt_r[c] <= used_r[c]));
 
-    a_gen_stale : assert property (@(posedge i_clk) disable iff (!i_rst_n || stale_ok)
+    a_gen_stale :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || stale_ok)
       !(sel_valid[c] && pop_cur[c] && !pop_live[c]) && !(held_stale[c] && held_cur[c]));
 
-    a_evt_frozen : assert property (@(posedge i_clk) disable iff (!i_rst_n || stale_ok)
-      evt[c] |-> !late_entry[c]);
+    a_evt_frozen :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || stale_ok) evt[c] |-> !late_entry[c]);
   end
 
-  a_wr_rsv : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (|i_wr) |-> (int'(i_wr_ch) < NUM_CH));
+  a_wr_rsv :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|i_wr) |-> (int'(i_wr_ch) < NUM_CH));
 `endif
 
 endmodule
