@@ -2,7 +2,7 @@
 // asb_flip_tog_bank.sv : toggle queues of one toggle memory bank
 // =============================================================================
 
-// Kept as a module in synthesis, so one build serves all 48 banks.
+// one netlist for all 48 banks
 (* keep_hierarchy *)
 module asb_flip_tog_bank
   import asb_pkg::*;
@@ -10,41 +10,41 @@ module asb_flip_tog_bank
 #(
   parameter int NUM_CH = MAX_CH
 ) (
-  input  logic                                            i_clk,
-  input  logic                                            i_rst_n,
-  input  map_e                                            i_map,
-  input  epoch_t [NUM_CH-1:0]                             i_epoch,
-  input  logic [NUM_CH-1:0][1:0]                          i_sf_cnt,
-  input  logic [NUM_CH-1:0][SLOT_W-1:0]                   i_arr_blk,
-  input  logic [NUM_CH-1:0]                               i_flush,
+  input logic                            i_clk,
+  input logic                            i_rst_n,
+  input map_e                            i_map,
+  input epoch_t [NUM_CH-1:0]             i_epoch,
+  input logic   [NUM_CH-1:0][       1:0] i_sf_cnt,
+  input logic   [NUM_CH-1:0][SLOT_W-1:0] i_arr_blk,
+  input logic   [NUM_CH-1:0]             i_flush,
 
   // reservation by the merge stage
-  input  ch_t                                             i_rsv_ch,
-  input  logic [1:0]                                      i_rsv,
-  output logic [NUM_CH-1:0][1:0]                          o_room,
+  input  ch_t                    i_rsv_ch,
+  input  logic [       1:0]      i_rsv,
+  output logic [NUM_CH-1:0][1:0] o_room,
 
   // entries, one cycle after their reservation
-  input  ch_t                                             i_wr_ch,
-  input  logic [WR_PORTS-1:0]                             i_wr,
-  input  tog_ent_t [WR_PORTS-1:0]                         i_wr_ent,
+  input ch_t                     i_wr_ch,
+  input logic     [WR_PORTS-1:0] i_wr,
+  input tog_ent_t [WR_PORTS-1:0] i_wr_ent,
 
   // stored column vectors
   input  logic [CV_DEPTH-1:0][POOL_LANES-1:0][CW_HI_W-1:0] i_cv,
-  output logic [NUM_CH-1:0]                               o_cv_pop,
-  output logic [NUM_CH-1:0][CV_W-1:0]                     o_cv_pop_idx,
+  output logic [  NUM_CH-1:0]                              o_cv_pop,
+  output logic [  NUM_CH-1:0][      CV_W-1:0]              o_cv_pop_idx,
 
   // one masked read-modify-write request per channel
-  output logic [NUM_CH-1:0]                               o_tog_valid,
-  input  logic [NUM_CH-1:0]                               i_tog_ready,
-  output logic [NUM_CH-1:0][SLOT_W-1:0]                   o_tog_slot,
-  output logic [NUM_CH-1:0][CW_HI_W-1:0]                  o_tog_hi,
-  output logic [NUM_CH-1:0][ROW_BITS-1:0]                 o_tog_mask,
+  output logic [NUM_CH-1:0]               o_tog_valid,
+  input  logic [NUM_CH-1:0]               i_tog_ready,
+  output logic [NUM_CH-1:0][  SLOT_W-1:0] o_tog_slot,
+  output logic [NUM_CH-1:0][ CW_HI_W-1:0] o_tog_hi,
+  output logic [NUM_CH-1:0][ROW_BITS-1:0] o_tog_mask,
 
-  // bookkeeping: entries that left the queue, discards
-  output logic [NUM_CH-1:0]                               o_pop,
-  output logic [NUM_CH-1:0][1:0]                          o_stale,
-  output logic [NUM_CH-1:0]                               o_held,
-  output logic [NUM_CH-1:0]                               o_busy
+  // pops and discards
+  output logic [NUM_CH-1:0]      o_pop,
+  output logic [NUM_CH-1:0][1:0] o_stale,
+  output logic [NUM_CH-1:0]      o_held,
+  output logic [NUM_CH-1:0]      o_busy
 );
 
   localparam int CHX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
@@ -72,11 +72,11 @@ module asb_flip_tog_bank
   // ---------------------------------------------------------------------------
   // Storage and pointers
   // ---------------------------------------------------------------------------
-  tog_ent_t                       ent_r [TQ_DEPTH];
-  logic [NUM_CH-1:0][Q_W-1:0]     head_r;
-  logic [NUM_CH-1:0][Q_W-1:0]     tail_r;
-  logic [NUM_CH-1:0][QCNT_W-1:0]  cnt_r;
-  logic [NUM_CH-1:0][QCNT_W-1:0]  used_r;
+  tog_ent_t                          ent_r  [TQ_DEPTH];
+  logic     [NUM_CH-1:0][   Q_W-1:0] head_r;
+  logic     [NUM_CH-1:0][   Q_W-1:0] tail_r;
+  logic     [NUM_CH-1:0][QCNT_W-1:0] cnt_r;
+  logic     [NUM_CH-1:0][QCNT_W-1:0] used_r;
 
   function automatic logic [Q_W-1:0] wrap_inc(logic [Q_W-1:0] idx, logic [QCNT_W-1:0] sz);
     wrap_inc = (QCNT_W'(idx) + 1'b1 >= sz) ? '0 : idx + 1'b1;
@@ -90,49 +90,47 @@ module asb_flip_tog_bank
   end
 
   // ---------------------------------------------------------------------------
-  // Service: each channel loads its own request register whenever it is
-  // empty or taken, so its timing rests on its own memory engine alone
+  // Service
   // ---------------------------------------------------------------------------
+  // Each channel loads its own request register whenever it is empty or
+  // taken, so its timing rests on its own memory engine alone.
   // A held request whose block slot has been recycled by a block event, or
   // whose epoch has ended, is withdrawn without a handshake, so that it can
   // never reach the block that now occupies the slot.
-  logic [NUM_CH-1:0]   req_r;
+  logic   [NUM_CH-1:0] req_r;
   stamp_t [NUM_CH-1:0] req_stamp_r;
-  logic [NUM_CH-1:0]   held_cur;
-  logic [NUM_CH-1:0]   held_stale;
+  logic   [NUM_CH-1:0] held_cur;
+  logic   [NUM_CH-1:0] held_stale;
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
-      held_cur[c]   = (req_stamp_r[c].epoch == i_epoch[c]);
-      held_stale[c] = req_r[c] && (!held_cur[c]
-                                   || gen_stale(req_stamp_r[c].sf_cnt, req_stamp_r[c].arr_blk,
-                                                o_tog_slot[c], i_sf_cnt[c], i_arr_blk[c]));
+      held_cur[c] = (req_stamp_r[c].epoch == i_epoch[c]);
+      held_stale[c] = req_r[c] && (!held_cur[c] || gen_stale(req_stamp_r[c].sf_cnt, req_stamp_r[c].arr_blk,
+                                                             o_tog_slot[c], i_sf_cnt[c], i_arr_blk[c]));
     end
   end
 
   assign o_tog_valid = req_r & ~held_stale;
   assign o_held      = req_r;
 
-  logic [NUM_CH-1:0]               load;
-  logic [NUM_CH-1:0]               sel_valid;
-  // kept as one variable to avoid repeating the read in simulation
-  tog_ent_t [NUM_CH-1:0]           pop_ent /* verilator public_flat_rd */;
-  logic [NUM_CH-1:0]               pop_cur;
-  logic [NUM_CH-1:0]               pop_live;
-  tog_req_t [NUM_CH-1:0]           req;
+  logic     [NUM_CH-1:0] load;
+  logic     [NUM_CH-1:0] sel_valid;
+  // One variable, so simulation reads the head once.
+  tog_ent_t [NUM_CH-1:0] pop_ent  /* verilator public_flat_rd */;
+  logic     [NUM_CH-1:0] pop_cur;
+  logic     [NUM_CH-1:0] pop_live;
+  tog_req_t [NUM_CH-1:0] req;
 
-  // Reads of the own head entry and column vector. A channel's entries and
-  // vectors lie in its share, so only the entries that the share can take
-  // under some map are decoded.
+  // head entry and column vector within the share range
   for (genvar c = 0; c < NUM_CH; c++) begin : g_pop
-    localparam int QLO  = part_lo(c, NUM_CH, TQ_DEPTH);
+    localparam int QLO = part_lo(c, NUM_CH, TQ_DEPTH);
     localparam int QEND = part_end(c, NUM_CH, TQ_DEPTH);
-    localparam int VLO  = part_lo(c, NUM_CH, CV_DEPTH);
+    localparam int VLO = part_lo(c, NUM_CH, CV_DEPTH);
     localparam int VEND = part_end(c, NUM_CH, CV_DEPTH);
 
-    logic [Q_W-1:0]                     head;
-    tog_ent_t                           ent;
-    logic [POOL_LANES-1:0][CW_HI_W-1:0] cv_hi;
+    logic     [       Q_W-1:0]              head;
+    tog_ent_t                               ent;
+    logic     [POOL_LANES-1:0][CW_HI_W-1:0] cv_hi;
 
     assign head = base[c] + head_r[c];
 
@@ -153,11 +151,11 @@ module asb_flip_tog_bank
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
-      load[c]      = !o_tog_valid[c] || i_tog_ready[c];
+      load[c] = !o_tog_valid[c] || i_tog_ready[c];
       sel_valid[c] = load[c] && (cnt_r[c] != '0) && !i_flush[c];
-      pop_cur[c]   = (pop_ent[c].stamp.epoch == i_epoch[c]);
-      pop_live[c]  = pop_cur[c] && !gen_stale(pop_ent[c].stamp.sf_cnt, pop_ent[c].stamp.arr_blk,
-                                              pop_ent[c].slot, i_sf_cnt[c], i_arr_blk[c]);
+      pop_cur[c] = (pop_ent[c].stamp.epoch == i_epoch[c]);
+      pop_live[c] = pop_cur[c] &&
+          !gen_stale(pop_ent[c].stamp.sf_cnt, pop_ent[c].stamp.arr_blk, pop_ent[c].slot, i_sf_cnt[c], i_arr_blk[c]);
     end
   end
 
@@ -191,8 +189,8 @@ module asb_flip_tog_bank
         tail_n = tail_r[c];
         if (i_rsv_ch == ch_t'(c)) used_n = used_n + QCNT_W'(i_rsv);
         if (sel_valid[c]) begin
-          used_n     = used_n - 1'b1;
-          cnt_n      = cnt_n - 1'b1;
+          used_n = used_n - 1'b1;
+          cnt_n  = cnt_n - 1'b1;
           head_r[c] <= wrap_inc(head_r[c], size[c]);
         end
         if (i_wr_ch == ch_t'(c)) begin
@@ -207,7 +205,7 @@ module asb_flip_tog_bank
         used_r[c] <= used_n;
         tail_r[c] <= tail_n;
 
-        // epoch change: the partition is emptied at once
+        // epoch change
         if (i_flush[c]) begin
           head_r[c] <= '0;
           tail_r[c] <= '0;
@@ -274,8 +272,7 @@ module asb_flip_tog_bank
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // An entry whose target slot was recycled is a fault, while epoch discards
-  // are expected. Tests that provoke recycling pass +asb_flip_stale_ok.
+  // recycled slots allowed by plusarg
   logic stale_ok;
 
   initial stale_ok = $test$plusargs("asb_flip_stale_ok");
@@ -286,8 +283,7 @@ module asb_flip_tog_bank
 
   always_ff @(posedge i_clk) arr_seen_r <= i_arr_blk;
 
-  // At a block event the exiting block's slot is the new arriving slot, and
-  // its readout starts. No queued or held toggle may target it.
+  // toggles late for a block event
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
       evt[c]        = (i_arr_blk[c] != arr_seen_r[c]);
@@ -306,27 +302,30 @@ module asb_flip_tog_bank
   end
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chk
-    a_used : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (used_r[c] <= size[c]) && (cnt_r[c] <= used_r[c]));
+    a_used :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (used_r[c] <= size[c]) && (cnt_r[c] <= used_r[c]));
 
-    a_gen_stale : assert property (@(posedge i_clk) disable iff (!i_rst_n || stale_ok)
+    a_gen_stale :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || stale_ok)
       !(sel_valid[c] && pop_cur[c] && !pop_live[c]) && !(held_stale[c] && held_cur[c]));
 
-    a_evt_exiting : assert property (@(posedge i_clk) disable iff (!i_rst_n || stale_ok)
-      evt[c] |-> !late_entry[c]);
+    a_evt_exiting :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || stale_ok) evt[c] |-> !late_entry[c]);
 
-    // no request is presented for the slot under readout and arrival
-    a_readout : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_tog_valid[c] |-> (o_tog_slot[c] != i_arr_blk[c]));
+    // no request into the readout slot
+    a_readout :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tog_valid[c] |-> (o_tog_slot[c] != i_arr_blk[c]));
 
-    // a request holds still until it is taken or withdrawn as stale
+    // request stable until taken
+    // verilog_format: off
     a_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush[c])
       o_tog_valid[c] && !i_tog_ready[c] |=> (o_tog_valid[c] || held_stale[c])
                                             && $stable(o_tog_mask[c]) && $stable(o_tog_hi[c])
                                             && $stable(o_tog_slot[c]));
+    // verilog_format: on
 
-    a_mask : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_tog_valid[c] |-> (o_tog_mask[c] != '0));
+    a_mask :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tog_valid[c] |-> (o_tog_mask[c] != '0));
   end
 `endif
 
