@@ -57,42 +57,88 @@ and not yet applied. The unit is built from the modules below.
 
 The bank modules and the entry formation are kept as modules in synthesis.
 Their 48 instances have the same parameters and no constant inputs, so one
-build of each serves every bank. The parameter ``BUILT_BANKS`` (48 by
-default) sets how many syndrome and toggle banks are built. A bank left out
+build of each serves every bank. The parameter ``BUILT_BANKS`` sets how
+many syndrome and toggle banks are built. A bank left out
 of a layout build shows no room, so the merge never selects one of its keys
 and its entry logic drops out. Such a build serves layout and equivalence
 only.
 
+The parameters of ``asb_flip`` are given below.
+
+.. table:: Parameters
+
+   ===============  ==========  ==================================================
+   Parameter        Default     Use
+   ===============  ==========  ==================================================
+   ``NUM_CH``       ``MAX_CH``  channels built (4, or 1 for the single build)
+   ``BUILT_BANKS``  ``BANKS``   syndrome and toggle banks built (48, fewer only
+                                for layout)
+   ===============  ==========  ==================================================
+
 2 Ports
 =======
 
-The ports that differ from a plain result-in, operation-out unit are listed
-below. Channel-indexed ports carry only the work of their channel.
+The ports of ``asb_flip`` are listed below. Channel-indexed ports carry
+only the work of their channel, and every port is in the clock domain of
+``i_clk`` with the synchronous active-low reset ``i_rst_n``.
 
 .. table:: Ports
 
-   =================  ======  ==========================================================
-   Port               Dir     Use
-   =================  ======  ==========================================================
-   ``i_evt_ticks``    in      ticks of each channel to its next block event, as shown by
-                              the syndrome store
-   ``o_upd_*``        out     one crossing update per channel and syndrome bank and
-                              cycle (valid, slot, row index, 30-bit value)
-   ``o_tog_*``        out     one masked read-modify-write request per channel and
-                              toggle bank (valid, slot, row index, 510-bit mask)
-   ``i_tog_ready``    in      acceptance of each channel's request by its own engine
-   ``o_idle``         out     the channel has nothing of its epoch in the pool, the
-                              admission stages, the result space, the column vectors or
-                              the queues
-   ``o_late_reject``  out     codewords of a record rejected by the landing check in this
-                              cycle
-   =================  ======  ==========================================================
+   ======================  ===  ==========================  ==================================================
+   Port                    Dir  Width                       Use
+   ======================  ===  ==========================  ==================================================
+   ``i_map``               in   ``map_e``                   channel map, written only while every channel
+                                                            is idle
+   ``i_epoch``             in   ``NUM_CH`` x ``epoch_t``    epoch of each channel
+   ``i_arr_blk``           in   ``NUM_CH`` x 3              arriving block slot of each channel
+   ``i_sf_cnt``            in   ``NUM_CH`` x 2              superframe count of each channel
+   ``i_evt_ticks``         in   ``NUM_CH`` x 8              ticks of each channel to its next block event,
+                                                            as shown by the syndrome store
+   ``i_iss_valid``         in   1                           issue at the scheduler output
+   ``i_iss``               in   ``iss_t``                   the issue (channel, slot and epoch are used)
+   ``i_res_valid``         in   1                           pool result of one issue cycle
+   ``i_res_iss``           in   ``iss_t``                   the issue of the result
+   ``i_res_lane_valid``    in   48                          lanes that carry a codeword
+   ``i_res_lane_hi``       in   48 x 4                      row index of the codeword of each lane
+   ``i_res_accept``        in   48                          lanes whose decode is accepted
+   ``i_res_fail``          in   48                          lanes whose decode failed
+   ``i_res_reject``        in   48                          lanes rejected by the tail check
+   ``i_res_nerr``          in   48 x 2                      error count of each lane
+   ``i_res_pos``           in   48 x 3 x 10                 error positions of each lane
+   ``o_clr_valid``         out  48                          own clear of each lane
+   ``o_clr_ch``            out  ``ch_t``                    channel of the clears
+   ``o_clr_slot``          out  3                           group slot of the clears
+   ``o_clr_hi``            out  48 x 4                      row index of each cleared codeword
+   ``o_upd_valid``         out  ``NUM_CH`` x 48             one crossing update per channel, syndrome bank
+                                                            and cycle
+   ``o_upd_slot``          out  ``NUM_CH`` x 48 x 3         group slot of the update
+   ``o_upd_hi``            out  ``NUM_CH`` x 48 x 4         row index of the updated codeword
+   ``o_upd_val``           out  ``NUM_CH`` x 48 x 30        XOR value of the update
+   ``o_tog_valid``         out  ``NUM_CH`` x 48             one masked read-modify-write request per
+                                                            channel and toggle bank
+   ``i_tog_ready``         in   ``NUM_CH`` x 48             acceptance of each request by its own engine
+   ``o_tog_slot``          out  ``NUM_CH`` x 48 x 3         block slot of the request
+   ``o_tog_hi``            out  ``NUM_CH`` x 48 x 4         row index of the request
+   ``o_tog_mask``          out  ``NUM_CH`` x 48 x 510       bits to toggle in the row
+   ``o_busy``              out  ``NUM_CH`` x 7              group slots with own clears not yet applied
+   ``o_pend``              out  ``NUM_CH`` x 7              slots with crossing updates not yet applied
+   ``o_share_ok``          out  ``NUM_CH``                  room in the result share (section 6)
+   ``o_idle``              out  ``NUM_CH``                  nothing of the channel's epoch in the pool,
+                                                            the admission stages, the result space, the
+                                                            column vectors or the queues
+   ``o_stall``             out  ``NUM_CH``                  a full result share in this cycle
+   ``o_stale``             out  ``NUM_CH`` x 6              stale discards reported in this cycle
+   ``o_tail_reject``       out  ``NUM_CH`` x 6              lanes rejected by the tail check in this cycle
+   ``o_late_reject``       out  ``NUM_CH`` x 6              codewords of a record rejected by the landing
+                                                            check in this cycle
+   ``o_dec_fail``          out  ``NUM_CH`` x 6              failed lanes in this cycle
+   ======================  ===  ==========================  ==================================================
 
 3 Pipeline
 ==========
 
 The result of an issue arrives ``LANE_STAGES + 1`` cycles after the issue
-(six cycles with the current pool). The stages below follow it, counted from
+(six cycles with the pool as built). The stages below follow it, counted from
 the result cycle ``R``.
 
 .. table:: Flip path stages
@@ -130,10 +176,11 @@ issue cycle ``t``. The update figure is the one measured by
    first toggle request                     ``t + 12``
    =======================================  ==========  ======================
 
-The loop latency L is therefore 12 cycles, two more than before admission
-and within the limit of 13. The two cycles are the admission stages. The
-decision cannot come earlier because it needs the key counts of all 48
-banks of the record, and those follow from the decoded error positions.
+The loop latency L is therefore 12 cycles, within the specification's limit
+of 13 (Specification, section Decode loop). Two of the cycles are the
+admission stages. The decision cannot come earlier because it needs the
+key counts of all 48 banks of the record, and those follow from the decoded
+error positions.
 
 4 Merge
 =======
@@ -153,8 +200,9 @@ of their own.
 Cycle ``t`` belongs to the channel of calendar slot ``t mod 4`` under the map,
 and the engine works only on that channel's oldest record. In each turn every
 bank takes its lowest and its highest pending key, each with all flips that
-carry it, and writes up to two toggle entries and two update entries. A bank with ``u`` update keys and its own row toggle
-``r`` (0 or 1) therefore needs at most ``ceil((u + r) / 2)`` turns, since only
+carry it, and writes up to two toggle entries and two update entries. A
+bank with ``u`` update keys and its own row toggle ``r`` (0 or 1) therefore
+needs at most ``ceil((u + r) / 2)`` turns, since only
 its first turn can hold a second column key back for lack of a third toggle
 write. A key whose queue share is full waits. Records of one channel are
 merged in order, each keeping its progress between the channel's turns. The
@@ -197,27 +245,25 @@ The slowest register-to-register paths of ``asb_flip_merge`` are given
 below. Each figure comes from ``make synth-module MODULE=asb_flip_merge``
 (with ``MODULE_PARAMS=-GNUM_CH=1`` for one channel) under the conditions of
 section 7.4, with the worst endpoint of each register read from the same
-netlist. The figures before are those of the structure that kept the merge
-state as flips, with the end of a record applied one cycle late. The merge
-also has paths through its ports (the queue room in, the reservations out),
-which only the synthesis of the whole unit times.
+netlist. The merge also has paths through its ports (the queue room in, the
+reservations out), which only the synthesis of the whole unit times.
 
 .. table:: Merge loop timing after synthesis (slow corner, 2.5 ns)
 
-   ==========  ===========================  ==============================  =====================
-   Build       Before                       Pending keys                    Cells
-   ==========  ===========================  ==============================  =====================
-   4 channels  -333.1 ps, record end;       ``end_r`` +696.6 ps,            537,149
-               ``pflip`` -170.2 ps          ``pkey_r`` +764.7 ps, selects   (739,779 before)
-                                            +627.5 ps, lane masks
-                                            ``e3_lm_r`` +409.6 ps
-   1 channel   -395.5 ps, record end;       ``end_r`` +519.5 ps,            510,715
-               ``pflip`` -147.7 ps          ``pkey_r`` +562.7 ps, selects   (693,928 before)
-                                            +515.9 ps, lane masks
-                                            ``e3_lm_r`` +247.6 ps
-   ==========  ===========================  ==============================  =====================
+   ==========  ==============================  =======
+   Build       Slack                           Cells
+   ==========  ==============================  =======
+   4 channels  ``end_r`` +696.6 ps,            537,149
+               ``pkey_r`` +764.7 ps, selects
+               +627.5 ps, lane masks
+               ``e3_lm_r`` +409.6 ps
+   1 channel   ``end_r`` +519.5 ps,            510,715
+               ``pkey_r`` +562.7 ps, selects
+               +515.9 ps, lane masks
+               ``e3_lm_r`` +247.6 ps
+   ==========  ==============================  =======
 
-Every register of the merge loop now meets 2.5 ns with more than 500 ps to
+Every register of the merge loop meets 2.5 ns with more than 500 ps to
 spare, and so do the lane masks. The paths between registers that still
 miss each run through one net that synthesis leaves without buffers. Those
 are the addresses and the read enable of the 49 record macros (one gate
@@ -230,8 +276,8 @@ give -924.1 ps (``e3_slot_r``), -538.9 ps (``pref_r``) and -256.4 ps (the
 read address). Synthesis estimates the module with buffers at -36 ps with
 four channels and -6 ps with one, on paths from its ports to the
 reservations, which are internal paths of the unit. The four-channel
-figures were taken before the merge took its live check from the epoch of
-the last cycle, and were not taken again after that change.
+figures predate the live check on the epoch of the last cycle and were not
+repeated with it.
 
 5 Entries
 =========
@@ -294,8 +340,8 @@ rejected. The release of a merged record takes effect two cycles after its
 last merge turn, because the end of a merge is registered in the engine
 (section 4) and the release is registered again. ``o_share_ok`` is set while
 the channel's reservations plus two stay within its share, which covers the
-issue already on the bus and the one being decided. A full share shows as ``o_stall`` in every such cycle. The
-shares are given below.
+issue already on the bus and the one being decided. A full share shows as
+``o_stall`` in every such cycle. The shares are given below.
 
 .. table:: Shares per channel
 
@@ -371,8 +417,8 @@ The admission relies on the service figures below. The toggle figures
 follow from the memory's guarantee that a request presented continuously
 is accepted within 2 cycles of the previous accept, plus the cycles that the
 channel's own readout and clear accesses take in between, and that those
-take at most 2 cycles of a bank in any window of 10 (the block memory
-document). Then ``n`` accepts that start a window ``L`` take no more than
+take at most 2 cycles of a bank in any window of 10 (asb_blk_mem unit
+document, section Service guarantee). Then ``n`` accepts that start a window ``L`` take no more than
 ``2n + 2 ceil(L / 10)`` cycles, so ``0.8 L`` stays below ``2n + 2`` and
 ``L`` below ``ceil(5n / 2) + 3``. Accepts of one engine are never closer than
 two cycles.
@@ -483,34 +529,32 @@ and picked by the one-hot channel. No stage is added, so the loop latency
 of section 3 stands. An assertion checks that ``G`` and ``U`` are never
 below a bank horizon while the channel has admitted entries queued.
 
-The slowest register-to-register paths of ``asb_flip_adm`` are given below
-for the bound in one cycle and over two. Each figure comes from the module
-synthesized alone with ``make synth-module MODULE=asb_flip_adm`` (with
-``MODULE_PARAMS=-GNUM_CH=1`` for one channel), which uses the libraries,
-cells and constraints of ``make synth-units`` and times the netlist at the
-slow corner with the paths restricted to start and end at registers,
-because every input of the module is registered in ``asb_flip``. The
-figures of the bound in one cycle were taken the same way from the
-structure before.
+The slowest register-to-register paths of ``asb_flip_adm`` are given below.
+Each figure comes from the module synthesized alone with
+``make synth-module MODULE=asb_flip_adm`` (with ``MODULE_PARAMS=-GNUM_CH=1``
+for one channel), which uses the libraries, cells and constraints of
+``make synth-units`` and times the netlist at the slow corner with the paths
+restricted to start and end at registers, because every input of the module
+is registered in ``asb_flip``.
 
 .. table:: Admission timing after synthesis (slow corner, 2.5 ns)
 
-   ==========  ===============================  ===============================  ================
-   Build       Bound in one cycle               Bound over two cycles            Cells
-   ==========  ===============================  ===============================  ================
-   4 channels  -70.2 ps, ``G`` from ``ht``      +100.3 ps, ``blt`` from the      164,847
-               through the bank maximum         channel select (``G`` +132.2     (164,228 before)
-                                                ps)
-   1 channel   -28.0 ps, ``G`` from ``ht``      +151.1 ps, ``hu`` from the       87,750
-               through the bank maximum         channel select (``G`` +162.0     (85,860 before)
-                                                ps)
-   ==========  ===============================  ===============================  ================
+   ==========  ===============================  =======
+   Build       Slack                            Cells
+   ==========  ===============================  =======
+   4 channels  +100.3 ps, ``blt`` from the      164,847
+               channel select (``G`` +132.2
+               ps)
+   1 channel   +151.1 ps, ``hu`` from the       87,750
+               channel select (``G`` +162.0
+               ps)
+   ==========  ===============================  =======
 
 Every path between registers of the module meets 2.5 ns in both builds, and
 the largest horizon reaches its register with more than 200 ps to spare.
-The figures were taken before the module was split into its two stages.
-The split moved the logic into ``asb_flip_adm_a`` and ``asb_flip_adm_d``
-unchanged, and the figures were not taken again.
+The figures were taken on the module as one, before its logic was placed
+unchanged in ``asb_flip_adm_a`` and ``asb_flip_adm_d``, and were not
+repeated on the two stages.
 
 8 Epochs and stale operations
 =============================
@@ -520,8 +564,8 @@ records in the admission stages, the result space and the merge engine, the
 column vectors, the queue pointers and the held requests and updates, and
 the admission backlog. Entries of the channel formed in that cycle are
 written and dropped at the same edge with the queue pointers, so the flush
-stays off the entry formation and the pending counts. Old-epoch results still in the pool are discarded at
-intake and counted in ``o_stale``. The flush is counted as the
+stays off the entry formation and the pending counts. Old-epoch results
+still in the pool are discarded at intake and counted in ``o_stale``. The flush is counted as the
 Specification's section on epochs and generations states. The live results
 in stages A and D count one each, and so does every held toggle request and
 update. The admission keeps a running count of the admitted entries that
@@ -541,8 +585,8 @@ stale entries when they leave a queue. An update or toggle request that
 becomes stale while it waits in its output register is withdrawn, and a
 toggle request is withdrawn without a handshake in that case. Each discard
 counts one in ``o_stale``, which reports up to 63 per cycle and carries the
-rest over. With admission no stale discard of a recycled slot occurs in
-normal operation, so each fires an assertion, which a test that provokes one
+rest over. No stale discard of a recycled slot occurs in normal operation,
+so each fires an assertion, which a test that provokes one
 turns off with ``+asb_flip_stale_ok``.
 
 The assertions at the end of the modules check the guarantee in every
@@ -554,7 +598,7 @@ presented for the slot whose readout has started.
 9 Verification
 ==============
 
-``dv/unit/flip/test_flip.py`` drives pool results into the unit with a Python
+The flip unit testbench drives pool results into the unit with a Python
 model of the merged operations and scores every toggle bit, update value and
 clear, accumulated by XOR per row and codeword, so that a lost or doubled
 operation shows. Records that the unit rejects are read from
@@ -573,12 +617,11 @@ four-channel build only. The random load of ``test_random_ops`` and
 ``test_random_no_late`` is drawn from seed 11, and ``ASB_FLIP_SEED`` sets
 another.
 
-The lending order of the toggle banks is withdrawn with the per-channel
-ports, and so are its tests. In their place the scoreboard is keyed by the
-port's channel, so an operation on another channel's port fails it,
-``test_port_channels`` checks that each channel's engine is served at its own
-rate whatever the others do, and the isolation tests compare a channel's
-landing times cycle by cycle with and without a backlogged neighbour.
+The scoreboard is keyed by the port's channel, so an operation on another
+channel's port fails it. ``test_port_channels`` checks that each channel's
+engine is served at its own rate whatever the others do, and the isolation
+tests compare a channel's landing times cycle by cycle with and without a
+backlogged neighbour.
 
 The unit tests are listed below.
 
@@ -670,76 +713,62 @@ seed with ``ASB_FLIP_SEED`` set.
 The unit is synthesized at full size (four channels, 48 banks) by
 ``make synth-units SYNTH_UNITS=asb_flip``. The toggle bank, the update bank
 and the entry formation are each built once with the ports of their text and
-instantiated 48 times, and the rest is built flat. Built in each of its 48
-places, the unit did not finish synthesis. The figures below are given for
-the structure of the merge on flips and for the one on pending keys of
-section 4, with two threads on a shared machine.
+instantiated 48 times, and the rest is built flat. A flat build of all 48
+banks did not finish synthesis. The figures below were taken with two
+threads on a shared machine.
 
 .. table:: Full-size synthesis (``make synth-units SYNTH_UNITS=asb_flip``)
 
-   ==========================  ===========================  ==============================
-   Figure                      Merge on flips               Merge on pending keys
-   ==========================  ===========================  ==============================
-   run time                    411 s                        1,981 s, on a loaded machine
-   cells                       2,121,549                    2,026,629
-   area                        284,487 um2, of which 7,338  279,443 um2, of which 11,237
-                               um2 in 32 macros             um2 in 49 macros
-   flops                       187,032                      192,815
-   setup slack, synthesis      -586 ps, from ``i_epoch``    -154 ps, from ``a_keys_r``
-   estimate                    through the flush and the    through the slack arithmetic
-                               entry modules to ``pend_r``  of stage A to ``d_chk_r``
-   setup slack, read back      -10,503 ps, from ``map_r``   -11,834 ps, through the
-   without buffers             through a net of fanout      unbuffered nets of section 4
-                               1,588 into the merge state
-   ==========================  ===========================  ==============================
+   ==========================  ==============================
+   Figure                      Value
+   ==========================  ==============================
+   run time                    1,981 s, on a loaded machine
+   cells                       2,026,629
+   area                        279,443 um2, of which 11,237
+                               um2 in 49 macros
+   flops                       192,815
+   setup slack, synthesis      -154 ps, from ``a_keys_r``
+   estimate                    through the slack arithmetic
+                               of stage A to ``d_chk_r``
+   setup slack, read back      -11,834 ps, through the
+   without buffers             unbuffered nets of section 4
+   ==========================  ==============================
 
 The read-back slack runs through nets of high fanout that layout buffers, as
-in the other units. The 17 added macros hold the key bitmaps beside the
-records. The flush, the epoch input and the merge loop have left the worst
-paths. The run before the last, without the late gating of the generation
-check at the intake and the share count formed ahead (section 6), was
-estimated at -90 ps, from ``i_sf_cnt`` through the generation check and the
-share count to ``o_stall``. The last run misses by 154 ps between registers
-in stage A of the admission, from the key bitmaps through the counts, the
-turns and the slack subtractions to the registered bank checks. Synthesis
-reports that the clock is out of its reach in both runs, so the other paths
-may miss by as much as the worst.
+in the other units. Of the 49 macros, 17 hold the key bitmaps beside the
+records. The synthesis estimate misses by 154 ps between registers in stage
+A of the admission, from the key bitmaps through the counts, the turns and
+the slack subtractions to the registered bank checks. Synthesis reports
+that the clock is out of its reach, so other paths may miss by as much as
+the worst.
 
 Each module was also synthesized alone at the parameters of the default
 build, with the libraries, cells and constraints of ``make synth-units``
 (``make synth-module MODULE=...`` with ``MODULE_BOXES``, two threads on a
 shared machine). ``asb_flip_merge`` was built with its 48 selections and 48
 entry formations as black boxes, and the ``asb_flip`` row holds the module's
-own logic with every submodule a black box. The figures are given below
-before and after the structure of sections 1 and 5. Run times vary with the
-load of the machine.
+own logic with every submodule a black box. Run times vary with the load of
+the machine. The figures are given below.
 
 .. table:: Modules synthesized alone (slow corner, 2.5 ns)
 
-   ======================  =====  =======================  =======================
-   Module                  Count  Before: cells, um2, s    After: cells, um2, s
-   ======================  =====  =======================  =======================
-   ``asb_flip_tog_bank``   48     25,540   3,504.9   15    20,322   2,692.1   11
-   ``asb_flip_syn_bank``   48     5,290    754.2     5     4,959    712.0     2
-   ``asb_flip_form``       48     6,698    870.7     4     unchanged
-   ``asb_flip_sel``        48     5,488    690.8     8     unchanged
-   ``asb_flip_merge``      1      77,559   18,148.3  92    unchanged
-   ``asb_flip_adm``        1      164,228  20,483.8  293   unchanged
-   ``asb_flip`` own logic  1      148,965  18,316.5  401   124,665  16,644.6  306
-   ======================  =====  =======================  =======================
+   ======================  =====  =======  ========  ===
+   Module                  Count  Cells    um2       s
+   ======================  =====  =======  ========  ===
+   ``asb_flip_tog_bank``   48     20,322   2,692.1   11
+   ``asb_flip_syn_bank``   48     4,959    712.0     2
+   ``asb_flip_form``       48     6,698    870.7     4
+   ``asb_flip_sel``        48     5,488    690.8     8
+   ``asb_flip_merge``      1      77,559   18,148.3  92
+   ``asb_flip_adm``        1      164,228  20,483.8  293
+   ``asb_flip`` own logic  1      124,665  16,644.6  306
+   ======================  =====  =======  ========  ===
 
-These module figures predate the merge on pending keys and were not taken
-again. Summed over the instances, the unit comes to about 2,456,000 cells and
-336,000 um2 before and 2,165,000 cells and 294,000 um2 after. Each bank
-module alone takes seconds. The unit's own logic took longest, because its
-key bitmaps were written as a chain of conditional ORs over the 144 flips
-in every bank. They are now a flat OR of the flips that carry each key.
-
-The toggle bank is the largest part. Its request registers held the
-expanded 510-bit masks of every channel (2,040 of its 3,328 flops), and
-every channel read the whole queue and all 16 column vectors. The compact
-requests and the reads limited to the own share of section 5 take it to
-2,060 flops and 23% less area. The update bank gains the same read limit.
+These module figures predate the merge on pending keys and were not
+repeated with it. Summed over the instances, the unit comes to about
+2,165,000 cells and 294,000 um2. Each bank module alone takes seconds. The
+toggle bank is the largest part, with 2,060 flops. Its requests are held in
+the compact form of section 5.
 
 The layout build (one channel, four banks, ``make pnr-asb_flip``) gave the
 figures below for the merge on pending keys. Every net was routed with no
