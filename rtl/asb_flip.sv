@@ -84,21 +84,19 @@ module asb_flip
   logic   [NUM_CH-1:0] epoch_chg;
   map_e                map_r;
 
+  // The map is registered because it fans out to every bank and to the
+  // address pins of the record RAM tiles. It changes only while the flip
+  // path is idle, so the extra cycle is never seen.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cal_r   <= '0;
       epoch_r <= '0;
+      map_r   <= MAP_1X400;
     end else begin
       cal_r   <= cal_r + 1'b1;
       epoch_r <= i_epoch;
+      map_r   <= i_map;
     end
-  end
-
-  // The map is registered here because it fans out to every bank and to the
-  // address pins of the record RAM tiles. It is written only while the flip
-  // path is idle, so the extra cycle is never seen.
-  always_ff @(posedge i_clk) begin
-    map_r <= i_map;
   end
 
   // epoch change per channel
