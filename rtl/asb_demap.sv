@@ -5,18 +5,19 @@
 module asb_demap
   import asb_pkg::*;
 #(
-  parameter int SYMBOLS = SYMS                           // reduced for layout only
+  parameter int SYMBOLS = SYMS  // reduced for layout only
 ) (
-  input  logic                              i_clk,
-  input  logic                              i_rst_n,
-  input  logic                              i_valid,
-  input  sym_t [SYMBOLS-1:0]                i_sym,
-  input  logic [SCALE_W-1:0]                i_scale_x,
-  input  logic [SCALE_W-1:0]                i_scale_y,
-  output logic                              o_valid,
-  output llr_t [SYMBOLS*BITS_PER_SYM-1:0]   o_llr
+  input  logic                            i_clk,
+  input  logic                            i_rst_n,
+  input  logic                            i_valid,
+  input  sym_t [             SYMBOLS-1:0] i_sym,
+  input  logic [             SCALE_W-1:0] i_scale_x,
+  input  logic [             SCALE_W-1:0] i_scale_y,
+  output logic                            o_valid,
+  output llr_t [SYMBOLS*BITS_PER_SYM-1:0] o_llr
 );
 
+  // verilog_format: off
   localparam int AXES     = 4;                           // XI, XQ, YI, YQ
   localparam int SAMPLE_W = 8;
   localparam int BOUNDARY = 64;                          // between inner and outer level
@@ -26,13 +27,14 @@ module asb_demap
   localparam int SUM_W    = PROD_W + 1;                  // up to 192 scale + 128
   localparam int MAG_W    = LLR_W - 1;
   localparam int HALF     = 1 << (FRAC_W - 1);
+  // verilog_format: on
 
-  logic                         valid_r;
-  sym_t [SYMBOLS-1:0]           sym_r;
-  logic [SCALE_W-1:0]           scale_x_r;
-  logic [SCALE_W-1:0]           scale_y_r;
-  logic [SUM_W-1:0]             rail_x_r;
-  logic [SUM_W-1:0]             rail_y_r;
+  logic                            valid_r;
+  sym_t [             SYMBOLS-1:0] sym_r;
+  logic [             SCALE_W-1:0] scale_x_r;
+  logic [             SCALE_W-1:0] scale_y_r;
+  logic [               SUM_W-1:0] rail_x_r;
+  logic [               SUM_W-1:0] rail_y_r;
   llr_t [SYMBOLS*BITS_PER_SYM-1:0] llr;
 
   // ---------------------------------------------------------------------------
@@ -41,10 +43,10 @@ module asb_demap
   // the bits below the rounding point have done their part in the carry
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic llr_t quantize(logic negative, logic [SUM_W-1:0] sum);
-  /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [MAG_W-1:0] mag;
 
-    mag = (|sum[SUM_W-1:FRAC_W+MAG_W]) ? MAG_W'(LLR_MAX) : sum[FRAC_W +: MAG_W];
+    mag = (|sum[SUM_W-1:FRAC_W+MAG_W]) ? MAG_W'(LLR_MAX) : sum[FRAC_W+:MAG_W];
     quantize = negative ? -llr_t'({1'b0, mag}) : llr_t'({1'b0, mag});
   endfunction
 
@@ -56,15 +58,14 @@ module asb_demap
   //   |v| <= 64:  |f0| scale + 128 = d scale + 128,    |f1| scale + 128 = rail - d scale
   //   |v| >  64:  |f0| scale + 128 = 2 d scale + rail,  |f1| scale + 128 = d scale + 128
   // so one multiplier serves both labels.
-  function automatic logic [1:0][LLR_W-1:0] demap_axis(logic signed [SAMPLE_W-1:0] sample,
-                                                       logic [SCALE_W-1:0] scale,
+  function automatic logic [1:0][LLR_W-1:0] demap_axis(logic signed [SAMPLE_W-1:0] sample, logic [SCALE_W-1:0] scale,
                                                        logic [SUM_W-1:0] rail);
     logic [SAMPLE_W-1:0] level;
     logic                outer;
     logic [OFFSET_W-1:0] offset;
-    logic [PROD_W-1:0]   prod;
-    logic [SUM_W-1:0]    sign_sum;
-    logic [SUM_W-1:0]    level_sum;
+    logic [  PROD_W-1:0] prod;
+    logic [   SUM_W-1:0] sign_sum;
+    logic [   SUM_W-1:0] level_sum;
 
     level  = sample[SAMPLE_W-1] ? -sample : sample;
     outer  = (level > SAMPLE_W'(BOUNDARY));
@@ -108,9 +109,8 @@ module asb_demap
   always_comb begin
     for (int s = 0; s < SYMBOLS; s++) begin
       for (int a = 0; a < AXES; a++) begin
-        {llr[BITS_PER_SYM*s + 2*a + 1], llr[BITS_PER_SYM*s + 2*a]} =
-          demap_axis(sym_r[s][SAMPLE_W*a +: SAMPLE_W], (a < 2) ? scale_x_r : scale_y_r,
-                     (a < 2) ? rail_x_r : rail_y_r);
+        {llr[BITS_PER_SYM*s+2*a+1], llr[BITS_PER_SYM*s+2*a]} =
+            demap_axis(sym_r[s][SAMPLE_W*a+:SAMPLE_W], (a < 2) ? scale_x_r : scale_y_r, (a < 2) ? rail_x_r : rail_y_r);
       end
     end
   end
@@ -143,15 +143,11 @@ module asb_demap
     end
   end
 
-  a_llr_range : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |-> !llr_low
-  );
+  a_llr_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !llr_low);
 
-  a_valid_follows : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
-    ##2 (o_valid == $past(i_valid, 2))
-  );
+  a_valid_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ##2 (o_valid == $past(i_valid, 2)));
 `endif
 
 endmodule
