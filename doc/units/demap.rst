@@ -34,16 +34,14 @@ listed below.
 Each sum is cut at bit 8 and clipped to 15, and the sign is that of ``f``.
 The two rails are formed from the scale inputs in the input register, so the
 LLRs of a cycle always use the scale presented in that cycle. This form
-takes 640 multipliers instead of 1,280 and cut the cell count by a third.
-A threshold compare against per-scale constants was considered, but it
-needs 15 comparators per LLR, which is no smaller, and a table of thresholds
-that would lag a scale write.
+takes 640 multipliers rather than 1,280.
 
 2 Ports
 =======
 
 The ports are those of the instance in ``asb_top``, with ``SYMBOLS`` at its
-default of 160. ``SYMBOLS`` may be reduced for layout only.
+default of 160, and are listed below. ``SYMBOLS`` may be reduced for layout
+only.
 
 .. table:: Ports
 
@@ -53,11 +51,11 @@ default of 160. ``SYMBOLS`` may be reduced for layout only.
    ``i_clk``        in     1                    core clock
    ``i_rst_n``      in     1                    synchronous reset, active low
    ``i_valid``      in     1                    symbols valid
-   ``i_sym``        in     ``sym_bus_t``        160 symbols, ``{YQ, YI, XQ, XI}`` each
+   ``i_sym``        in     ``SYMBOLS`` x 32     symbols (``sym_t``), ``{YQ, YI, XQ, XI}`` each
    ``i_scale_x``    in     8                    scale of XI and XQ, unsigned
    ``i_scale_y``    in     8                    scale of YI and YQ, unsigned
    ``o_valid``      out    1                    ``i_valid`` two cycles later
-   ``o_llr``        out    ``llr_bus_t``        1,280 LLRs, 5-bit two's complement
+   ``o_llr``        out    ``8 SYMBOLS`` x 5    LLRs (``llr_t``), two's complement
    ===============  =====  ===================  =============================================
 
 3 Timing
@@ -72,9 +70,10 @@ is low.
 4 Verification
 ==============
 
-``dv/unit/demap/test_demap.py`` drives the unit under cocotb in a Verilator-compatible build
-from a random initial state, with assertions on, and compares every LLR of
-every valid cycle with a Python implementation of the formula.
+``dv/unit/demap/test_demap.py`` drives the unit under cocotb in a
+Verilator-compatible build from a random initial state, with assertions on,
+and compares every LLR of every valid cycle with a Python implementation of
+the formula. Its content is listed below.
 
 .. table:: Test content
 
@@ -90,8 +89,7 @@ every valid cycle with a Python implementation of the formula.
    ===========================  ==================================================================
 
 The test checks the latency and ``o_valid`` in every cycle, and ``o_valid``
-low in reset with valid input and in the two cycles after it. A fault that
-rounds at 127 instead of 128 was caught by it. The assertions
+low in reset with valid input and in the two cycles after it. The assertions
 ``a_llr_range`` (no LLR of -16) and ``a_valid_follows`` (``o_valid`` is
 ``i_valid`` of two cycles before) run in the same simulation.
 
