@@ -7,27 +7,29 @@ module asb_chase
   import asb_chase_pkg::*;
 #(
   parameter bit CHASE_EN = 1'b1,
-  parameter int LANES    = HAM_WORDS                     // reduced for layout only
+  parameter int LANES    = HAM_WORDS  // reduced for layout only
 ) (
-  input  logic                     i_clk,
-  input  logic                     i_rst_n,
-  input  logic                     i_valid,
-  input  llr_t [LANES*HAM_N-1:0]   i_llr,
-  input  rx_tag_t                  i_tag,
-  output logic                     o_valid,
-  output logic [LANES*HAM_K-1:0]   o_info,
-  output rx_tag_t                  o_tag,
-  output logic [5:0]               o_prefec
+  input  logic                      i_clk,
+  input  logic                      i_rst_n,
+  input  logic                      i_valid,
+  input  llr_t    [LANES*HAM_N-1:0] i_llr,
+  input  rx_tag_t                   i_tag,
+  output logic                      o_valid,
+  output logic    [LANES*HAM_K-1:0] o_info,
+  output rx_tag_t                   o_tag,
+  output logic    [            5:0] o_prefec
 );
 
+  // verilog_format: off
   localparam int LATENCY   = CHASE_EN ? SOFT_LAT : HARD_LAT;
   localparam int PREFEC_W  = 6;
+  // verilog_format: on
 
-  logic [LATENCY-1:0]                     valid_r;
-  rx_tag_t [LATENCY-1:0]                  tag_r;
-  logic [LANES-1:0][FLIP_CNT_W-1:0]       flips;
-  logic [PREFEC_W-1:0]                    flip_sum;
-  logic [PREFEC_W-1:0]                    prefec_r;
+  logic    [ LATENCY-1:0]                 valid_r;
+  rx_tag_t [ LATENCY-1:0]                 tag_r;
+  logic    [   LANES-1:0][FLIP_CNT_W-1:0] flips;
+  logic    [PREFEC_W-1:0]                 flip_sum;
+  logic    [PREFEC_W-1:0]                 prefec_r;
 
   // ---------------------------------------------------------------------------
   // Word lanes
@@ -35,19 +37,19 @@ module asb_chase
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     if (CHASE_EN) begin : g_soft
       asb_chase_lane u_lane (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_valid (i_valid),
-        .i_llr   (i_llr[HAM_N*l +: HAM_N]),
-        .o_info  (o_info[HAM_K*l +: HAM_K]),
-        .o_flips (flips[l])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(i_valid),
+        .i_llr  (i_llr[HAM_N*l+:HAM_N]),
+        .o_info (o_info[HAM_K*l+:HAM_K]),
+        .o_flips(flips[l])
       );
     end else begin : g_hard
       asb_chase_hard u_lane (
-        .i_clk   (i_clk),
-        .i_llr   (i_llr[HAM_N*l +: HAM_N]),
-        .o_info  (o_info[HAM_K*l +: HAM_K]),
-        .o_flips (flips[l])
+        .i_clk  (i_clk),
+        .i_llr  (i_llr[HAM_N*l+:HAM_N]),
+        .o_info (o_info[HAM_K*l+:HAM_K]),
+        .o_flips(flips[l])
       );
     end
   end
@@ -104,15 +106,11 @@ module asb_chase
     end
   end
 
-  a_llr_range : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> !llr_low
-  );
+  a_llr_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !llr_low);
 
-  a_prefec_range : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |-> (o_prefec <= PREFEC_W'(LANES * (LRP + 1)))
-  );
+  a_prefec_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (o_prefec <= PREFEC_W'(LANES * (LRP + 1))));
 `endif
 
 endmodule

@@ -7,12 +7,13 @@ module asb_chase_hard
   import asb_chase_pkg::*;
 (
   input  logic                  i_clk,
-  input  llr_t [HAM_N-1:0]      i_llr,
-  output logic [HAM_K-1:0]      o_info,
+  input  llr_t [     HAM_N-1:0] i_llr,
+  output logic [     HAM_K-1:0] o_info,
   output logic [FLIP_CNT_W-1:0] o_flips
 );
 
-  // o_info is registered twice and o_flips once, as in asb_chase_lane.
+  // Latency matches the soft lane, with o_info registered twice and o_flips
+  // once.
 
   logic [HAM_N-1:0] hard;
   syn_t             syn;

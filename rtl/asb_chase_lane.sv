@@ -9,34 +9,35 @@ module asb_chase_lane
   input  logic                  i_clk,
   input  logic                  i_rst_n,
   input  logic                  i_valid,
-  input  llr_t [HAM_N-1:0]      i_llr,
-  output logic [HAM_K-1:0]      o_info,
+  input  llr_t [     HAM_N-1:0] i_llr,
+  output logic [     HAM_K-1:0] o_info,
   output logic [FLIP_CNT_W-1:0] o_flips
 );
 
-  // Stage s<n> is the register at the end of cycle n, and o_info is s9.
-  // o_flips is taken from s8, one cycle ahead of o_info, so that the caller
-  // can add the ten lanes in the last cycle. The data registers load in every
-  // cycle. i_rst_n and i_valid only qualify the assertions.
+  // o_flips leaves one cycle ahead of o_info, so that the caller can add the
+  // ten lanes in the last cycle. The data registers load in every cycle, and
+  // i_rst_n and i_valid only qualify the assertions.
 
-  localparam int REL_DLY  = 5;                           // s1 to s5
-  localparam int INFO_DLY = 8;                           // s1 to s8
-  localparam int SYN_DLY  = 4;                           // s1 to s4
-  localparam int IDX_DLY  = 5;                           // s4 to s8
+  // verilog_format: off
+  localparam int REL_DLY  = 5;                           // cycles 1 to 5
+  localparam int INFO_DLY = 8;                           // cycles 1 to 8
+  localparam int SYN_DLY  = 4;                           // cycles 1 to 4
+  localparam int IDX_DLY  = 5;                           // cycles 4 to 8
+  // verilog_format: on
 
   typedef struct packed {
-    logic                  valid;
-    logic [METRIC_W-1:0]   metric;
-    logic                  fix;
-    idx_t                  pos;
-    logic [LRP-1:0]        pattern;
+    logic                valid;
+    logic [METRIC_W-1:0] metric;
+    logic                fix;
+    idx_t                pos;
+    logic [LRP-1:0]      pattern;
   } cand_t;
 
   typedef struct packed {
-    logic                  valid;
-    logic                  fix;
-    idx_t                  pos;
-    logic [LRP-1:0]        pattern;
+    logic           valid;
+    logic           fix;
+    idx_t           pos;
+    logic [LRP-1:0] pattern;
   } win_t;
 
   function automatic cand_t pick(cand_t lower, cand_t upper);
@@ -47,41 +48,41 @@ module asb_chase_lane
     end
   endfunction
 
-  logic [HAM_N-1:0][REL_W-1:0]                rel;
-  logic [HAM_N-1:0]                           hard;
-  syn_t                                       hard_syn;
-  logic                                       hard_par;
+  logic  [     HAM_N-1:0][REL_W-1:0]            rel;
+  logic  [     HAM_N-1:0]                       hard;
+  syn_t                                         hard_syn;
+  logic                                         hard_par;
 
-  logic [REL_DLY-1:0][HAM_N-1:0][REL_W-1:0]   rel_r;
-  logic [INFO_DLY-1:0][HAM_K-1:0]             info_r;
-  syn_t [SYN_DLY-1:0]                         syn_r;
-  logic [SYN_DLY-1:0]                         par_r;
+  logic  [   REL_DLY-1:0][HAM_N-1:0][REL_W-1:0] rel_r;
+  logic  [  INFO_DLY-1:0][HAM_K-1:0]            info_r;
+  syn_t  [   SYN_DLY-1:0]                       syn_r;
+  logic  [   SYN_DLY-1:0]                       par_r;
 
-  list_t                                      lrp_list;
-  logic [LRP-1:0][REL_W-1:0]                  q_rel_r;
-  syn_t [LRP-1:0]                             q_col_r;
-  idx_t [IDX_DLY-1:0][LRP-1:0]                q_idx_r;
+  list_t                                        lrp_list;
+  logic  [       LRP-1:0][REL_W-1:0]            q_rel_r;
+  syn_t  [       LRP-1:0]                       q_col_r;
+  idx_t  [   IDX_DLY-1:0][  LRP-1:0]            q_idx_r;
 
-  syn_t [PATTERNS-1:0]                        pat_syn;
-  logic [PATTERNS-1:0]                        pat_par;
-  logic [PATTERNS-1:0][SUM_W-1:0]             pat_sum;
-  syn_t [PATTERNS-1:0]                        pat_syn_r;
-  logic [PATTERNS-1:0]                        pat_par_r;
-  logic [PATTERNS-1:0][SUM_W-1:0]             pat_sum_r;
+  syn_t  [  PATTERNS-1:0]                       pat_syn;
+  logic  [  PATTERNS-1:0]                       pat_par;
+  logic  [  PATTERNS-1:0][SUM_W-1:0]            pat_sum;
+  syn_t  [  PATTERNS-1:0]                       pat_syn_r;
+  logic  [  PATTERNS-1:0]                       pat_par_r;
+  logic  [  PATTERNS-1:0][SUM_W-1:0]            pat_sum_r;
 
-  logic [SYN_VALS-1:0][REL_W-1:0]             rel_by_syn;
-  cand_t [PATTERNS-1:0]                       cand;
-  cand_t [PATTERNS-1:0]                       cand_r;
-  cand_t [PATTERNS/4-1:0]                     semi;
-  cand_t [PATTERNS/4-1:0]                     semi_r;
-  cand_t                                      low_half;
-  cand_t                                      high_half;
-  logic                                       low_first;
-  win_t                                       best;
-  win_t                                       best_r;
-  logic [FLIP_CNT_W-1:0]                      flips_r;
+  logic  [  SYN_VALS-1:0][REL_W-1:0]            rel_by_syn;
+  cand_t [  PATTERNS-1:0]                       cand;
+  cand_t [  PATTERNS-1:0]                       cand_r;
+  cand_t [PATTERNS/4-1:0]                       semi;
+  cand_t [PATTERNS/4-1:0]                       semi_r;
+  cand_t                                        low_half;
+  cand_t                                        high_half;
+  logic                                         low_first;
+  win_t                                         best;
+  win_t                                         best_r;
+  logic  [FLIP_CNT_W-1:0]                       flips_r;
 
-  logic [HAM_K-1:0]                           mask;
+  logic  [     HAM_K-1:0]                       mask;
 
   // ---------------------------------------------------------------------------
   // Cycle 1: hard decisions, reliabilities, hard syndrome
@@ -102,9 +103,9 @@ module asb_chase_lane
   end
 
   asb_chase_lrp u_lrp (
-    .i_clk  (i_clk),
-    .i_rel  (rel),
-    .o_list (lrp_list)
+    .i_clk (i_clk),
+    .i_rel (rel),
+    .o_list(lrp_list)
   );
 
   always_ff @(posedge i_clk) begin
@@ -193,11 +194,9 @@ module asb_chase_lane
     high_half = pick(semi_r[2], semi_r[3]);
     low_first = low_half.valid && (!high_half.valid || low_half.metric <= high_half.metric);
     if (low_first) begin
-      best = '{valid: low_half.valid, fix: low_half.fix, pos: low_half.pos,
-               pattern: low_half.pattern};
+      best = '{valid: low_half.valid, fix: low_half.fix, pos: low_half.pos, pattern: low_half.pattern};
     end else begin
-      best = '{valid: high_half.valid, fix: high_half.fix, pos: high_half.pos,
-               pattern: high_half.pattern};
+      best = '{valid: high_half.valid, fix: high_half.fix, pos: high_half.pos, pattern: high_half.pattern};
     end
   end
 
@@ -241,7 +240,8 @@ module asb_chase_lane
   end
 
   for (genvar i = 0; i < LRP - 1; i++) begin : g_order
-    a_lrp_order : assert property (
+    a_lrp_order :
+    assert property (
       @(posedge i_clk) disable iff (!i_rst_n)
       check_r[3] |-> (q_rel_r[i] < q_rel_r[i+1])
                   || ((q_rel_r[i] == q_rel_r[i+1]) && (q_idx_r[0][i] < q_idx_r[0][i+1]))
@@ -250,7 +250,8 @@ module asb_chase_lane
 
   // the chosen correction never undoes a flip of its own pattern
   for (genvar i = 0; i < LRP; i++) begin : g_apart
-    a_fix_apart : assert property (
+    a_fix_apart :
+    assert property (
       @(posedge i_clk) disable iff (!i_rst_n)
       (check_r[7] && best_r.valid && best_r.fix && best_r.pattern[i])
         |-> (best_r.pos != q_idx_r[IDX_DLY-1][i])

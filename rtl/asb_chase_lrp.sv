@@ -6,15 +6,13 @@ module asb_chase_lrp
   import asb_pkg::*;
   import asb_chase_pkg::*;
 (
-  input  logic                        i_clk,
-  input  logic [HAM_N-1:0][REL_W-1:0] i_rel,
-  output list_t                       o_list
+  input  logic                         i_clk,
+  input  logic  [HAM_N-1:0][REL_W-1:0] i_rel,
+  output list_t                        o_list
 );
 
-  // Merge tree of sorted lists over seven levels. Each list holds the least
-  // reliable entries of its subtree in order. Registers follow levels 2, 4
-  // and 6, and the last level is left to the caller's cycle. Index bits that
-  // are fixed within a subtree are constant and drop out in synthesis.
+  // The last level is left to the caller's cycle. Index bits that are fixed
+  // within a subtree are constant and drop out in synthesis.
 
   list_t [HAM_N-1:0]    leaf;
   list_t [HAM_N/2-1:0]  level1;

@@ -11,6 +11,7 @@ package asb_chase_pkg;
   // ---------------------------------------------------------------------------
   // Widths
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   localparam int REL_W    = LLR_W - 1;                   // reliability |LLR|, 0..15
   localparam int IDX_W    = $clog2(HAM_N);               // bit index in a word
   localparam int LRP      = 4;                           // least reliable positions
@@ -18,20 +19,23 @@ package asb_chase_pkg;
   localparam int SUM_W    = REL_W + 2;                   // sum of up to four reliabilities
   localparam int METRIC_W = REL_W + 3;                   // sum of up to five reliabilities
   localparam int SYN_VALS = 1 << HAM_R;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Latencies, input to o_info
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   localparam int SOFT_LAT = 9;
   localparam int HARD_LAT = 2;
+  // verilog_format: on
 
-  typedef logic [REL_W-1:0]  rel_t;
-  typedef logic [IDX_W-1:0]  idx_t;
-  typedef logic [HAM_R-1:0]  syn_t;
+  typedef logic [REL_W-1:0] rel_t;
+  typedef logic [IDX_W-1:0] idx_t;
+  typedef logic [HAM_R-1:0] syn_t;
 
   // correction for one syndrome with odd overall parity
   typedef struct packed {
-    logic ok;                                            // syndrome names a bit
+    logic ok;   // syndrome names a bit
     idx_t pos;
   } fix_t;
 
@@ -84,8 +88,8 @@ package asb_chase_pkg;
   // twice SIZE are left at zero.
   function automatic list_t merge_lists(list_t lo, list_t hi, int size);
     logic [LRP-1:0][LRP-1:0] lo_first;
-    logic [LRP-1:0][2:0]     lo_place;
-    logic [LRP-1:0][2:0]     hi_place;
+    logic [LRP-1:0][    2:0] lo_place;
+    logic [LRP-1:0][    2:0] hi_place;
 
     for (int i = 0; i < LRP; i++) begin
       lo_place[i] = 3'(i);
