@@ -16,7 +16,7 @@ the Assabet-FEC Specification with the SEC-DED decoding of section 3.2. Word
 ``o_info[119 l +: 119]``. Each word has its own lane, and the lanes share
 only the valid and tag pipeline and the sum of changed bits. With
 ``CHASE_EN`` cleared the lanes are hard-decision SEC-DED decoders with the
-same ports.
+same ports. The unit is built from the modules below.
 
 .. table:: Modules
 
@@ -39,8 +39,8 @@ The source order is ``asb_pkg.sv``, ``asb_chase_pkg.sv``,
 =======
 
 The ports are those of the instance in ``asb_top``, with ``LANES`` at its
-default of 10. ``LANES`` may be reduced for layout only, and the LLR and
-information buses then shrink to ``128 LANES`` and ``119 LANES`` entries.
+default of 10, and are listed below. ``LANES`` may be reduced for layout
+only.
 
 .. table:: Ports
 
@@ -50,10 +50,10 @@ information buses then shrink to ``128 LANES`` and ``119 LANES`` entries.
    ``i_clk``        in     1                  core clock
    ``i_rst_n``      in     1                  synchronous reset, active low
    ``i_valid``      in     1                  LLRs valid
-   ``i_llr``        in     ``llr_bus_t``      1,280 LLRs from -15 to +15
+   ``i_llr``        in     ``128 LANES`` x 5  LLRs (``llr_t``) from -15 to +15
    ``i_tag``        in     ``rx_tag_t``       cycle tag, passed through
    ``o_valid``      out    1                  ``i_valid`` of 9 cycles before (2 without Chase)
-   ``o_info``       out    1,190              information bits of the chosen words
+   ``o_info``       out    ``119 LANES``      information bits of the chosen words
    ``o_tag``        out    ``rx_tag_t``       ``i_tag`` of the same cycle
    ``o_prefec``     out    6                  bits in which the chosen words differ from the hard
                                               decisions, summed over the ten words; zero while
@@ -145,10 +145,11 @@ has a latency of 2 cycles. A word changes in at most one bit, which
 specification. Its word decoder builds each test pattern, decodes it by the
 SEC-DED table and counts the metric over the differing bits, and an array
 form of the same rule, checked against it, serves the BER runs.
-``dv/unit/chase/test_chase.py`` runs both builds, each in its own Verilator-compatible
-build, from a random initial state with assertions on, and compares
-``o_info``, ``o_prefec`` and ``o_tag`` in every valid cycle, bit for bit,
-with gaps of ``i_valid`` carrying random data between them.
+``dv/unit/chase/test_chase.py`` runs both builds, each in its own
+Verilator-compatible build, from a random initial state with assertions on,
+and compares ``o_info``, ``o_prefec`` and ``o_tag`` in every valid cycle, bit
+for bit, with gaps of ``i_valid`` carrying random data between them. Its
+phases are listed below.
 
 .. table:: Test content of test_chase
 
@@ -177,7 +178,7 @@ as a receiver would from its noise estimate, ``scale = 1.5 * 2^14 /
 sigma^2`` (one LLR step is then two thirds of a natural-log unit). The
 reference decodes the same samples by the same rule on the unrounded
 max-log metrics. The SNR is Es/N0 per polarization with Es = 10,240 and
-N0 = 2 sigma^2.
+N0 = 2 sigma^2. The results are given below.
 
 .. table:: Inner decoder BER, Chase build
 
@@ -217,6 +218,8 @@ wires of the full layout.
 
 7 Assertions
 ============
+
+The assertions below run in every simulation of the unit.
 
 .. table:: Assertions
 
