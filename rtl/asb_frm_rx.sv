@@ -7,26 +7,27 @@ module asb_frm_rx
 #(
   parameter int NUM_CH = MAX_CH
 ) (
-  input  logic              i_clk,
-  input  logic              i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-  input  logic              i_valid,
-  input  llr_bus_t          i_llr,
+  input logic     i_valid,
+  input llr_bus_t i_llr,
 
-  input  map_e              i_map,
-  input  logic [NUM_CH-1:0] i_rx_rst,
-  input  logic [3:0]        i_sync_thr,
-  input  logic [3:0]        i_lock_cnt,
-  input  logic [3:0]        i_unlock_cnt,
+  input map_e              i_map,
+  input logic [NUM_CH-1:0] i_rx_rst,
+  input logic [       3:0] i_sync_thr,
+  input logic [       3:0] i_lock_cnt,
+  input logic [       3:0] i_unlock_cnt,
 
-  output logic              o_valid,
-  output llr_bus_t          o_llr,
-  output rx_tag_t           o_tag,
-  output logic [NUM_CH-1:0] o_locked,
-  output logic [NUM_CH-1:0] o_lof,
-  output logic [NUM_CH-1:0] o_lock
+  output logic                  o_valid,
+  output llr_bus_t              o_llr,
+  output rx_tag_t               o_tag,
+  output logic     [NUM_CH-1:0] o_locked,
+  output logic     [NUM_CH-1:0] o_lof,
+  output logic     [NUM_CH-1:0] o_lock
 );
 
+  // verilog_format: off
   localparam int OFF_W     = $clog2(SYMS);
   localparam int OH_SYMS   = (HAM_N + 64) / BITS_PER_SYM;
   localparam int NEXT_BITS = (OH_SYMS - 1) * BITS_PER_SYM;
@@ -35,14 +36,15 @@ module asb_frm_rx
   localparam int DATA_LAT  = CMP_LAT + 1;
   localparam int ROT_LAT   = 2;
   localparam int LATENCY   = DATA_LAT + ROT_LAT;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Configuration
   // ---------------------------------------------------------------------------
   map_e              map_r;
-  logic [3:0]        sync_thr_r;
-  logic [3:0]        lock_cnt_r;
-  logic [3:0]        unlock_cnt_r;
+  logic [       3:0] sync_thr_r;
+  logic [       3:0] lock_cnt_r;
+  logic [       3:0] unlock_cnt_r;
   logic [NUM_CH-1:0] rx_rst_r;
   logic [MAX_CH-1:0] search;
 
@@ -68,7 +70,7 @@ module asb_frm_rx
   // ---------------------------------------------------------------------------
   logic [LINE_BITS-1:0] hard_cur;
   logic [LINE_BITS-1:0] hard_prev_r;
-  logic [WIN_BITS-1:0]  window;
+  logic [ WIN_BITS-1:0] window;
 
   for (genvar b = 0; b < LINE_BITS; b++) begin : g_hard
     assign hard_cur[b] = i_llr[b][LLR_W-1];
@@ -91,60 +93,60 @@ module asb_frm_rx
   // stage, so both see the same value as rx_rst_r.
   assign search = MAX_CH'(~i_rx_rst);
 
-  logic              cmp_valid;
-  logic [SYMS-1:0]   cmp_cand;
-  ch_t  [SYMS-1:0]   cmp_cand_ch;
-  logic              cmp_found;
-  logic [OFF_W-1:0]  cmp_off;
-  ch_t               cmp_ch;
+  logic             cmp_valid;
+  logic [ SYMS-1:0] cmp_cand;
+  ch_t  [ SYMS-1:0] cmp_cand_ch;
+  logic             cmp_found;
+  logic [OFF_W-1:0] cmp_off;
+  ch_t              cmp_ch;
 
   asb_frm_rx_cmp u_cmp (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_valid    (i_valid),
-    .i_hard     (window),
-    .i_map      (map_r),
-    .i_sync_thr (sync_thr_r),
-    .i_search   (search),
-    .o_valid    (cmp_valid),
-    .o_cand     (cmp_cand),
-    .o_cand_ch  (cmp_cand_ch),
-    .o_found    (cmp_found),
-    .o_off      (cmp_off),
-    .o_ch       (cmp_ch)
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_valid   (i_valid),
+    .i_hard    (window),
+    .i_map     (map_r),
+    .i_sync_thr(sync_thr_r),
+    .i_search  (search),
+    .o_valid   (cmp_valid),
+    .o_cand    (cmp_cand),
+    .o_cand_ch (cmp_cand_ch),
+    .o_found   (cmp_found),
+    .o_off     (cmp_off),
+    .o_ch      (cmp_ch)
   );
 
   // ---------------------------------------------------------------------------
   // Lock machines and tag
   // ---------------------------------------------------------------------------
-  logic              lk_valid;
-  logic [OFF_W-1:0]  lk_rot;
-  rx_tag_t           lk_tag;
-  logic [NUM_CH-1:0] lk_locked;
-  logic [NUM_CH-1:0] lk_lof;
-  logic [NUM_CH-1:0] lk_lock;
+  logic                 lk_valid;
+  logic    [ OFF_W-1:0] lk_rot;
+  rx_tag_t              lk_tag;
+  logic    [NUM_CH-1:0] lk_locked;
+  logic    [NUM_CH-1:0] lk_lof;
+  logic    [NUM_CH-1:0] lk_lock;
 
   asb_frm_rx_lock #(
-    .NUM_CH (NUM_CH)
+    .NUM_CH(NUM_CH)
   ) u_lock (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_valid      (cmp_valid),
-    .i_cand       (cmp_cand),
-    .i_cand_ch    (cmp_cand_ch),
-    .i_found      (cmp_found),
-    .i_off        (cmp_off),
-    .i_ch         (cmp_ch),
-    .i_map        (map_r),
-    .i_rx_rst     (rx_rst_r),
-    .i_lock_cnt   (lock_cnt_r),
-    .i_unlock_cnt (unlock_cnt_r),
-    .o_valid      (lk_valid),
-    .o_rot        (lk_rot),
-    .o_tag        (lk_tag),
-    .o_locked     (lk_locked),
-    .o_lof        (lk_lof),
-    .o_lock       (lk_lock)
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_valid     (cmp_valid),
+    .i_cand      (cmp_cand),
+    .i_cand_ch   (cmp_cand_ch),
+    .i_found     (cmp_found),
+    .i_off       (cmp_off),
+    .i_ch        (cmp_ch),
+    .i_map       (map_r),
+    .i_rx_rst    (rx_rst_r),
+    .i_lock_cnt  (lock_cnt_r),
+    .i_unlock_cnt(unlock_cnt_r),
+    .o_valid     (lk_valid),
+    .o_rot       (lk_rot),
+    .o_tag       (lk_tag),
+    .o_locked    (lk_locked),
+    .o_lof       (lk_lof),
+    .o_lock      (lk_lock)
   );
 
   // ---------------------------------------------------------------------------
@@ -179,23 +181,23 @@ module asb_frm_rx
   // Rotation
   // ---------------------------------------------------------------------------
   asb_frm_rx_rot u_rot (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_valid (lk_valid),
-    .i_prev  (llr_prev_r),
-    .i_cur   (llr_pipe_r[DATA_LAT-1]),
-    .i_rot   (lk_rot),
-    .o_valid (o_valid),
-    .o_llr   (o_llr)
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(lk_valid),
+    .i_prev (llr_prev_r),
+    .i_cur  (llr_pipe_r[DATA_LAT-1]),
+    .i_rot  (lk_rot),
+    .o_valid(o_valid),
+    .o_llr  (o_llr)
   );
 
   // ---------------------------------------------------------------------------
   // Tag and status delay to the output
   // ---------------------------------------------------------------------------
   rx_tag_t [ROT_LAT-1:0]             tag_pipe_r;
-  logic [ROT_LAT-1:0][NUM_CH-1:0]    locked_pipe_r;
-  logic [ROT_LAT-1:0][NUM_CH-1:0]    lof_pipe_r;
-  logic [ROT_LAT-1:0][NUM_CH-1:0]    lock_pipe_r;
+  logic    [ROT_LAT-1:0][NUM_CH-1:0] locked_pipe_r;
+  logic    [ROT_LAT-1:0][NUM_CH-1:0] lof_pipe_r;
+  logic    [ROT_LAT-1:0][NUM_CH-1:0] lock_pipe_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -222,17 +224,17 @@ module asb_frm_rx
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_data_aligned: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    lk_valid == vld_pipe_r[DATA_LAT-1]);
+  a_data_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lk_valid == vld_pipe_r[DATA_LAT-1]);
 
-  a_latency: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> ##LATENCY o_valid);
+  a_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##LATENCY o_valid);
 
-  a_no_extra: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |-> $past(i_valid, LATENCY));
+  a_no_extra :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(i_valid, LATENCY));
 
-  a_pulse_on_valid: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_lof | o_lock) != '0 |-> o_valid);
+  a_pulse_on_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_lof | o_lock) != '0 |-> o_valid);
 `endif
 
 endmodule

@@ -6,34 +6,37 @@ module asb_frm_rx_cmp
   import asb_pkg::*;
 #(
   localparam int OFF_W    = $clog2(SYMS),
-  localparam int OH_SYMS  = (HAM_N + 64) / BITS_PER_SYM,          // marker to end of descriptor
+  localparam int OH_SYMS  = (HAM_N + 64) / BITS_PER_SYM,  // marker to end of descriptor
   localparam int WIN_SYMS = SYMS + OH_SYMS - 1,
   localparam int WIN_BITS = WIN_SYMS * BITS_PER_SYM
 ) (
-  input  logic                i_clk,
-  input  logic                i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-  input  logic                i_valid,
-  input  logic [WIN_BITS-1:0] i_hard,
-  input  map_e                i_map,
-  input  logic [3:0]          i_sync_thr,
-  input  logic [MAX_CH-1:0]   i_search,                   // channels whose candidates may be taken
+  input logic                i_valid,
+  input logic [WIN_BITS-1:0] i_hard,
+  input map_e                i_map,
+  input logic [         3:0] i_sync_thr,
+  input logic [  MAX_CH-1:0] i_search,    // channels whose candidates may be taken
 
-  output logic                o_valid,
-  output logic [SYMS-1:0]     o_cand,
-  output ch_t  [SYMS-1:0]     o_cand_ch,
-  output logic                o_found,
-  output logic [OFF_W-1:0]    o_off,
-  output ch_t                 o_ch
+  output logic             o_valid,
+  output logic [ SYMS-1:0] o_cand,
+  output ch_t  [ SYMS-1:0] o_cand_ch,
+  output logic             o_found,
+  output logic [OFF_W-1:0] o_off,
+  output ch_t              o_ch
 );
 
+  // verilog_format: off
   localparam int MK_BITS   = 64;
+  localparam int COPIES    = 8;                          // descriptor copies of a field, each polarity
   localparam int DESC_SYM  = HAM_N / BITS_PER_SYM;
   localparam int FIELDS    = 4;
   localparam int VOTE_W    = 5;
   localparam int HALF_W    = 6;
   localparam int TREE_N    = 256;
   localparam int TREE_LV   = 8;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Popcount trees
@@ -50,10 +53,10 @@ module asb_frm_rx_cmp
     /* verilator lint_off UNUSEDSIGNAL */
     logic [31:0] p5;
     /* verilator lint_on UNUSEDSIGNAL */
-    p1 = (x  & 32'h5555_5555) + ((x  >> 1)  & 32'h5555_5555);
-    p2 = (p1 & 32'h3333_3333) + ((p1 >> 2)  & 32'h3333_3333);
-    p3 = (p2 & 32'h0F0F_0F0F) + ((p2 >> 4)  & 32'h0F0F_0F0F);
-    p4 = (p3 & 32'h00FF_00FF) + ((p3 >> 8)  & 32'h00FF_00FF);
+    p1 = (x & 32'h5555_5555) + ((x >> 1) & 32'h5555_5555);
+    p2 = (p1 & 32'h3333_3333) + ((p1 >> 2) & 32'h3333_3333);
+    p3 = (p2 & 32'h0F0F_0F0F) + ((p2 >> 4) & 32'h0F0F_0F0F);
+    p4 = (p3 & 32'h00FF_00FF) + ((p3 >> 8) & 32'h00FF_00FF);
     p5 = (p4 & 32'h0000_FFFF) + ((p4 >> 16) & 32'h0000_FFFF);
     return p5[HALF_W-1:0];
   endfunction
@@ -66,7 +69,7 @@ module asb_frm_rx_cmp
     /* verilator lint_off UNUSEDSIGNAL */
     logic [15:0] p4;
     /* verilator lint_on UNUSEDSIGNAL */
-    p1 = (x  & 16'h5555) + ((x  >> 1) & 16'h5555);
+    p1 = (x & 16'h5555) + ((x >> 1) & 16'h5555);
     p2 = (p1 & 16'h3333) + ((p1 >> 2) & 16'h3333);
     p3 = (p2 & 16'h0F0F) + ((p2 >> 4) & 16'h0F0F);
     p4 = (p3 & 16'h00FF) + ((p3 >> 8) & 16'h00FF);
@@ -76,15 +79,15 @@ module asb_frm_rx_cmp
   // ---------------------------------------------------------------------------
   // Stage 1: half mismatch counts and descriptor vote
   // ---------------------------------------------------------------------------
-  logic                          s1_valid_r;
-  logic [HALF_W-1:0]             s1_mis_lo_nxt [SYMS];
-  logic [HALF_W-1:0]             s1_mis_hi_nxt [SYMS];
-  logic [SYMS-1:0]               s1_desc_ok_nxt;
-  ch_t  [SYMS-1:0]               s1_desc_ch_nxt;
-  logic [HALF_W-1:0]             s1_mis_lo_r [SYMS];
-  logic [HALF_W-1:0]             s1_mis_hi_r [SYMS];
-  logic [SYMS-1:0]               s1_desc_ok_r;
-  ch_t  [SYMS-1:0]               s1_desc_ch_r;
+  logic                                  s1_valid_r;
+  logic [      HALF_W-1:0]               s1_mis_lo_nxt  [SYMS];
+  logic [      HALF_W-1:0]               s1_mis_hi_nxt  [SYMS];
+  logic [        SYMS-1:0]               s1_desc_ok_nxt;
+  ch_t  [        SYMS-1:0]               s1_desc_ch_nxt;
+  logic [      HALF_W-1:0]               s1_mis_lo_r    [SYMS];
+  logic [      HALF_W-1:0]               s1_mis_hi_r    [SYMS];
+  logic [        SYMS-1:0]               s1_desc_ok_r;
+  ch_t  [        SYMS-1:0]               s1_desc_ch_r;
 
   // Bit lanes of the window: lane k holds field k of every symbol, so the
   // eight copies of a descriptor field are eight adjacent lane bits.
@@ -92,16 +95,16 @@ module asb_frm_rx_cmp
 
   for (genvar s = 0; s < WIN_SYMS; s++) begin : g_lane
     for (genvar k = 0; k < BITS_PER_SYM; k++) begin : g_bit
-      assign lane[k][s] = i_hard[s*BITS_PER_SYM + k];
+      assign lane[k][s] = i_hard[s*BITS_PER_SYM+k];
     end
   end
 
   for (genvar o = 0; o < SYMS; o++) begin : g_off
-    logic [MK_BITS-1:0]  diff;
-    logic [FIELDS-1:0]   field;
-    logic [FIELDS-1:0]   tie;
+    logic [MK_BITS-1:0] diff;
+    logic [ FIELDS-1:0] field;
+    logic [ FIELDS-1:0] tie;
 
-    assign diff             = i_hard[o*BITS_PER_SYM +: MK_BITS] ^ FRAME_MARKER;
+    assign diff             = i_hard[o*BITS_PER_SYM+:MK_BITS] ^ FRAME_MARKER;
     assign s1_mis_lo_nxt[o] = ones32(diff[31:0]);
     assign s1_mis_hi_nxt[o] = ones32(diff[63:32]);
 
@@ -109,15 +112,13 @@ module asb_frm_rx_cmp
     // eight descriptor symbols
     for (genvar f = 0; f < FIELDS; f++) begin : g_field
       logic [VOTE_W-1:0] votes;
-      assign votes    = ones16({lane[f][o+DESC_SYM +: 8], ~lane[f+FIELDS][o+DESC_SYM +: 8]});
-      assign field[f] = (votes > VOTE_W'(8));
-      assign tie[f]   = (votes == VOTE_W'(8));
+      assign votes    = ones16({lane[f][o+DESC_SYM +: COPIES], ~lane[f+FIELDS][o+DESC_SYM +: COPIES]});
+      assign field[f] = (votes > VOTE_W'(COPIES));
+      assign tie[f]   = (votes == VOTE_W'(COPIES));
     end
 
     assign s1_desc_ch_nxt[o] = field[3:2];
-    assign s1_desc_ok_nxt[o] = ~|tie
-                               && (field[1:0] == i_map)
-                               && (ch_weight(i_map, field[3:2]) != 3'd0);
+    assign s1_desc_ok_nxt[o] = ~|tie && (field[1:0] == i_map) && (ch_weight(i_map, field[3:2]) != 3'd0);
   end
 
   always_ff @(posedge i_clk) begin
@@ -138,10 +139,10 @@ module asb_frm_rx_cmp
   // ---------------------------------------------------------------------------
   // Stage 2: threshold
   // ---------------------------------------------------------------------------
-  logic                s2_valid_r;
-  logic [SYMS-1:0]     s2_cand_nxt;
-  logic [SYMS-1:0]     s2_cand_r;
-  ch_t  [SYMS-1:0]     s2_cand_ch_r;
+  logic            s2_valid_r;
+  logic [SYMS-1:0] s2_cand_nxt;
+  logic [SYMS-1:0] s2_cand_r;
+  ch_t  [SYMS-1:0] s2_cand_ch_r;
 
   for (genvar o = 0; o < SYMS; o++) begin : g_thr
     logic [HALF_W:0] mis;
@@ -184,7 +185,7 @@ module asb_frm_rx_cmp
       if (l > 0) begin : g_merge
         assign hit[i] = g_tree[l-1].hit[2*i] | g_tree[l-1].hit[2*i+1];
         assign off[i] = g_tree[l-1].hit[2*i] ? g_tree[l-1].off[2*i] : g_tree[l-1].off[2*i+1];
-        assign ch[i]  = g_tree[l-1].hit[2*i] ? g_tree[l-1].ch[2*i]  : g_tree[l-1].ch[2*i+1];
+        assign ch[i]  = g_tree[l-1].hit[2*i] ? g_tree[l-1].ch[2*i] : g_tree[l-1].ch[2*i+1];
       end else if (i < SYMS) begin : g_leaf
         assign hit[i] = s3_take[i];
         assign off[i] = OFF_W'(i);
@@ -223,17 +224,19 @@ module asb_frm_rx_cmp
     take_r <= s3_take;
   end
 
-  a_off_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_off_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_valid && o_found |-> (o_off < OFF_W'(SYMS)) && o_cand[o_off] && take_r[o_off]);
 
-  a_found_any: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |-> (o_found == |take_r));
+  a_found_any :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (o_found == |take_r));
 
-  a_lowest: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_lowest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_valid && o_found |-> (take_r & ~({SYMS{1'b1}} << o_off)) == '0);
 
-  a_valid_follows: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid == ($past(s2_valid_r) && $past(i_rst_n)));
+  a_valid_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == ($past(s2_valid_r) && $past(i_rst_n)));
 `endif
 
 endmodule

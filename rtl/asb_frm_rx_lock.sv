@@ -8,33 +8,35 @@ module asb_frm_rx_lock
   parameter  int NUM_CH = MAX_CH,
   localparam int OFF_W  = $clog2(SYMS)
 ) (
-  input  logic                i_clk,
-  input  logic                i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // compare results of one aligned cycle
-  input  logic                i_valid,
-  input  logic [SYMS-1:0]     i_cand,
-  input  ch_t  [SYMS-1:0]     i_cand_ch,
-  input  logic                i_found,
-  input  logic [OFF_W-1:0]    i_off,
-  input  ch_t                 i_ch,
+  input logic             i_valid,
+  input logic [ SYMS-1:0] i_cand,
+  input ch_t  [ SYMS-1:0] i_cand_ch,
+  input logic             i_found,
+  input logic [OFF_W-1:0] i_off,
+  input ch_t              i_ch,
 
   // configuration, registered
-  input  map_e                i_map,
-  input  logic [NUM_CH-1:0]   i_rx_rst,
-  input  logic [3:0]          i_lock_cnt,
-  input  logic [3:0]          i_unlock_cnt,
+  input map_e              i_map,
+  input logic [NUM_CH-1:0] i_rx_rst,
+  input logic [       3:0] i_lock_cnt,
+  input logic [       3:0] i_unlock_cnt,
 
-  output logic                o_valid,
-  output logic [OFF_W-1:0]    o_rot,
-  output rx_tag_t             o_tag,
-  output logic [NUM_CH-1:0]   o_locked,
-  output logic [NUM_CH-1:0]   o_lof,
-  output logic [NUM_CH-1:0]   o_lock
+  output logic                 o_valid,
+  output logic    [ OFF_W-1:0] o_rot,
+  output rx_tag_t              o_tag,
+  output logic    [NUM_CH-1:0] o_locked,
+  output logic    [NUM_CH-1:0] o_lof,
+  output logic    [NUM_CH-1:0] o_lock
 );
 
+  // verilog_format: off
   localparam int CNT_W = 4;
   localparam int PAD_N = 1 << OFF_W;
+  // verilog_format: on
 
   typedef enum logic [1:0] {
     ST_HUNT    = 2'd0,
@@ -47,48 +49,48 @@ module asb_frm_rx_lock
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  logic [OFF_W-1:0]             rot_r;
-  logic [1:0]                   slot_r;
-  lock_e [NUM_CH-1:0]           state_r;
-  logic [NUM_CH-1:0][CNT_W-1:0] count_r;
-  pos_t [NUM_CH-1:0]            mk_pos_r;                // marker frame, next own cycle
-  pos_t [NUM_CH-1:0]            sf_pos_r;                // chain, next own cycle
-  epoch_t [NUM_CH-1:0]          epoch_r;
-  logic [NUM_CH-1:0]            rx_rst_d_r;
+  logic   [ OFF_W-1:0]            rot_r;
+  logic   [       1:0]            slot_r;
+  lock_e  [NUM_CH-1:0]            state_r;
+  logic   [NUM_CH-1:0][CNT_W-1:0] count_r;
+  pos_t   [NUM_CH-1:0]            mk_pos_r;  // marker frame, next own cycle
+  pos_t   [NUM_CH-1:0]            sf_pos_r;  // chain, next own cycle
+  epoch_t [NUM_CH-1:0]            epoch_r;
+  logic   [NUM_CH-1:0]            rx_rst_d_r;
 
-  lock_e [NUM_CH-1:0]           state_nxt;
-  logic [NUM_CH-1:0][CNT_W-1:0] count_nxt;
-  pos_t [NUM_CH-1:0]            mk_pos_nxt;
-  pos_t [NUM_CH-1:0]            sf_pos_nxt;
-  epoch_t [NUM_CH-1:0]          epoch_nxt;
-  logic [NUM_CH-1:0]            lof_nxt;
-  logic [NUM_CH-1:0]            lock_nxt;
-  pos_t [NUM_CH-1:0]            pos_cur;
+  lock_e  [NUM_CH-1:0]            state_nxt;
+  logic   [NUM_CH-1:0][CNT_W-1:0] count_nxt;
+  pos_t   [NUM_CH-1:0]            mk_pos_nxt;
+  pos_t   [NUM_CH-1:0]            sf_pos_nxt;
+  epoch_t [NUM_CH-1:0]            epoch_nxt;
+  logic   [NUM_CH-1:0]            lof_nxt;
+  logic   [NUM_CH-1:0]            lock_nxt;
+  pos_t   [NUM_CH-1:0]            pos_cur;
 
   // ---------------------------------------------------------------------------
   // Effective counts
   // ---------------------------------------------------------------------------
-  logic [CNT_W:0] lock_eff;
-  logic [CNT_W:0] unlock_eff;
+  logic   [   CNT_W:0]            lock_eff;
+  logic   [   CNT_W:0]            unlock_eff;
 
-  assign lock_eff   = (i_lock_cnt == '0)   ? (CNT_W+1)'(1) : {1'b0, i_lock_cnt};
-  assign unlock_eff = (i_unlock_cnt == '0) ? (CNT_W+1)'(1) : {1'b0, i_unlock_cnt};
+  assign lock_eff   = (i_lock_cnt == '0) ? (CNT_W + 1)'(1) : {1'b0, i_lock_cnt};
+  assign unlock_eff = (i_unlock_cnt == '0) ? (CNT_W + 1)'(1) : {1'b0, i_unlock_cnt};
 
   // ---------------------------------------------------------------------------
   // Line decision: search while every channel hunts, otherwise hold
   // ---------------------------------------------------------------------------
-  logic [PAD_N-1:0]    cand_pad;
-  ch_t  [PAD_N-1:0]    cand_ch_pad;
-  lock_e [NUM_CH-1:0]  state_eff;
-  logic                hold;
-  logic                take;
-  logic [OFF_W-1:0]    rot_cur;
-  logic [1:0]          slot_cur;
-  ch_t                 owner;
-  logic                held_hit;
-  ch_t                 held_ch;
-  logic                held_ok;
-  logic                match;
+  logic  [ PAD_N-1:0] cand_pad;
+  ch_t   [ PAD_N-1:0] cand_ch_pad;
+  lock_e [NUM_CH-1:0] state_eff;
+  logic               hold;
+  logic               take;
+  logic  [ OFF_W-1:0] rot_cur;
+  logic  [       1:0] slot_cur;
+  ch_t                owner;
+  logic               held_hit;
+  ch_t                held_ch;
+  logic               held_ok;
+  logic               match;
 
   // padded to a power of two, so no read can pass the end
   assign cand_pad    = {{(PAD_N-SYMS){1'b0}}, i_cand};
@@ -107,11 +109,13 @@ module asb_frm_rx_lock
     owner    = slot_owner(i_map, slot_cur);
 
     // held rotation: only symbol 0 of the aligned cycle is checked
+    // verilog_format: off
     held_hit = cand_pad[rot_r];
     held_ch  = cand_ch_pad[rot_r];
     held_ok  = held_hit
                && (held_ch == owner)
                && ((i_map == MAP_1X400) || (slot_cur == ch_first_slot(i_map, owner)));
+    // verilog_format: on
 
     match    = take || (hold && held_ok);
   end
@@ -121,17 +125,17 @@ module asb_frm_rx_lock
   // ---------------------------------------------------------------------------
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
-      logic               own;
-      logic               hit;
-      logic               restart;
-      pos_t               mk_cur;
-      logic [CNT_W:0]     count_inc;
+      logic           own;
+      logic           hit;
+      logic           restart;
+      pos_t           mk_cur;
+      logic [CNT_W:0] count_inc;
 
-      own       = i_valid && (owner == ch_t'(c));
-      hit       = own && match && !i_rx_rst[c];
-      restart   = 1'b0;
-      mk_cur    = mk_pos_r[c];
-      count_inc = {1'b0, count_r[c]} + (CNT_W+1)'(1);
+      own           = i_valid && (owner == ch_t'(c));
+      hit           = own && match && !i_rx_rst[c];
+      restart       = 1'b0;
+      mk_cur        = mk_pos_r[c];
+      count_inc     = {1'b0, count_r[c]} + (CNT_W + 1)'(1);
 
       state_nxt[c]  = state_eff[c];
       count_nxt[c]  = i_rx_rst[c] ? '0 : count_r[c];
@@ -151,7 +155,7 @@ module asb_frm_rx_lock
           ST_HUNT: begin
             if (hit) begin
               mk_cur = '0;
-              if (lock_eff == (CNT_W+1)'(1)) begin
+              if (lock_eff == (CNT_W + 1)'(1)) begin
                 restart = 1'b1;
               end else begin
                 state_nxt[c] = ST_PRESYNC;
@@ -272,68 +276,79 @@ module asb_frm_rx_lock
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_rot_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rot_r < OFF_W'(SYMS));
+  a_rot_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rot_r < OFF_W'(SYMS));
 
-  a_rot_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    hold |=> $stable(rot_r));
+  a_rot_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold |=> $stable(rot_r));
 
-  a_live_locked: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_live_locked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_valid && o_tag.live |-> (o_locked & (NUM_CH'(1) << o_tag.ch)) != '0);
 
-  a_tag_owner: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  // verilog_format: off
+  a_tag_owner : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_valid |-> o_tag.ch == slot_owner($past(i_map), o_tag.slot));
+  // verilog_format: on
 
-  a_tag_pos_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |-> o_tag.sf_pos < SF_POS_W'(SF_TICKS));
+  a_tag_pos_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_tag.sf_pos < SF_POS_W'(SF_TICKS));
 
-  a_pulse_owner: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_pulse_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_lof | o_lock) != '0 |-> o_valid && ((o_lof | o_lock) == (NUM_CH'(1) << o_tag.ch)));
 
-  a_restart_tag: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_lock != '0 |-> o_tag.live && (o_tag.sf_pos == '0));
+  a_restart_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lock != '0 |-> o_tag.live && (o_tag.sf_pos == '0));
 
-  a_lof_tag: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_lof != '0 |-> !o_tag.live);
+  a_lof_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lof != '0 |-> !o_tag.live);
 
-  a_take_search: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take |-> !hold && (owner == i_ch));
+  a_take_search :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !hold && (owner == i_ch));
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chk_take
-    a_take_not_reset: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take && (i_ch == ch_t'(c)) |-> !i_rx_rst[c]);
+    a_take_not_reset :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) take && (i_ch == ch_t'(c)) |-> !i_rx_rst[c]);
   end
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chk
-    a_pos_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_pos_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (sf_pos_r[c] < pos_t'(SF_TICKS)) && (mk_pos_r[c] < pos_t'(SF_TICKS)));
 
-    a_state_legal: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r[c] inside {ST_HUNT, ST_PRESYNC, ST_LOCKED});
+    a_state_legal :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r[c] inside {ST_HUNT, ST_PRESYNC, ST_LOCKED});
 
-    a_hunt_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r[c] == ST_HUNT |-> count_r[c] == '0);
+    a_hunt_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r[c] == ST_HUNT |-> count_r[c] == '0);
 
-    a_presync_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r[c] == ST_PRESYNC |-> count_r[c] != '0);
+    a_presync_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r[c] == ST_PRESYNC |-> count_r[c] != '0);
 
-    a_locked_frame: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r[c] == ST_LOCKED |-> mk_pos_r[c] == sf_pos_r[c]);
+    a_locked_frame :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r[c] == ST_LOCKED |-> mk_pos_r[c] == sf_pos_r[c]);
 
-    a_state_step: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    // verilog_format: off
+    a_state_step : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r[c] == ST_HUNT && !i_rx_rst[c] |=> state_r[c] != ST_LOCKED || $past(lock_eff) == (CNT_W+1)'(1));
+    // verilog_format: on
 
-    a_pulse_excl: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(o_lof[c] && o_lock[c]));
+    a_pulse_excl :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_lof[c] && o_lock[c]));
 
-    a_lock_entry: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    // verilog_format: off
+    a_lock_entry : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_lock[c] |-> o_locked[c] && ($past(state_r[c]) != ST_LOCKED));
+    // verilog_format: on
 
-    a_lof_exit: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    // verilog_format: off
+    a_lof_exit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_lof[c] |-> !o_locked[c] && ($past(state_r[c]) == ST_LOCKED));
+    // verilog_format: on
 
-    a_reset_hunt: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rx_rst[c] |=> (state_r[c] == ST_HUNT));
+    a_reset_hunt :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rx_rst[c] |=> (state_r[c] == ST_HUNT));
   end
 `endif
 

@@ -7,24 +7,26 @@ module asb_frm_rx_rot
 #(
   localparam int OFF_W = $clog2(SYMS)
 ) (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-  input  logic             i_valid,
-  input  llr_bus_t         i_prev,
-  input  llr_bus_t         i_cur,
-  input  logic [OFF_W-1:0] i_rot,
+  input logic                 i_valid,
+  input llr_bus_t             i_prev,
+  input llr_bus_t             i_cur,
+  input logic     [OFF_W-1:0] i_rot,
 
-  output logic             o_valid,
-  output llr_bus_t         o_llr
+  output logic     o_valid,
+  output llr_bus_t o_llr
 );
 
+  // verilog_format: off
   localparam int SYM_W    = BITS_PER_SYM * LLR_W;
   localparam int BUS_W    = SYMS * SYM_W;
   localparam int WIN_W    = 2 * BUS_W;
   localparam int FINE_W   = 4;                           // low rotation bits, second stage
   localparam int MID_SYMS = SYMS + (1 << FINE_W) - 1;
   localparam int MID_W    = MID_SYMS * SYM_W;
+  // verilog_format: on
 
   // Every level shifts by a constant number of symbols, so each level is one
   // row of 2:1 multiplexers and the selects fan out from one register.
@@ -32,7 +34,7 @@ module asb_frm_rx_rot
   // ---------------------------------------------------------------------------
   // Stage 1: shift by multiples of 16 symbols
   // ---------------------------------------------------------------------------
-  logic [MID_W-1:0]  mid_r;
+  logic [ MID_W-1:0] mid_r;
   logic [FINE_W-1:0] fine_r;
   logic              mid_valid_r;
 
@@ -97,11 +99,11 @@ module asb_frm_rx_rot
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_rot_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> (i_rot < OFF_W'(SYMS)));
+  a_rot_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (i_rot < OFF_W'(SYMS)));
 
-  a_valid_follows: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid == ($past(mid_valid_r) && $past(i_rst_n)));
+  a_valid_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == ($past(mid_valid_r) && $past(i_rst_n)));
 `endif
 
 endmodule
