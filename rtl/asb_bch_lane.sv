@@ -6,24 +6,24 @@ module asb_bch_lane
   import asb_pkg::*;
   import asb_bch_pkg::*;
 (
-  input  logic                        i_clk,
-  input  logic                        i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-  input  logic                        i_valid,
-  input  logic [CW_HI_W-1:0]          i_hi,
-  input  logic [SYN_W-1:0]            i_syn,
+  input logic               i_valid,
+  input logic [CW_HI_W-1:0] i_hi,
+  input logic [  SYN_W-1:0] i_syn,
 
   // zero flags of the crossing group, aligned with stage 3
-  input  logic                        i_snap_en,
-  input  logic [BLK_ROWS-1:0]         i_snap_zero,
+  input logic                i_snap_en,
+  input logic [BLK_ROWS-1:0] i_snap_zero,
 
-  output logic                        o_valid,
-  output logic [CW_HI_W-1:0]          o_hi,
-  output logic                        o_accept,
-  output logic                        o_fail,
-  output logic                        o_reject,
-  output logic [1:0]                  o_nerr,
-  output logic [BCH_T-1:0][POS_W-1:0] o_pos
+  output logic                          o_valid,
+  output logic [CW_HI_W-1:0]            o_hi,
+  output logic                          o_accept,
+  output logic                          o_fail,
+  output logic                          o_reject,
+  output logic [        1:0]            o_nerr,
+  output logic [  BCH_T-1:0][POS_W-1:0] o_pos
 );
 
   localparam int SNAP_W = 1 << (POS_W - 1);
@@ -34,15 +34,15 @@ module asb_bch_lane
   typedef struct packed {
     logic [CW_HI_W-1:0] hi;
     gf_t                s1;
-    gf_t                d;                               // S1^3 + S3
-    gf_t                e;                               // S1^5 + S5
+    gf_t                d;   // S1^3 + S3
+    gf_t                e;   // S1^5 + S5
     gf_t                de;
   } st1_t;
 
   // locators z = scale * u + offset, the third u being u0 + u1
   typedef struct packed {
     logic [CW_HI_W-1:0] hi;
-    logic               idle;                            // zero syndrome
+    logic               idle;    // zero syndrome
     logic               deg1;
     logic               ok;
     gf_t                scale;
@@ -76,11 +76,11 @@ module asb_bch_lane
   // ---------------------------------------------------------------------------
   // Stage 1: D and E of the projective solution
   // ---------------------------------------------------------------------------
-  gf_t syn1;
-  gf_t syn3;
-  gf_t syn5;
-  gf_t syn1_p3;
-  gf_t syn1_p5;
+  gf_t  syn1;
+  gf_t  syn3;
+  gf_t  syn5;
+  gf_t  syn1_p3;
+  gf_t  syn1_p5;
 
   assign syn1    = i_syn[GF_M-1:0];
   assign syn3    = i_syn[2*GF_M-1:GF_M];
@@ -134,21 +134,21 @@ module asb_bch_lane
       st2_nxt.u0     = gf_t'(1);
       st2_nxt.u1     = OMEGA;
     end else if (st1_r.e == '0) begin
-      st2_nxt.ok     = cube_root.ok;
-      st2_nxt.scale  = cube_root.val;
-      st2_nxt.u0     = gf_t'(1);
-      st2_nxt.u1     = OMEGA;
+      st2_nxt.ok    = cube_root.ok;
+      st2_nxt.scale = cube_root.val;
+      st2_nxt.u0    = gf_t'(1);
+      st2_nxt.u1    = OMEGA;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Stage 3: locators, bit indices and the snapshot test
   // ---------------------------------------------------------------------------
-  gf_t                  p0;
-  gf_t                  p1;
-  gf_t [BCH_T-1:0]      z;
-  log_ent_t [BCH_T-1:0] log_ent;
-  logic [SNAP_W-1:0]    snap_zero;
+  gf_t                   p0;
+  gf_t                   p1;
+  gf_t      [ BCH_T-1:0] z;
+  log_ent_t [ BCH_T-1:0] log_ent;
+  logic     [SNAP_W-1:0] snap_zero;
 
   assign p0        = gf_mul(st2_r.scale, st2_r.u0);
   assign p1        = gf_mul(st2_r.scale, st2_r.u1);
@@ -167,8 +167,7 @@ module asb_bch_lane
       st3_nxt.found[r] = log_ent[r].ok;
       st3_nxt.idx[r]   = log_ent[r].idx;
       st3_nxt.zero[r]  = (z[r] == '0);
-      st3_nxt.hit[r]   = i_snap_en && log_ent[r].ok && !log_ent[r].idx[POS_W-1]
-                         && snap_zero[log_ent[r].idx[POS_W-2:0]];
+      st3_nxt.hit[r]   = i_snap_en && log_ent[r].ok && !log_ent[r].idx[POS_W-1] && snap_zero[log_ent[r].idx[POS_W-2:0]];
     end
   end
 
@@ -180,7 +179,7 @@ module asb_bch_lane
   logic                        good;
   logic                        hit;
   logic                        accept;
-  logic [1:0]                  nerr;
+  logic [      1:0]            nerr;
   logic [BCH_T-1:0][POS_W-1:0] pos;
 
   always_comb begin
@@ -249,14 +248,17 @@ module asb_bch_lane
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   // distinct roots, so at most one is zero
-  a_roots_distinct: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_roots_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid2_r && st2_r.ok && !st2_r.deg1 |-> (z[0] != z[1]) && (z[0] != z[2]) && (z[1] != z[2]));
 
-  a_one_zero_root: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  // verilog_format: off
+  a_one_zero_root : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid3_r && st3_r.ok && !st3_r.deg1 |-> $onehot0(st3_r.zero));
+  // verilog_format: on
 
-  a_idle_not_ok: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    valid3_r && st3_r.idle |-> !st3_r.ok);
+  a_idle_not_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid3_r && st3_r.idle |-> !st3_r.ok);
 `endif
 
 endmodule

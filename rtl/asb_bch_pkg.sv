@@ -11,11 +11,13 @@ package asb_bch_pkg;
   // ---------------------------------------------------------------------------
   // Sizes and latency
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   localparam int GF_SIZE     = 1 << GF_M;                // 1024 field elements
   localparam int LANE_STAGES = 4;                        // i_valid to o_valid, cycles
   localparam int SNAP_STAGE  = 2;                        // register stage feeding the snapshot test
+  // verilog_format: on
 
-  typedef gf_t [GF_M-1:0]    gf_mat_t;                   // GF(2)-linear map, image of each bit
+  typedef gf_t [GF_M-1:0] gf_mat_t;  // GF(2)-linear map, image of each bit
   typedef gf_t [GF_SIZE-1:0] gf_tbl_t;
 
   // table entry with a found flag
@@ -75,12 +77,14 @@ package asb_bch_pkg;
     end
   endfunction
 
+  // verilog_format: off
   localparam gf_mat_t POW2    = frobenius_matrix(1);
   localparam gf_mat_t POW4    = frobenius_matrix(2);
   localparam gf_mat_t SQRT    = frobenius_matrix(GF_M - 1);
+  // verilog_format: on
 
   // primitive cube root of unity, alpha^341
-  localparam gf_t     OMEGA   = gf_alpha_pow(GF_ORDER / 3);
+  localparam gf_t OMEGA = gf_alpha_pow(GF_ORDER / 3);
 
   // ---------------------------------------------------------------------------
   // (x)^(-1/2), zero at zero
@@ -108,7 +112,7 @@ package asb_bch_pkg;
       cube_root_table[n] = '0;
     end
     for (int e = 0; e < GF_ORDER; e++) begin
-      cube = pw[(3 * e) % GF_ORDER];
+      cube = pw[(3*e)%GF_ORDER];
       if (!cube_root_table[cube].ok) cube_root_table[cube] = '{ok: 1'b1, val: pw[e]};
     end
   endfunction
@@ -118,11 +122,11 @@ package asb_bch_pkg;
   // roots in the field
   // ---------------------------------------------------------------------------
   function automatic cub_ent_t [GF_SIZE-1:0] cubic_table();
-    logic [GF_SIZE-1:0][1:0] count;
-    gf_tbl_t                 first;
-    gf_tbl_t                 second;
-    gf_t                     u;
-    gf_t                     k;
+    logic    [GF_SIZE-1:0][1:0] count;
+    gf_tbl_t                    first;
+    gf_tbl_t                    second;
+    gf_t                        u;
+    gf_t                        k;
     for (int n = 0; n < GF_SIZE; n++) begin
       count[n]  = '0;
       first[n]  = '0;
@@ -155,10 +159,12 @@ package asb_bch_pkg;
     end
   endfunction
 
+  // verilog_format: off
   localparam gf_tbl_t                INV_SQRT  = inv_sqrt_table();
   localparam gf_ent_t  [GF_SIZE-1:0] CUBE_ROOT = cube_root_table();
   localparam cub_ent_t [GF_SIZE-1:0] CUBIC     = cubic_table();
   localparam log_ent_t [GF_SIZE-1:0] LOG_INDEX = log_index_table();
+  // verilog_format: on
 
   /* verilator lint_on UNUSEDPARAM */
 
