@@ -8,37 +8,37 @@ module asb_sched
   parameter int NUM_CH   = MAX_CH,
   parameter bit SCHED_EN = 1'b1
 ) (
-  input  logic                                              i_clk,
-  input  logic                                              i_rst_n,
-  input  map_e                                              i_map,
+  input logic i_clk,
+  input logic i_rst_n,
+  input map_e i_map,
 
   // channel state
-  input  logic [NUM_CH-1:0]                                 i_evt,
-  input  logic [NUM_CH-1:0][SLOT_W-1:0]                     i_arr_blk,
-  input  logic [NUM_CH-1:0][1:0]                            i_sf_cnt,
-  input  epoch_t [NUM_CH-1:0]                               i_epoch,
-  input  logic [NUM_CH-1:0][2:0]                            i_nblk,
-  input  logic [NUM_CH-1:0][WIN_SLOTS-1:0][BLK_ROWS-1:0]    i_nz,
+  input logic   [NUM_CH-1:0]                              i_evt,
+  input logic   [NUM_CH-1:0][   SLOT_W-1:0]               i_arr_blk,
+  input logic   [NUM_CH-1:0][          1:0]               i_sf_cnt,
+  input epoch_t [NUM_CH-1:0]                              i_epoch,
+  input logic   [NUM_CH-1:0][          2:0]               i_nblk,
+  input logic   [NUM_CH-1:0][WIN_SLOTS-1:0][BLK_ROWS-1:0] i_nz,
 
   // flip path state
-  input  logic [NUM_CH-1:0][WIN_SLOTS-1:0]                  i_busy,
-  input  logic [NUM_CH-1:0][WIN_SLOTS-1:0]                  i_pend,
-  input  logic [NUM_CH-1:0]                                 i_share_ok,
+  input logic [NUM_CH-1:0][WIN_SLOTS-1:0] i_busy,
+  input logic [NUM_CH-1:0][WIN_SLOTS-1:0] i_pend,
+  input logic [NUM_CH-1:0]                i_share_ok,
 
   // issue
-  output logic                                              o_iss_valid,
-  output iss_t                                              o_iss,
-  output logic [POOL_LANES-1:0]                             o_iss_lane_valid,
-  output logic [POOL_LANES-1:0][CW_HI_W-1:0]                o_iss_lane_hi,
-  output logic [NUM_CH-1:0][BLK_ROWS-1:0]                   o_snap_zero,
+  output logic                                o_iss_valid,
+  output iss_t                                o_iss,
+  output logic [POOL_LANES-1:0]               o_iss_lane_valid,
+  output logic [POOL_LANES-1:0][ CW_HI_W-1:0] o_iss_lane_hi,
+  output logic [    NUM_CH-1:0][BLK_ROWS-1:0] o_snap_zero,
 
   // statistics
-  output logic [NUM_CH-1:0]                                 o_used,
-  output logic [NUM_CH-1:0]                                 o_lent,
-  output logic [NUM_CH-1:0]                                 o_borrowed,
-  output logic [NUM_CH-1:0]                                 o_abandon,
-  output logic [NUM_CH-1:0]                                 o_hist_valid,
-  output logic [NUM_CH-1:0][9:0]                            o_hist_slots
+  output logic [NUM_CH-1:0]      o_used,
+  output logic [NUM_CH-1:0]      o_lent,
+  output logic [NUM_CH-1:0]      o_borrowed,
+  output logic [NUM_CH-1:0]      o_abandon,
+  output logic [NUM_CH-1:0]      o_hist_valid,
+  output logic [NUM_CH-1:0][9:0] o_hist_slots
 );
 
   localparam int CHX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
@@ -46,76 +46,74 @@ module asb_sched
   // ---------------------------------------------------------------------------
   // Channel programs
   // ---------------------------------------------------------------------------
-  logic [NUM_CH-1:0]                                can;
-  logic [NUM_CH-1:0][SLOT_W-1:0]                    cand_slot;
-  role_e [NUM_CH-1:0]                               cand_role;
-  logic [NUM_CH-1:0][POOL_LANES-1:0]                cand_valid;
-  logic [NUM_CH-1:0][POOL_LANES-1:0][CW_HI_W-1:0]   cand_hi;
-  logic [NUM_CH-1:0]                                grant;
-  logic [NUM_CH-1:0]                                in_map;
+  logic  [NUM_CH-1:0]                              can;
+  logic  [NUM_CH-1:0][    SLOT_W-1:0]              cand_slot;
+  role_e [NUM_CH-1:0]                              cand_role;
+  logic  [NUM_CH-1:0][POOL_LANES-1:0]              cand_valid;
+  logic  [NUM_CH-1:0][POOL_LANES-1:0][CW_HI_W-1:0] cand_hi;
+  logic  [NUM_CH-1:0]                              grant;
+  logic  [NUM_CH-1:0]                              in_map;
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_prog
     assign in_map[c] = (ch_weight(i_map, ch_t'(c)) != '0);
 
     asb_sched_prog u_prog (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_en          (in_map[c]),
-      .i_evt         (i_evt[c]),
-      .i_arr_blk     (i_arr_blk[c]),
-      .i_epoch       (i_epoch[c]),
-      .i_nblk        (i_nblk[c]),
-      .i_nz          (i_nz[c]),
-      .i_busy        (i_busy[c]),
-      .i_pend        (i_pend[c]),
-      .i_share_ok    (i_share_ok[c]),
-      .i_fwd_valid   (o_iss_valid && (o_iss.ch == ch_t'(c))),
-      .i_fwd_slot    (o_iss.slot),
-      .o_can         (can[c]),
-      .o_slot        (cand_slot[c]),
-      .o_role        (cand_role[c]),
-      .o_lane_valid  (cand_valid[c]),
-      .o_lane_hi     (cand_hi[c]),
-      .i_grant       (grant[c]),
-      .o_snap_zero   (o_snap_zero[c]),
-      .o_abandon     (o_abandon[c]),
-      .o_hist_valid  (o_hist_valid[c]),
-      .o_hist_slots  (o_hist_slots[c])
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_en        (in_map[c]),
+      .i_evt       (i_evt[c]),
+      .i_arr_blk   (i_arr_blk[c]),
+      .i_epoch     (i_epoch[c]),
+      .i_nblk      (i_nblk[c]),
+      .i_nz        (i_nz[c]),
+      .i_busy      (i_busy[c]),
+      .i_pend      (i_pend[c]),
+      .i_share_ok  (i_share_ok[c]),
+      .i_fwd_valid (o_iss_valid && (o_iss.ch == ch_t'(c))),
+      .i_fwd_slot  (o_iss.slot),
+      .o_can       (can[c]),
+      .o_slot      (cand_slot[c]),
+      .o_role      (cand_role[c]),
+      .o_lane_valid(cand_valid[c]),
+      .o_lane_hi   (cand_hi[c]),
+      .i_grant     (grant[c]),
+      .o_snap_zero (o_snap_zero[c]),
+      .o_abandon   (o_abandon[c]),
+      .o_hist_valid(o_hist_valid[c]),
+      .o_hist_slots(o_hist_slots[c])
     );
   end
 
   // ---------------------------------------------------------------------------
-  // Pool calendar: the owner of the cycle issues if it can, otherwise the
-  // cycle is lent by deficit round robin with quanta equal to the weights
+  // Pool calendar and lending
   // ---------------------------------------------------------------------------
-  logic [1:0]                    cal_r;
-  logic [CHX_W-1:0]              ptr_r;
-  logic [NUM_CH-1:0][2:0]        deficit_r;
-  ch_t                           owner;
-  logic [NUM_CH-1:0]             owner_oh;
-  logic                          owner_ok;
-  logic [NUM_CH-1:0]             borrow_ok;
-  logic [NUM_CH-1:0]             credit;
-  logic                          refill;
-  logic                          lend;
-  logic [CHX_W-1:0]              lend_ch;
-  logic [NUM_CH-1:0]             lend_oh;
-  logic [2:0]                    lend_deficit;
-  logic                          any_grant;
-  logic [CHX_W-1:0]              gch;
+  // The owner of a cycle issues if it can. Otherwise the cycle is lent by
+  // deficit round robin, with the channel weights as quanta.
+  logic [       1:0]      cal_r;
+  logic [ CHX_W-1:0]      ptr_r;
+  logic [NUM_CH-1:0][2:0] deficit_r;
+  ch_t                    owner;
+  logic [NUM_CH-1:0]      owner_oh;
+  logic                   owner_ok;
+  logic [NUM_CH-1:0]      borrow_ok;
+  logic [NUM_CH-1:0]      credit;
+  logic                   refill;
+  logic                   lend;
+  logic [ CHX_W-1:0]      lend_ch;
+  logic [NUM_CH-1:0]      lend_oh;
+  logic [       2:0]      lend_deficit;
+  logic                   any_grant;
+  logic [ CHX_W-1:0]      gch;
 
-  // candidates rotated so that bit k is channel ptr_r + k
+  // bit k is channel ptr_r + k
   function automatic logic [NUM_CH-1:0] rotate(logic [NUM_CH-1:0] v, logic [CHX_W-1:0] by);
     rotate = NUM_CH'({v, v} >> by);
   endfunction
 
-  // grant for one set of candidates: the owner if it can issue, otherwise
-  // the first borrower from the pointer on, among those with credit left
-  // unless none has
-  function automatic logic [NUM_CH-1:0] grant_for(logic [NUM_CH-1:0]        cand,
-                                                  logic [NUM_CH-1:0]        own,
-                                                  logic [NUM_CH-1:0][2:0]   deficit,
-                                                  logic [CHX_W-1:0]         ptr);
+  // The owner wins if it can issue. Otherwise the first borrower from the
+  // pointer on wins, taken among those with credit left unless none has.
+  function automatic logic [NUM_CH-1:0] grant_for(logic [NUM_CH-1:0] cand, logic [NUM_CH-1:0] own,
+                                                  logic [NUM_CH-1:0][2:0] deficit, logic [CHX_W-1:0] ptr);
     logic [NUM_CH-1:0] borrow;
     logic [NUM_CH-1:0] funded;
     logic [NUM_CH-1:0] pool;
@@ -149,11 +147,11 @@ module asb_sched
       borrow_ok[c] = SCHED_EN && can[c] && !owner_oh[c];
       credit[c]    = borrow_ok[c] && (deficit_r[c] != '0);
     end
-    owner_ok = |(owner_oh & can);
-    refill   = (credit == '0);
-    grant    = grant_set[can];
-    lend_oh  = owner_ok ? '0 : grant;
-    lend     = (lend_oh != '0);
+    owner_ok     = |(owner_oh & can);
+    refill       = (credit == '0);
+    grant        = grant_set[can];
+    lend_oh      = owner_ok ? '0 : grant;
+    lend         = (lend_oh != '0);
 
     lend_ch      = '0;
     lend_deficit = '0;
@@ -177,11 +175,11 @@ module asb_sched
       cal_r <= cal_r + 1'b1;
       if (lend) begin
         for (int c = 0; c < NUM_CH; c++) begin
-          if (lend_oh[c])  deficit_r[c] <= lend_deficit - 1'b1;
+          if (lend_oh[c]) deficit_r[c] <= lend_deficit - 1'b1;
           else if (refill) deficit_r[c] <= borrow_ok[c] ? ch_weight(i_map, ch_t'(c)) : '0;
         end
         if (lend_deficit == 3'd1) ptr_r <= (int'(lend_ch) == NUM_CH - 1) ? '0 : lend_ch + 1'b1;
-        else                      ptr_r <= lend_ch;
+        else ptr_r <= lend_ch;
       end
     end
   end
@@ -189,15 +187,15 @@ module asb_sched
   // ---------------------------------------------------------------------------
   // Issue register
   // ---------------------------------------------------------------------------
-  logic [POOL_LANES-1:0]              sel_valid;
-  logic [POOL_LANES-1:0][CW_HI_W-1:0] sel_hi;
-  logic [SLOT_W-1:0]                  sel_slot;
-  role_e                              sel_role;
-  epoch_t                             sel_epoch;
-  logic [1:0]                         sel_sf_cnt;
-  logic [SLOT_W-1:0]                  sel_arr_blk;
+  logic   [POOL_LANES-1:0]              sel_valid;
+  logic   [POOL_LANES-1:0][CW_HI_W-1:0] sel_hi;
+  logic   [    SLOT_W-1:0]              sel_slot;
+  role_e                                sel_role;
+  epoch_t                               sel_epoch;
+  logic   [           1:0]              sel_sf_cnt;
+  logic   [    SLOT_W-1:0]              sel_arr_blk;
 
-  // the grant is one-hot, so its channel is selected by an AND-OR
+  // one-hot AND-OR select
   always_comb begin
     sel_valid   = '0;
     sel_hi      = '0;
@@ -208,12 +206,12 @@ module asb_sched
     sel_arr_blk = '0;
     for (int c = 0; c < NUM_CH; c++) begin
       if (grant[c]) begin
-        sel_valid   |= cand_valid[c];
-        sel_hi      |= cand_hi[c];
-        sel_slot    |= cand_slot[c];
-        sel_role     = role_e'(sel_role | cand_role[c]);
-        sel_epoch   |= i_epoch[c];
-        sel_sf_cnt  |= i_sf_cnt[c];
+        sel_valid |= cand_valid[c];
+        sel_hi |= cand_hi[c];
+        sel_slot |= cand_slot[c];
+        sel_role = role_e'(sel_role | cand_role[c]);
+        sel_epoch |= i_epoch[c];
+        sel_sf_cnt |= i_sf_cnt[c];
         sel_arr_blk |= i_arr_blk[c];
       end
     end
@@ -251,20 +249,21 @@ module asb_sched
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_one_grant : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(grant));
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
 
-  // the owner is never passed over when it can issue
-  a_owner : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    owner_ok |-> ((grant & owner_oh) != '0));
+  // owner first
+  a_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) owner_ok |-> ((grant & owner_oh) != '0));
 
-  // lending goes only to a channel with work that passes its own rule
-  a_lend : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    lend |-> can[lend_ch]);
+  // lending only to a ready channel
+  a_lend :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lend |-> can[lend_ch]);
 
-  // the single-channel build never lends
+  // no lending in the single build
   if (!SCHED_EN) begin : g_single
-    a_single : assert property (@(posedge i_clk) disable iff (!i_rst_n) !lend);
+    a_single :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !lend);
   end
 `endif
 
