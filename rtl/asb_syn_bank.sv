@@ -2,54 +2,54 @@
 // asb_syn_bank.sv : syndrome store bank of one channel
 // =============================================================================
 
-// Kept as a module in synthesis, so its two forms are built once each. A flat
-// build of the 192 copies ran out of memory.
+// Hierarchy kept in synthesis, so that each of the two forms is built once.
+// A flat build of the 192 copies needs more memory than synthesis is given.
 (* keep_hierarchy *)
 module asb_syn_bank
   import asb_pkg::*;
 #(
   parameter int ENTRIES = 11
 ) (
-  input  logic                              i_clk,
-  input  logic                              i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // restart and block event
-  input  logic                              i_wipe,
-  input  logic                              i_load,
-  input  logic [SLOT_W-1:0]                 i_load_slot,
+  input logic              i_wipe,
+  input logic              i_load,
+  input logic [SLOT_W-1:0] i_load_slot,
 
   // accumulator terms: P(r) of each emitted row whose column is set
-  input  logic                                     i_acc_add,
-  input  logic                                     i_acc_clr,
-  input  logic [MAX_ROWS_TICK-1:0]                 i_acc_row_en,
-  input  logic [ENTRIES-1:0][MAX_ROWS_TICK-1:0]    i_acc_bits,
-  input  logic [MAX_ROWS_TICK-1:0][SYN_W-1:0]      i_acc_pos,
+  input logic                                        i_acc_add,
+  input logic                                        i_acc_clr,
+  input logic [MAX_ROWS_TICK-1:0]                    i_acc_row_en,
+  input logic [      ENTRIES-1:0][MAX_ROWS_TICK-1:0] i_acc_bits,
+  input logic [MAX_ROWS_TICK-1:0][        SYN_W-1:0] i_acc_pos,
 
   // entry operations
-  input  logic                              i_clr,
-  input  logic [SLOT_W-1:0]                 i_clr_slot,
-  input  logic [CW_HI_W-1:0]                i_clr_hi,
-  input  logic                              i_upd,
-  input  logic [SLOT_W-1:0]                 i_upd_slot,
-  input  logic [CW_HI_W-1:0]                i_upd_hi,
-  input  logic [SYN_W-1:0]                  i_upd_val,
-  input  logic                              i_arr,
-  input  logic [SLOT_W-1:0]                 i_arr_slot,
-  input  logic [CW_HI_W-1:0]                i_arr_hi,
-  input  logic [SYN_W-1:0]                  i_arr_val,
+  input logic               i_clr,
+  input logic [ SLOT_W-1:0] i_clr_slot,
+  input logic [CW_HI_W-1:0] i_clr_hi,
+  input logic               i_upd,
+  input logic [ SLOT_W-1:0] i_upd_slot,
+  input logic [CW_HI_W-1:0] i_upd_hi,
+  input logic [  SYN_W-1:0] i_upd_val,
+  input logic               i_arr,
+  input logic [ SLOT_W-1:0] i_arr_slot,
+  input logic [CW_HI_W-1:0] i_arr_hi,
+  input logic [  SYN_W-1:0] i_arr_val,
 
   // read and flags
   input  logic                              i_rd,
-  input  logic [SLOT_W-1:0]                 i_rd_slot,
-  input  logic [CW_HI_W-1:0]                i_rd_hi,
-  output logic [SYN_W-1:0]                  o_rd_syn,
+  input  logic [   SLOT_W-1:0]              i_rd_slot,
+  input  logic [  CW_HI_W-1:0]              i_rd_hi,
+  output logic [    SYN_W-1:0]              o_rd_syn,
   output logic [WIN_SLOTS-1:0][ENTRIES-1:0] o_nz,
   output logic [WIN_SLOTS-1:0]              o_nzany_r
 );
 
-  logic [SYN_W-1:0] syn_r   [WIN_SLOTS][ENTRIES];
-  logic [SYN_W-1:0] syn_nxt [WIN_SLOTS][ENTRIES];
-  logic [SYN_W-1:0] acc_r   [ENTRIES];
+  logic [  SYN_W-1:0] syn_r  [WIN_SLOTS] [ENTRIES];
+  logic [  SYN_W-1:0] syn_nxt[WIN_SLOTS] [ENTRIES];
+  logic [  SYN_W-1:0] acc_r  [  ENTRIES];
 
   // ---------------------------------------------------------------------------
   // Reset copies, one per group slot and one for the accumulator and flags
@@ -93,7 +93,7 @@ module asb_syn_bank
   // ---------------------------------------------------------------------------
   // Accumulator
   // ---------------------------------------------------------------------------
-  logic [SYN_W-1:0] acc_term [ENTRIES];
+  logic [SYN_W-1:0] acc_term[ENTRIES];
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin

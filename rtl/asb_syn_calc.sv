@@ -6,15 +6,15 @@ module asb_syn_calc
   import asb_pkg::*;
   import asb_syn_pkg::*;
 (
-  input  logic                                     i_clk,
-  input  logic                                     i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // emitted rows
-  input  syn_tick_t                                i_tick,
-  input  logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0]   i_rows,
+  input syn_tick_t                                   i_tick,
+  input logic      [MAX_ROWS_TICK-1:0][ROW_BITS-1:0] i_rows,
 
   // row syndromes of the emitted rows, and the tick one cycle later
-  output logic [MAX_ROWS_TICK-1:0][SYN_W-1:0]      o_syn,
+  output logic      [MAX_ROWS_TICK-1:0][SYN_W-1:0] o_syn,
   output syn_tick_t                                o_tick
 );
 

@@ -9,44 +9,46 @@ module asb_syn_emit
   parameter int NUM_CH      = MAX_CH,
   parameter int BUILT_BANKS = BANKS
 ) (
-  input  logic                                     i_clk,
-  input  logic                                     i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Chase output
-  input  logic                                     i_valid,
-  input  logic [INFO_BITS-1:0]                     i_info,
-  input  rx_tag_t                                  i_tag,
-  input  logic [NUM_CH-1:0]                        i_rx_rst,
+  input logic                    i_valid,
+  input logic    [INFO_BITS-1:0] i_info,
+  input rx_tag_t                 i_tag,
+  input logic    [   NUM_CH-1:0] i_rx_rst,
 
   // slot nonzero flags for the uncorrectable flag
-  input  logic [NUM_CH-1:0][WIN_SLOTS-1:0]         i_nzany,
+  input logic [NUM_CH-1:0][WIN_SLOTS-1:0] i_nzany,
 
   // emitted rows, one tick per cycle
-  output syn_tick_t                                o_tick,
-  output logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0]   o_rows,
-  output acc_ctl_t [BANKS-1:0]                     o_acc
+  output syn_tick_t                                   o_tick,
+  output logic      [MAX_ROWS_TICK-1:0][ROW_BITS-1:0] o_rows,
+  output acc_ctl_t  [        BANKS-1:0]               o_acc
 );
 
+  // verilog_format: off
   localparam int INFO_ROWS = GRP_ROWS * ROW_INFO;        // 3360
   localparam int BUFS      = 2;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Input register, info bits in group order (bit 10 j + l is bit j of word l)
   // ---------------------------------------------------------------------------
   // The channel resets are registered with the tick, so that a tick is idle
   // when its channel is in reset in the cycle in which it is presented.
-  logic                  in_valid_r;
-  logic [NUM_CH-1:0]     rx_rst_r;
+  logic                    in_valid_r;
+  logic    [   NUM_CH-1:0] rx_rst_r;
   /* verilator lint_off UNUSEDSIGNAL */
-  rx_tag_t               in_tag_r;                                      // calendar slot unused
+  rx_tag_t                 in_tag_r;  // calendar slot unused
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [INFO_BITS-1:0]  in_info_r;
-  logic [INFO_BITS-1:0]  info_grp;
+  logic    [INFO_BITS-1:0] in_info_r;
+  logic    [INFO_BITS-1:0] info_grp;
 
   always_comb begin
     for (int j = 0; j < HAM_K; j++) begin
       for (int l = 0; l < HAM_WORDS; l++) begin
-        info_grp[HAM_WORDS*j + l] = i_info[HAM_K*l + j];
+        info_grp[HAM_WORDS*j+l] = i_info[HAM_K*l+j];
       end
     end
   end
@@ -69,60 +71,60 @@ module asb_syn_emit
   // ---------------------------------------------------------------------------
   // Channel state
   // ---------------------------------------------------------------------------
-  logic [NUM_CH-1:0]                       chain_r;
-  logic [NUM_CH-1:0]                       drain_r;
-  epoch_t [NUM_CH-1:0]                     cepoch_r;
-  logic [NUM_CH-1:0][1:0]                  cyc_r;
-  logic [NUM_CH-1:0]                       gpar_r;
-  logic [NUM_CH-1:0][PEND_W-1:0]           pend_r;
-  logic [NUM_CH-1:0][ROW_W-1:0]            rnxt_r;
-  logic [NUM_CH-1:0][SLOT_W-1:0]           arr_r;
-  logic [NUM_CH-1:0][1:0]                  sfc_r;
-  logic [NUM_CH-1:0][ARR_CNT_W-1:0]        narr_r;
-  logic [NUM_CH-1:0][EVT_TICKS_W-1:0]      evtc_r;
-  logic [NUM_CH-1:0]                       uncorr_r;
+  logic      [     NUM_CH-1:0]                  chain_r;
+  logic      [     NUM_CH-1:0]                  drain_r;
+  epoch_t    [     NUM_CH-1:0]                  cepoch_r;
+  logic      [     NUM_CH-1:0][            1:0] cyc_r;
+  logic      [     NUM_CH-1:0]                  gpar_r;
+  logic      [     NUM_CH-1:0][     PEND_W-1:0] pend_r;
+  logic      [     NUM_CH-1:0][      ROW_W-1:0] rnxt_r;
+  logic      [     NUM_CH-1:0][     SLOT_W-1:0] arr_r;
+  logic      [     NUM_CH-1:0][            1:0] sfc_r;
+  logic      [     NUM_CH-1:0][  ARR_CNT_W-1:0] narr_r;
+  logic      [     NUM_CH-1:0][EVT_TICKS_W-1:0] evtc_r;
+  logic      [     NUM_CH-1:0]                  uncorr_r;
 
   // ---------------------------------------------------------------------------
   // Tick decision
   // ---------------------------------------------------------------------------
-  logic [NUM_CH-1:0]                 chsel;
-  logic                              rst_ch;
-  logic                              chain_cur;
-  logic                              drain_cur;
-  epoch_t                            cepoch_cur;
-  logic [1:0]                        cyc_cur;
-  logic                              gpar_cur;
-  logic [PEND_W-1:0]                 pend_cur;
-  logic [ROW_W-1:0]                  rnxt_cur;
-  logic [SLOT_W-1:0]                 arr_cur;
-  logic [1:0]                        sfc_cur;
-  logic [ARR_CNT_W-1:0]              narr_cur;
-  logic [EVT_TICKS_W-1:0]            evtc_cur;
-  logic                              uncorr_cur;
-  logic [WIN_SLOTS-1:0]              nzany_cur;
-  logic                              restart;
-  logic                              cont;
-  logic                              drain_tick;
-  logic                              live_tick;
-  logic [1:0]                        cyc;
-  logic                              gpar;
-  logic [PEND_W:0]                   pend_in;
-  logic [ROW_W-1:0]                  rcur;
-  logic [SLOT_W-1:0]                 acur;
-  logic [SLOT_W-1:0]                 anxt;
-  logic [ROW_W:0]                    left;
-  logic [1:0]                        nrows;
-  logic                              ends;
-  logic [ROW_POS_W-1:0]              gpos;
-  logic                              bsel;
-  logic                              deliver;
-  logic [1:0]                        sfc_nxt;
-  logic [ARR_CNT_W-1:0]              narr_nxt;
-  logic [EVT_TICKS_W-1:0]            evtc_nxt;
-  logic                              uncorr_nxt;
-  syn_tick_t                         t1;
+  logic      [     NUM_CH-1:0]                  chsel;
+  logic                                         rst_ch;
+  logic                                         chain_cur;
+  logic                                         drain_cur;
+  epoch_t                                       cepoch_cur;
+  logic      [            1:0]                  cyc_cur;
+  logic                                         gpar_cur;
+  logic      [     PEND_W-1:0]                  pend_cur;
+  logic      [      ROW_W-1:0]                  rnxt_cur;
+  logic      [     SLOT_W-1:0]                  arr_cur;
+  logic      [            1:0]                  sfc_cur;
+  logic      [  ARR_CNT_W-1:0]                  narr_cur;
+  logic      [EVT_TICKS_W-1:0]                  evtc_cur;
+  logic                                         uncorr_cur;
+  logic      [  WIN_SLOTS-1:0]                  nzany_cur;
+  logic                                         restart;
+  logic                                         cont;
+  logic                                         drain_tick;
+  logic                                         live_tick;
+  logic      [            1:0]                  cyc;
+  logic                                         gpar;
+  logic      [       PEND_W:0]                  pend_in;
+  logic      [      ROW_W-1:0]                  rcur;
+  logic      [     SLOT_W-1:0]                  acur;
+  logic      [     SLOT_W-1:0]                  anxt;
+  logic      [        ROW_W:0]                  left;
+  logic      [            1:0]                  nrows;
+  logic                                         ends;
+  logic      [  ROW_POS_W-1:0]                  gpos;
+  logic                                         bsel;
+  logic                                         deliver;
+  logic      [            1:0]                  sfc_nxt;
+  logic      [  ARR_CNT_W-1:0]                  narr_nxt;
+  logic      [EVT_TICKS_W-1:0]                  evtc_nxt;
+  logic                                         uncorr_nxt;
+  syn_tick_t                                    t1;
 
-  // state of the tick's channel; channel numbers beyond NUM_CH never arrive
+  // state of the tick's channel, never one past NUM_CH
   always_comb begin
     rst_ch     = 1'b0;
     chain_cur  = 1'b0;
@@ -160,6 +162,7 @@ module asb_syn_emit
   end
 
   always_comb begin
+    // verilog_format: off
     restart    = in_valid_r && in_tag_r.live && (in_tag_r.sf_pos == '0) && !rst_ch
                  && (!chain_cur || (in_tag_r.epoch != cepoch_cur));
     cont       = in_valid_r && !restart && chain_cur && in_tag_r.live
@@ -183,6 +186,7 @@ module asb_syn_emit
     bsel    = (cyc == 2'd2) ? gpar : !gpar;
     anxt    = ends ? slot_add(acur, SLOT_W'(1)) : acur;
     deliver = drain_tick || (live_tick && (narr_cur >= ARR_CNT_W'(DELIVER_FROM)));
+    // verilog_format: on
 
     sfc_nxt = restart ? 2'd0 : ((ends && (acur == SLOT_W'(WIN_SLOTS - 1))) ? sfc_cur + 2'd1 : sfc_cur);
 
@@ -198,38 +202,40 @@ module asb_syn_emit
     if (ends && live_tick) begin
       uncorr_nxt = 1'b0;
       for (int s = 0; s < WIN_SLOTS; s++) begin
+        // verilog_format: off
         if ((SLOT_W'(s) == slot_sub(acur, SLOT_W'(ROLE_FROZEN)))
             || (SLOT_W'(s) == slot_sub(acur, SLOT_W'(ROLE_G1)))) begin
+        // verilog_format: on
           uncorr_nxt |= nzany_cur[s];
         end
       end
     end
 
     // tick record
-    t1               = '0;
-    t1.valid         = in_valid_r;
-    t1.ch            = in_tag_r.ch;
-    t1.slot          = acur;
+    t1       = '0;
+    t1.valid = in_valid_r;
+    t1.ch    = in_tag_r.ch;
+    t1.slot  = acur;
     for (int k = 0; k < MAX_ROWS_TICK; k++) begin
       t1.row_valid[k] = (k < int'(nrows)) && (live_tick || drain_tick);
       t1.row[k]       = rcur + ROW_W'(k);
       t1.hi[k]        = div48(t1.row[k]);
       t1.bank[k]      = CW_BANK_W'(t1.row[k] - ROW_W'(t1.hi[k]) * ROW_W'(BANKS));
     end
-    t1.wr            = live_tick;
-    t1.rd            = live_tick || drain_tick;
-    t1.tag.blk       = acur;
-    t1.tag.deliver   = deliver;
-    t1.tag.uncorr    = uncorr_cur;
-    t1.tag.epoch     = restart ? in_tag_r.epoch : cepoch_cur;
-    t1.evt           = ends && live_tick;
-    t1.wipe          = restart;
-    t1.live          = live_tick;
-    t1.arr_blk       = anxt;
-    t1.sf_cnt        = sfc_nxt;
-    t1.nblk          = live_tick ? ((narr_nxt > ARR_CNT_W'(7)) ? 3'd7 : 3'(narr_nxt)) : 3'd0;
-    t1.epoch         = in_tag_r.epoch;
-    t1.evt_ticks     = evtc_nxt;
+    t1.wr          = live_tick;
+    t1.rd          = live_tick || drain_tick;
+    t1.tag.blk     = acur;
+    t1.tag.deliver = deliver;
+    t1.tag.uncorr  = uncorr_cur;
+    t1.tag.epoch   = restart ? in_tag_r.epoch : cepoch_cur;
+    t1.evt         = ends && live_tick;
+    t1.wipe        = restart;
+    t1.live        = live_tick;
+    t1.arr_blk     = anxt;
+    t1.sf_cnt      = sfc_nxt;
+    t1.nblk        = live_tick ? ((narr_nxt > ARR_CNT_W'(7)) ? 3'd7 : 3'(narr_nxt)) : 3'd0;
+    t1.epoch       = in_tag_r.epoch;
+    t1.evt_ticks   = evtc_nxt;
   end
 
   always_ff @(posedge i_clk) begin
@@ -281,7 +287,7 @@ module asb_syn_emit
         for (int y = 0; y < GRP_TICKS; y++) begin
           if (in_valid_r && chsel[c] && (gpar == 1'(b)) && (cyc == 2'(y))) begin
             for (int j = 0; j < HAM_K; j++) begin
-              grp_r[c][b][GRP_TICKS*HAM_WORDS*j + HAM_WORDS*y +: HAM_WORDS] <= in_info_r[HAM_WORDS*j +: HAM_WORDS];
+              grp_r[c][b][GRP_TICKS*HAM_WORDS*j+HAM_WORDS*y+:HAM_WORDS] <= in_info_r[HAM_WORDS*j+:HAM_WORDS];
             end
           end
         end
@@ -292,9 +298,9 @@ module asb_syn_emit
   // ---------------------------------------------------------------------------
   // Row select
   // ---------------------------------------------------------------------------
-  syn_tick_t                                        t2_r;
-  logic [NUM_CH-1:0][BUFS-1:0]                      src2_r;
-  logic [MAX_ROWS_TICK-1:0][GRP_ROWS-1:0]           lane2_r;
+  syn_tick_t                                   t2_r;
+  logic      [       NUM_CH-1:0][    BUFS-1:0] src2_r;
+  logic      [MAX_ROWS_TICK-1:0][GRP_ROWS-1:0] lane2_r;
 
   always_ff @(posedge i_clk) begin
     t2_r <= t1;
@@ -313,10 +319,10 @@ module asb_syn_emit
     end
   end
 
-  logic [GRP_BITS-1:0]                       src;
-  logic [GRP_ROWS-1:0][ROW_BITS-1:0]         grp_rows;
-  logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0]    lane_rows;
-  logic [MAX_ROWS_TICK-1:0][SYN_W-1:0]       lane_pos;
+  logic [     GRP_BITS-1:0]               src;
+  logic [     GRP_ROWS-1:0][ROW_BITS-1:0] grp_rows;
+  logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0] lane_rows;
+  logic [MAX_ROWS_TICK-1:0][   SYN_W-1:0] lane_pos;
 
   always_comb begin
     src = '0;
@@ -326,7 +332,7 @@ module asb_syn_emit
       end
     end
     for (int p = 0; p < GRP_ROWS; p++) begin
-      grp_rows[p] = {src[INFO_ROWS + ROW_PAR*p +: ROW_PAR], src[ROW_INFO*p +: ROW_INFO]};
+      grp_rows[p] = {src[INFO_ROWS+ROW_PAR*p+:ROW_PAR], src[ROW_INFO*p+:ROW_INFO]};
     end
     for (int k = 0; k < MAX_ROWS_TICK; k++) begin
       lane_rows[k] = '0;
@@ -340,8 +346,8 @@ module asb_syn_emit
   // ---------------------------------------------------------------------------
   // Emitted rows
   // ---------------------------------------------------------------------------
-  syn_tick_t                                 t3_r;
-  logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0]    rows3_r;
+  syn_tick_t                                   t3_r;
+  logic      [MAX_ROWS_TICK-1:0][ROW_BITS-1:0] rows3_r;
 
   always_ff @(posedge i_clk) begin
     t3_r    <= t2_r;
@@ -353,9 +359,9 @@ module asb_syn_emit
   assign o_rows = rows3_r;
 
   // Each store bank gets its own register copy of the accumulator controls
-  // and of P(r), kept apart in synthesis. One register would drive every
+  // and of P(r), kept apart in synthesis, to avoid one register driving every
   // entry of the 192 banks.
-  acc_ctl_t                                  acc_nxt;
+  acc_ctl_t acc_nxt;
 
   always_comb begin
     acc_nxt.ch  = t2_r.ch;
@@ -387,17 +393,19 @@ module asb_syn_emit
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   // a row group starts with every row of the previous one emitted
-  a_group_drained : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_group_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     in_valid_r && (cyc == 2'd2) |-> (pend_in == (PEND_W+1)'(GRP_ROWS)));
 
-  a_channel_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    in_valid_r |-> (int'(in_tag_r.ch) < NUM_CH));
+  a_channel_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_valid_r |-> (int'(in_tag_r.ch) < NUM_CH));
 
-  a_restart_at_sf_start : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    restart |-> (in_tag_r.sf_pos == '0));
+  a_restart_at_sf_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart |-> (in_tag_r.sf_pos == '0));
 
   // the event of a live chain arrives exactly when the tick count runs out
-  a_event_count : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_event_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     in_valid_r && cont && ends |-> (evtc_cur == EVT_TICKS_W'(1)));
 `endif
 

@@ -11,6 +11,7 @@ package asb_syn_pkg;
   // ---------------------------------------------------------------------------
   // Arrival schedule
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   localparam int EVT_TICKS_W   = 8;
   localparam int ROW_POS_W     = 3;                      // row of a row group, 0..6
   localparam int PEND_W        = 3;
@@ -19,34 +20,33 @@ package asb_syn_pkg;
   localparam int DELIVER_FROM  = 9;                      // first arriving block whose exiting block is delivered
   localparam int FIRST_TICKS   = 219;                    // restart tick to the event of B(0)
   localparam int BANK_ENTRIES  = (BLK_ROWS + BANKS - 1) / BANKS;    // 11
+  // verilog_format: on
 
   // ticks from the event of block k-1 to the event of block k (entry 7 unused)
-  localparam logic [7:0][EVT_TICKS_W-1:0] BLK_TICKS = {
-    8'd0, 8'd218, 8'd219, 8'd219, 8'd218, 8'd219, 8'd219, 8'd218
-  };
+  localparam logic [7:0][EVT_TICKS_W-1:0] BLK_TICKS = {8'd0, 8'd218, 8'd219, 8'd219, 8'd218, 8'd219, 8'd219, 8'd218};
 
   // ---------------------------------------------------------------------------
   // Tick record from the emitter to the syndrome stages and the memories
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic                                   valid;
-    ch_t                                    ch;
-    logic [SLOT_W-1:0]                      slot;        // arriving block slot
-    logic [MAX_ROWS_TICK-1:0]               row_valid;
-    logic [MAX_ROWS_TICK-1:0][ROW_W-1:0]    row;
+    logic                                    valid;
+    ch_t                                     ch;
+    logic [SLOT_W-1:0]                       slot;       // arriving block slot
+    logic [MAX_ROWS_TICK-1:0]                row_valid;
+    logic [MAX_ROWS_TICK-1:0][ROW_W-1:0]     row;
     logic [MAX_ROWS_TICK-1:0][CW_BANK_W-1:0] bank;
-    logic [MAX_ROWS_TICK-1:0][CW_HI_W-1:0]  hi;
-    logic                                   wr;
-    logic                                   rd;
-    rd_tag_t                                tag;
-    logic                                   evt;         // B(n+1) completes with this tick
-    logic                                   wipe;        // restart of the channel
-    logic                                   live;        // chain active after this tick
-    logic [SLOT_W-1:0]                      arr_blk;     // state after this tick
-    logic [1:0]                             sf_cnt;
-    logic [2:0]                             nblk;
-    epoch_t                                 epoch;
-    logic [EVT_TICKS_W-1:0]                 evt_ticks;
+    logic [MAX_ROWS_TICK-1:0][CW_HI_W-1:0]   hi;
+    logic                                    wr;
+    logic                                    rd;
+    rd_tag_t                                 tag;
+    logic                                    evt;        // B(n+1) completes with this tick
+    logic                                    wipe;       // restart of the channel
+    logic                                    live;       // chain active after this tick
+    logic [SLOT_W-1:0]                       arr_blk;    // state after this tick
+    logic [1:0]                              sf_cnt;
+    logic [2:0]                              nblk;
+    epoch_t                                  epoch;
+    logic [EVT_TICKS_W-1:0]                  evt_ticks;
   } syn_tick_t;
 
   // ---------------------------------------------------------------------------
@@ -54,21 +54,21 @@ package asb_syn_pkg;
   // ---------------------------------------------------------------------------
   // accumulator terms of a tick, one copy per bank
   typedef struct packed {
-    logic                                   add;         // a row of the tick is written
-    ch_t                                    ch;
-    logic [MAX_ROWS_TICK-1:0]               row_en;
-    logic [MAX_ROWS_TICK-1:0][SYN_W-1:0]    pos;         // P(r) of each lane
+    logic                                add;     // a row of the tick is written
+    ch_t                                 ch;
+    logic [MAX_ROWS_TICK-1:0]            row_en;
+    logic [MAX_ROWS_TICK-1:0][SYN_W-1:0] pos;     // P(r) of each lane
   } acc_ctl_t;
 
   // store operations of a tick in the syndrome stage, one copy per channel and bank
   typedef struct packed {
-    logic                                   wipe;
-    logic                                   load;
-    ch_t                                    ch;
-    logic [SLOT_W-1:0]                      slot;        // arriving block slot
-    logic [SLOT_W-1:0]                      load_slot;   // FROZEN slot
-    logic                                   arr;         // a written row falls in this bank
-    logic [CW_HI_W-1:0]                     arr_hi;
+    logic               wipe;
+    logic               load;
+    ch_t                ch;
+    logic [SLOT_W-1:0]  slot;       // arriving block slot
+    logic [SLOT_W-1:0]  load_slot;  // FROZEN slot
+    logic               arr;        // a written row falls in this bank
+    logic [CW_HI_W-1:0] arr_hi;
   } bank_ctl_t;
 
   // ---------------------------------------------------------------------------
@@ -119,8 +119,8 @@ package asb_syn_pkg;
 
   // bit i of mask j is bit j of P(510 + i), the row half of a codeword
   function automatic logic [SYN_W-1:0][ROW_BITS-1:0] row_mask_table();
-    gf_t                 x;
-    logic [SYN_W-1:0]    s;
+    gf_t              x;
+    logic [SYN_W-1:0] s;
     x = gf_t'(1);
     for (int i = ROW_BITS - 1; i >= 0; i--) begin
       s = syn_of(x);
@@ -129,8 +129,10 @@ package asb_syn_pkg;
     end
   endfunction
 
+  // verilog_format: off
   localparam logic [BLK_ROWS-1:0][SYN_W-1:0] COL_POS  = col_pos_table();
   localparam logic [SYN_W-1:0][ROW_BITS-1:0] ROW_MASK = row_mask_table();
+  // verilog_format: on
 
   /* verilator lint_on UNUSEDPARAM */
 
