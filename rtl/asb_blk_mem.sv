@@ -10,41 +10,42 @@ module asb_blk_mem
   parameter int BUILT_DATA_BANKS = 15,
   parameter int BUILT_TOG_BANKS  = BANKS
 ) (
-  input  logic                                     i_clk,
-  input  logic                                     i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // arrival row operations
-  input  logic                                     i_arr_tick,
-  input  ch_t                                      i_arr_ch,
-  input  logic [SLOT_W-1:0]                        i_arr_slot,
-  input  logic [MAX_ROWS_TICK-1:0]                 i_arr_row_valid,
-  input  logic [MAX_ROWS_TICK-1:0][ROW_W-1:0]      i_arr_row,
-  input  logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0]   i_arr_data,
-  input  logic [MAX_ROWS_TICK-1:0]                 i_arr_wr,
-  input  logic [MAX_ROWS_TICK-1:0]                 i_arr_rd,
-  input  rd_tag_t                                  i_arr_tag,
+  input logic                                      i_arr_tick,
+  input ch_t                                       i_arr_ch,
+  input logic    [       SLOT_W-1:0]               i_arr_slot,
+  input logic    [MAX_ROWS_TICK-1:0]               i_arr_row_valid,
+  input logic    [MAX_ROWS_TICK-1:0][   ROW_W-1:0] i_arr_row,
+  input logic    [MAX_ROWS_TICK-1:0][ROW_BITS-1:0] i_arr_data,
+  input logic    [MAX_ROWS_TICK-1:0]               i_arr_wr,
+  input logic    [MAX_ROWS_TICK-1:0]               i_arr_rd,
+  input rd_tag_t                                   i_arr_tag,
 
   // readout
-  output logic                                     o_rd_tick,
-  output ch_t                                      o_rd_ch,
-  output logic [MAX_ROWS_TICK-1:0]                 o_rd_valid,
-  output logic [MAX_ROWS_TICK-1:0][ROW_W-1:0]      o_rd_row,
-  output logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0]   o_rd_data,
-  output logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0]   o_rd_tog,
-  output rd_tag_t                                  o_rd_tag,
+  output logic                                      o_rd_tick,
+  output ch_t                                       o_rd_ch,
+  output logic    [MAX_ROWS_TICK-1:0]               o_rd_valid,
+  output logic    [MAX_ROWS_TICK-1:0][   ROW_W-1:0] o_rd_row,
+  output logic    [MAX_ROWS_TICK-1:0][ROW_BITS-1:0] o_rd_data,
+  output logic    [MAX_ROWS_TICK-1:0][ROW_BITS-1:0] o_rd_tog,
+  output rd_tag_t                                   o_rd_tag,
 
   // toggle read-modify-write, one request per channel and bank
-  input  logic [NUM_CH-1:0][BANKS-1:0]                 i_tog_valid,
-  output logic [NUM_CH-1:0][BANKS-1:0]                 o_tog_ready,
-  input  logic [NUM_CH-1:0][BANKS-1:0][SLOT_W-1:0]     i_tog_slot,
-  input  logic [NUM_CH-1:0][BANKS-1:0][CW_HI_W-1:0]    i_tog_hi,
-  input  logic [NUM_CH-1:0][BANKS-1:0][ROW_BITS-1:0]   i_tog_mask
+  input  logic [NUM_CH-1:0][BANKS-1:0]               i_tog_valid,
+  output logic [NUM_CH-1:0][BANKS-1:0]               o_tog_ready,
+  input  logic [NUM_CH-1:0][BANKS-1:0][  SLOT_W-1:0] i_tog_slot,
+  input  logic [NUM_CH-1:0][BANKS-1:0][ CW_HI_W-1:0] i_tog_hi,
+  input  logic [NUM_CH-1:0][BANKS-1:0][ROW_BITS-1:0] i_tog_mask
 );
 
   // The rows of one tick and of the tick before it are at most six consecutive
   // rows of one channel, so banking by row modulo 15 keeps the reads of a tick
   // and the writes of the tick before apart. 510 is a multiple of 15, so the
   // same holds across a block boundary.
+  // verilog_format: off
   localparam int DBANKS   = 15;
   localparam int DROWS    = BLK_ROWS / DBANKS;             // 34
   localparam int DDEPTH   = WIN_SLOTS * DROWS;             // 238
@@ -52,28 +53,31 @@ module asb_blk_mem
   localparam int DBANK_W  = $clog2(DBANKS);
   localparam int LANES    = MAX_ROWS_TICK;
   localparam int LANE_W   = 2;
+  // verilog_format: on
 
   // Lanes carry consecutive rows, so lane k holds row class (row % 3) = (rot + k) % 3.
   // Both bank counts are multiples of 3, so each bank serves exactly one class.
   function automatic logic [LANE_W-1:0] mod3_add(logic [LANE_W-1:0] a, logic [LANE_W-1:0] b);
     logic [LANE_W:0] v;
-    v = (LANE_W+1)'(a) + (LANE_W+1)'(b);
-    if (v >= (LANE_W+1)'(LANES)) v = v - (LANE_W+1)'(LANES);
-    if (v >= (LANE_W+1)'(LANES)) v = v - (LANE_W+1)'(LANES);
+    v = (LANE_W + 1)'(a) + (LANE_W + 1)'(b);
+    if (v >= (LANE_W + 1)'(LANES)) v = v - (LANE_W + 1)'(LANES);
+    if (v >= (LANE_W + 1)'(LANES)) v = v - (LANE_W + 1)'(LANES);
     mod3_add = v[LANE_W-1:0];
   endfunction
 
   // ---------------------------------------------------------------------------
   // Address decode
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   localparam int ROW_SPAN = 1 << ROW_W;
   localparam int Q15_W    = $clog2(DROWS);
+  // verilog_format: on
 
   typedef struct packed {
-    logic [DBANK_W-1:0]    dbank;
-    logic [Q15_W-1:0]      q15;
-    logic [CW_BANK_W-1:0]  tbank;
-    logic [CW_HI_W-1:0]    thi;
+    logic [DBANK_W-1:0]   dbank;
+    logic [Q15_W-1:0]     q15;
+    logic [CW_BANK_W-1:0] tbank;
+    logic [CW_HI_W-1:0]   thi;
   } row_loc_t;
 
   // The row index comes from an input port late in the cycle, so its banks
@@ -90,12 +94,12 @@ module asb_blk_mem
 
   localparam row_loc_t [ROW_SPAN-1:0] ROW_LOC = row_loc_table();
 
-  logic [LANES-1:0][DBANK_W-1:0]     lane_dbank;
-  logic [LANES-1:0][DAW-1:0]         lane_daddr;
-  logic [LANES-1:0][CW_BANK_W-1:0]   lane_tbank;
-  logic [LANES-1:0][CW_HI_W-1:0]     lane_thi;
-  logic [LANES-1:0][Q15_W-1:0]       lane_q15;
-  logic [LANE_W-1:0]                 rot;
+  logic [ LANES-1:0][  DBANK_W-1:0] lane_dbank;
+  logic [ LANES-1:0][      DAW-1:0] lane_daddr;
+  logic [ LANES-1:0][CW_BANK_W-1:0] lane_tbank;
+  logic [ LANES-1:0][  CW_HI_W-1:0] lane_thi;
+  logic [ LANES-1:0][    Q15_W-1:0] lane_q15;
+  logic [LANE_W-1:0]                rot;
 
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
@@ -115,13 +119,13 @@ module asb_blk_mem
   // ---------------------------------------------------------------------------
   // Class order
   // ---------------------------------------------------------------------------
-  logic [LANES-1:0][DAW-1:0]         cls_daddr;
-  logic [LANES-1:0][CW_HI_W-1:0]     cls_thi;
-  logic [LANES-1:0][ROW_BITS-1:0]    cls_data;
-  logic [DBANKS-1:0]                 drd_oh;
-  logic [DBANKS-1:0]                 dwr_oh;
-  logic [BANKS-1:0]                  trd_oh;
-  logic [BANKS-1:0]                  twr_oh;
+  logic [ LANES-1:0][     DAW-1:0] cls_daddr;
+  logic [ LANES-1:0][ CW_HI_W-1:0] cls_thi;
+  logic [ LANES-1:0][ROW_BITS-1:0] cls_data;
+  logic [DBANKS-1:0]               drd_oh;
+  logic [DBANKS-1:0]               dwr_oh;
+  logic [ BANKS-1:0]               trd_oh;
+  logic [ BANKS-1:0]               twr_oh;
 
   always_comb begin
     cls_daddr = '0;
@@ -155,20 +159,20 @@ module asb_blk_mem
   // ---------------------------------------------------------------------------
   // Stage A: reads; stage B: writes of the same tick
   // ---------------------------------------------------------------------------
-  logic                                a_tick_r;
-  ch_t                                 a_ch_r;
-  logic [SLOT_W-1:0]                   a_slot_r;
-  logic [LANES-1:0]                    a_valid_r;
-  logic [LANES-1:0][ROW_W-1:0]         a_row_r;
-  rd_tag_t                             a_tag_r;
-  logic [LANE_W-1:0]                   a_rot_r;
-  logic [LANES-1:0][DAW-1:0]           a_cls_daddr_r;
-  logic [LANES-1:0][CW_HI_W-1:0]       a_cls_thi_r;
-  logic [LANES-1:0][ROW_BITS-1:0]      a_cls_data_r;
-  logic [DBANKS-1:0]                   a_drd_r;
-  logic [DBANKS-1:0]                   a_dwr_r;
-  logic [BANKS-1:0]                    a_trd_r;
-  logic [BANKS-1:0]                    a_twr_r;
+  logic                               a_tick_r;
+  ch_t                                a_ch_r;
+  logic    [SLOT_W-1:0]               a_slot_r;
+  logic    [ LANES-1:0]               a_valid_r;
+  logic    [ LANES-1:0][   ROW_W-1:0] a_row_r;
+  rd_tag_t                            a_tag_r;
+  logic    [LANE_W-1:0]               a_rot_r;
+  logic    [ LANES-1:0][     DAW-1:0] a_cls_daddr_r;
+  logic    [ LANES-1:0][ CW_HI_W-1:0] a_cls_thi_r;
+  logic    [ LANES-1:0][ROW_BITS-1:0] a_cls_data_r;
+  logic    [DBANKS-1:0]               a_drd_r;
+  logic    [DBANKS-1:0]               a_dwr_r;
+  logic    [ BANKS-1:0]               a_trd_r;
+  logic    [ BANKS-1:0]               a_twr_r;
 
   always_ff @(posedge i_clk) begin
     a_ch_r        <= i_arr_ch;
@@ -180,36 +184,36 @@ module asb_blk_mem
     a_cls_thi_r   <= cls_thi;
     a_cls_data_r  <= cls_data;
     if (!i_rst_n) begin
-      a_tick_r   <= 1'b0;
-      a_valid_r  <= '0;
-      a_drd_r    <= '0;
-      a_dwr_r    <= '0;
-      a_trd_r    <= '0;
-      a_twr_r    <= '0;
+      a_tick_r  <= 1'b0;
+      a_valid_r <= '0;
+      a_drd_r   <= '0;
+      a_dwr_r   <= '0;
+      a_trd_r   <= '0;
+      a_twr_r   <= '0;
     end else begin
-      a_tick_r   <= i_arr_tick;
-      a_valid_r  <= i_arr_tick ? (i_arr_row_valid & i_arr_rd) : '0;
-      a_drd_r    <= drd_oh;
-      a_dwr_r    <= dwr_oh;
-      a_trd_r    <= trd_oh;
-      a_twr_r    <= twr_oh;
+      a_tick_r  <= i_arr_tick;
+      a_valid_r <= i_arr_tick ? (i_arr_row_valid & i_arr_rd) : '0;
+      a_drd_r   <= drd_oh;
+      a_dwr_r   <= dwr_oh;
+      a_trd_r   <= trd_oh;
+      a_twr_r   <= twr_oh;
     end
   end
 
-  logic                                b_tick_r;
-  ch_t                                 b_ch_r;
-  logic [SLOT_W-1:0]                   b_slot_r;
-  logic [LANES-1:0]                    b_valid_r;
-  logic [LANES-1:0][ROW_W-1:0]         b_row_r;
-  rd_tag_t                             b_tag_r;
-  logic [LANE_W-1:0]                   b_rot_r;
-  logic [LANES-1:0][DAW-1:0]           b_cls_daddr_r;
-  logic [LANES-1:0][CW_HI_W-1:0]       b_cls_thi_r;
-  logic [LANES-1:0][ROW_BITS-1:0]      b_cls_data_r;
-  logic [DBANKS-1:0]                   b_drd_r;
-  logic [DBANKS-1:0]                   b_dwr_r;
-  logic [BANKS-1:0]                    b_trd_r;
-  logic [BANKS-1:0]                    b_twr_r;
+  logic                               b_tick_r;
+  ch_t                                b_ch_r;
+  logic    [SLOT_W-1:0]               b_slot_r;
+  logic    [ LANES-1:0]               b_valid_r;
+  logic    [ LANES-1:0][   ROW_W-1:0] b_row_r;
+  rd_tag_t                            b_tag_r;
+  logic    [LANE_W-1:0]               b_rot_r;
+  logic    [ LANES-1:0][     DAW-1:0] b_cls_daddr_r;
+  logic    [ LANES-1:0][ CW_HI_W-1:0] b_cls_thi_r;
+  logic    [ LANES-1:0][ROW_BITS-1:0] b_cls_data_r;
+  logic    [DBANKS-1:0]               b_drd_r;
+  logic    [DBANKS-1:0]               b_dwr_r;
+  logic    [ BANKS-1:0]               b_trd_r;
+  logic    [ BANKS-1:0]               b_twr_r;
 
   always_ff @(posedge i_clk) begin
     b_ch_r        <= a_ch_r;
@@ -240,7 +244,7 @@ module asb_blk_mem
   // ---------------------------------------------------------------------------
   // Data memory, per channel and bank
   // ---------------------------------------------------------------------------
-  logic [ROW_BITS-1:0] dram_rdata [NUM_CH][DBANKS];
+  logic [ROW_BITS-1:0] dram_rdata[NUM_CH][DBANKS];
   logic [NUM_CH-1:0][DBANKS-1:0] dram_rd;
   logic [NUM_CH-1:0][DBANKS-1:0] dram_wr;
 
@@ -250,16 +254,16 @@ module asb_blk_mem
       assign dram_wr[c][b] = b_dwr_r[b] && (b_ch_r == ch_t'(c));
 
       asb_ram_sp #(
-        .DEPTH (DDEPTH),
-        .WIDTH (ROW_BITS),
-        .AW    (DAW)
+        .DEPTH(DDEPTH),
+        .WIDTH(ROW_BITS),
+        .AW   (DAW)
       ) u_ram (
-        .i_clk   (i_clk),
-        .i_en    (dram_rd[c][b] || dram_wr[c][b]),
-        .i_we    (dram_wr[c][b]),
-        .i_addr  (dram_wr[c][b] ? b_cls_daddr_r[b % LANES] : a_cls_daddr_r[b % LANES]),
-        .i_wdata (b_cls_data_r[b % LANES]),
-        .o_rdata (dram_rdata[c][b])
+        .i_clk  (i_clk),
+        .i_en   (dram_rd[c][b] || dram_wr[c][b]),
+        .i_we   (dram_wr[c][b]),
+        .i_addr (dram_wr[c][b] ? b_cls_daddr_r[b%LANES] : a_cls_daddr_r[b%LANES]),
+        .i_wdata(b_cls_data_r[b%LANES]),
+        .o_rdata(dram_rdata[c][b])
       );
     end
 
@@ -274,7 +278,7 @@ module asb_blk_mem
   // ---------------------------------------------------------------------------
   // Toggle memory, per channel and bank, each with its own engine
   // ---------------------------------------------------------------------------
-  logic [ROW_BITS-1:0] tog_rdata [NUM_CH][BANKS];
+  logic [ROW_BITS-1:0] tog_rdata[NUM_CH][BANKS];
   logic [NUM_CH-1:0][BANKS-1:0] tram_rd;
   logic [NUM_CH-1:0][BANKS-1:0] tram_wr;
 
@@ -284,20 +288,20 @@ module asb_blk_mem
       assign tram_wr[c][b] = b_twr_r[b] && (b_ch_r == ch_t'(c));
 
       asb_blk_mem_tog u_tog (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_rd        (tram_rd[c][b]),
-        .i_rd_slot   (a_slot_r),
-        .i_rd_hi     (a_cls_thi_r[b % LANES]),
-        .o_rd_data   (tog_rdata[c][b]),
-        .i_wr        (tram_wr[c][b]),
-        .i_wr_slot   (b_slot_r),
-        .i_wr_hi     (b_cls_thi_r[b % LANES]),
-        .i_tog_valid (i_tog_valid[c][b]),
-        .o_tog_ready (o_tog_ready[c][b]),
-        .i_tog_slot  (i_tog_slot[c][b]),
-        .i_tog_hi    (i_tog_hi[c][b]),
-        .i_tog_mask  (i_tog_mask[c][b])
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_rd       (tram_rd[c][b]),
+        .i_rd_slot  (a_slot_r),
+        .i_rd_hi    (a_cls_thi_r[b%LANES]),
+        .o_rd_data  (tog_rdata[c][b]),
+        .i_wr       (tram_wr[c][b]),
+        .i_wr_slot  (b_slot_r),
+        .i_wr_hi    (b_cls_thi_r[b%LANES]),
+        .i_tog_valid(i_tog_valid[c][b]),
+        .o_tog_ready(o_tog_ready[c][b]),
+        .i_tog_slot (i_tog_slot[c][b]),
+        .i_tog_hi   (i_tog_hi[c][b]),
+        .i_tog_mask (i_tog_mask[c][b])
       );
     end
 
@@ -323,12 +327,12 @@ module asb_blk_mem
     cls_rtog  = '0;
     for (int c = 0; c < NUM_CH; c++) begin
       for (int b = 0; b < DBANKS; b++) begin
-        if (b_drd_r[b] && (b_ch_r == ch_t'(c))) cls_rdata[b % LANES] |= dram_rdata[c][b];
+        if (b_drd_r[b] && (b_ch_r == ch_t'(c))) cls_rdata[b%LANES] |= dram_rdata[c][b];
       end
     end
     for (int c = 0; c < NUM_CH; c++) begin
       for (int b = 0; b < BANKS; b++) begin
-        if (b_trd_r[b] && (b_ch_r == ch_t'(c))) cls_rtog[b % LANES] |= tog_rdata[c][b];
+        if (b_trd_r[b] && (b_ch_r == ch_t'(c))) cls_rtog[b%LANES] |= tog_rdata[c][b];
       end
     end
     lane_rdata = '0;
@@ -363,11 +367,11 @@ module asb_blk_mem
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   // the reads of a tick never meet the writes of the tick before on one array
-  a_data_port : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (dram_rd & dram_wr) == '0);
+  a_data_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (dram_rd & dram_wr) == '0);
 
-  a_tog_port : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (tram_rd & tram_wr) == '0);
+  a_tog_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (tram_rd & tram_wr) == '0);
 
   // No toggle is written into the slot that the channel reads out or clears
   // in the same cycle, in any bank. That slot holds the exiting block, whose
@@ -380,20 +384,24 @@ module asb_blk_mem
     assign wr_any = (tram_wr[c] != '0);
 
     for (genvar b = 0; b < BUILT_TOG_BANKS; b++) begin : g_chk_tbank
-      a_tog_not_readout : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      a_tog_not_readout :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
         g_tch[c].g_tbank[b].u_tog.rmw_wr && rd_any |-> (g_tch[c].g_tbank[b].u_tog.pend_slot_r != a_slot_r));
 
-      a_tog_not_cleared : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      a_tog_not_cleared :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
         g_tch[c].g_tbank[b].u_tog.rmw_wr && wr_any |-> (g_tch[c].g_tbank[b].u_tog.pend_slot_r != b_slot_r));
     end
   end
 
-  a_rows_in_block : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_rows_in_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_arr_tick |-> (i_arr_row_valid[0] -> (i_arr_row[0] < ROW_W'(BLK_ROWS)))
                    && (i_arr_row_valid[1] -> (i_arr_row[1] < ROW_W'(BLK_ROWS)))
                    && (i_arr_row_valid[2] -> (i_arr_row[2] < ROW_W'(BLK_ROWS))));
 
-  a_slot_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_slot_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_arr_tick |-> (int'(i_arr_slot) < WIN_SLOTS) && (int'(i_arr_ch) < NUM_CH));
 `endif
 

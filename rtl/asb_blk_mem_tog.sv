@@ -5,29 +5,30 @@
 module asb_blk_mem_tog
   import asb_pkg::*;
 (
-  input  logic                     i_clk,
-  input  logic                     i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // readout read, data in the next cycle
-  input  logic                     i_rd,
-  input  logic [SLOT_W-1:0]        i_rd_slot,
-  input  logic [CW_HI_W-1:0]       i_rd_hi,
-  output logic [ROW_BITS-1:0]      o_rd_data,
+  input  logic                i_rd,
+  input  logic [  SLOT_W-1:0] i_rd_slot,
+  input  logic [ CW_HI_W-1:0] i_rd_hi,
+  output logic [ROW_BITS-1:0] o_rd_data,
 
   // arrival clear
-  input  logic                     i_wr,
-  input  logic [SLOT_W-1:0]        i_wr_slot,
-  input  logic [CW_HI_W-1:0]       i_wr_hi,
+  input logic               i_wr,
+  input logic [ SLOT_W-1:0] i_wr_slot,
+  input logic [CW_HI_W-1:0] i_wr_hi,
 
   // masked read-modify-write
-  input  logic                     i_tog_valid,
-  output logic                     o_tog_ready,
-  input  logic [SLOT_W-1:0]        i_tog_slot,
-  input  logic [CW_HI_W-1:0]       i_tog_hi,
-  input  logic [ROW_BITS-1:0]      i_tog_mask
+  input  logic                i_tog_valid,
+  output logic                o_tog_ready,
+  input  logic [  SLOT_W-1:0] i_tog_slot,
+  input  logic [ CW_HI_W-1:0] i_tog_hi,
+  input  logic [ROW_BITS-1:0] i_tog_mask
 );
 
   // slots 0..3 and 4..6 sit in separate arrays to keep each within a 64-deep macro
+  // verilog_format: off
   localparam int HALVES    = 2;
   localparam int LO_SLOTS  = 4;
   localparam int HI_SLOTS  = WIN_SLOTS - LO_SLOTS;
@@ -35,6 +36,7 @@ module asb_blk_mem_tog
   localparam int LO_DEPTH  = LO_SLOTS * STRIDE;                    // 44
   localparam int HI_DEPTH  = HI_SLOTS * STRIDE;                    // 33
   localparam int AW        = $clog2(LO_DEPTH);
+  // verilog_format: on
 
   typedef struct packed {
     logic          half;
@@ -61,28 +63,27 @@ module asb_blk_mem_tog
   // ---------------------------------------------------------------------------
   // row_r holds the mask until the read returns and the modified row after
   // that, so a write held back by readout or a clear needs no second register.
-  logic                  pend_r;
-  logic                  held_r;
-  logic [SLOT_W-1:0]     pend_slot_r;
-  logic [CW_HI_W-1:0]    pend_hi_r;
-  logic [ROW_BITS-1:0]   row_r;
-  loc_t                  pend_loc;
+  logic                pend_r;
+  logic                held_r;
+  logic [  SLOT_W-1:0] pend_slot_r;
+  logic [ CW_HI_W-1:0] pend_hi_r;
+  logic [ROW_BITS-1:0] row_r;
+  loc_t                pend_loc;
 
-  logic                  accept;
-  logic                  pend_free;
-  logic                  rmw_wr;
-  logic [ROW_BITS-1:0]   rmw_data;
-  logic [ROW_BITS-1:0]   ram_rdata [HALVES];
+  logic                accept;
+  logic                pend_free;
+  logic                rmw_wr;
+  logic [ROW_BITS-1:0] rmw_data;
+  logic [ROW_BITS-1:0] ram_rdata   [HALVES];
 
   // readout and arrival clears own the arrays in their cycles
   assign pend_loc    = locate(pend_slot_r, pend_hi_r);
   assign o_tog_ready = !pend_r && !i_rd && !i_wr;
   assign accept      = i_tog_valid && o_tog_ready;
 
-  assign pend_free = !(i_rd && (rd_loc.half == pend_loc.half))
-                     && !(i_wr && (wr_loc.half == pend_loc.half));
-  assign rmw_wr    = pend_r && pend_free;
-  assign rmw_data  = held_r ? row_r : (ram_rdata[pend_loc.half] ^ row_r);
+  assign pend_free   = !(i_rd && (rd_loc.half == pend_loc.half)) && !(i_wr && (wr_loc.half == pend_loc.half));
+  assign rmw_wr      = pend_r && pend_free;
+  assign rmw_data    = held_r ? row_r : (ram_rdata[pend_loc.half] ^ row_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -105,7 +106,7 @@ module asb_blk_mem_tog
       pend_hi_r   <= i_tog_hi;
       row_r       <= i_tog_mask;
     end else if (pend_r && !held_r) begin
-      row_r       <= rmw_data;
+      row_r <= rmw_data;
     end
   end
 
@@ -120,7 +121,7 @@ module asb_blk_mem_tog
   for (genvar h = 0; h < HALVES; h++) begin : g_half
     logic                en;
     logic                we;
-    logic [AW-1:0]       addr;
+    logic [      AW-1:0] addr;
     logic [ROW_BITS-1:0] wdata;
 
     assign hit_rd[h]  = i_rd && (rd_loc.half == 1'(h));
@@ -140,16 +141,16 @@ module asb_blk_mem_tog
     end
 
     asb_ram_sp #(
-      .DEPTH (h == 0 ? LO_DEPTH : HI_DEPTH),
-      .WIDTH (ROW_BITS),
-      .AW    (AW)
+      .DEPTH(h == 0 ? LO_DEPTH : HI_DEPTH),
+      .WIDTH(ROW_BITS),
+      .AW   (AW)
     ) u_ram (
-      .i_clk   (i_clk),
-      .i_en    (en),
-      .i_we    (we),
-      .i_addr  (addr),
-      .i_wdata (wdata),
-      .o_rdata (ram_rdata[h])
+      .i_clk  (i_clk),
+      .i_en   (en),
+      .i_we   (we),
+      .i_addr (addr),
+      .i_wdata(wdata),
+      .o_rdata(ram_rdata[h])
     );
   end
 
@@ -170,20 +171,24 @@ module asb_blk_mem_tog
 `ifndef SYNTHESIS
   // one access per array and cycle
   for (genvar h = 0; h < HALVES; h++) begin : g_chk_half
-    a_one_port : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0({hit_rd[h], hit_wr[h], hit_acc[h], hit_rmw[h]}));
+    a_one_port :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({hit_rd[h], hit_wr[h], hit_acc[h], hit_rmw[h]}));
   end
 
-  a_tog_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_tog_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_tog_valid |-> (int'(i_tog_slot) < WIN_SLOTS) && (int'(i_tog_hi) < STRIDE));
 
-  // A pending row that is cleared now would be written back over the clear.
-  a_rmw_not_cleared : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  // A pending row cleared in the same cycle would be written back over the
+  // clear.
+  a_rmw_not_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pend_r && i_wr |-> (i_wr_slot != pend_slot_r) || (i_wr_hi != pend_hi_r));
 
-  // Readout and clears come at most two cycles in a row, so a write waits at most two.
-  a_rmw_done : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    accept |-> ##[1:3] rmw_wr);
+  // Readout and clears come at most two cycles in a row, so a write waits at
+  // most two.
+  a_rmw_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> ##[1:3] rmw_wr);
 `endif
 
 endmodule
