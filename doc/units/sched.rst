@@ -20,7 +20,48 @@ store reads the issued codewords in the cycle that they are visible.
 ``asb_sched_prog`` holds one channel's program and ``asb_sched`` holds the
 pool calendar, the lending and the issue register.
 
-2 Program
+2 Ports
+=======
+
+The ports are those of the instance in ``asb_top``. ``NUM_CH`` is 4, or 1 in
+the single-channel build, and ``SCHED_EN`` is cleared in the build without
+the multi-channel scheduler. Every output is a register. The ports are
+listed below.
+
+.. table:: Ports
+
+   ======================  =====  =============================  ==================================================
+   Port                    Dir    Width                          Meaning
+   ======================  =====  =============================  ==================================================
+   ``i_clk``               in     1                              core clock
+   ``i_rst_n``             in     1                              synchronous reset, active low
+   ``i_map``               in     ``map_e``                      channel map
+   ``i_evt``               in     ``NUM_CH``                     block event of the channel
+   ``i_arr_blk``           in     ``NUM_CH`` x 3                 arriving block index ``a``
+   ``i_sf_cnt``            in     ``NUM_CH`` x 2                 superframe count, carried into the issue
+   ``i_epoch``             in     ``NUM_CH`` x ``epoch_t``       epoch of the channel
+   ``i_nblk``              in     ``NUM_CH`` x 3                 complete blocks since the restart
+   ``i_nz``                in     ``NUM_CH`` x 7 x 510           nonzero flag of every codeword of every slot
+   ``i_busy``              in     ``NUM_CH`` x 7                 slot has an issue cycle in the flip path
+   ``i_pend``              in     ``NUM_CH`` x 7                 slot has a crossing update pending
+   ``i_share_ok``          in     ``NUM_CH``                     channel may take an issue cycle
+   ``o_iss_valid``         out    1                              issue cycle
+   ``o_iss``               out    ``iss_t``                      channel, slot, role, epoch, superframe count and
+                                                                 arriving block of the issue
+   ``o_iss_lane_valid``    out    48                             lane carries a codeword
+   ``o_iss_lane_hi``       out    48 x 4                         codeword ``c = lane + 48 hi``
+   ``o_snap_zero``         out    ``NUM_CH`` x 510               inverse flags of the snapshot slot at the last G1
+                                                                 or G2 start
+   ``o_used``              out    ``NUM_CH``                     the channel issued in the cycle
+   ``o_lent``              out    ``NUM_CH``                     the owner could not issue and another channel did
+   ``o_borrowed``          out    ``NUM_CH``                     the channel issued in a cycle that it does not own
+   ``o_abandon``           out    ``NUM_CH``                     program unfinished at a block event, one cycle
+   ``o_hist_valid``        out    ``NUM_CH``                     block event, one cycle
+   ``o_hist_slots``        out    ``NUM_CH`` x 10                issue cycles of the past block time, saturating
+                                                                 at 1,023
+   ======================  =====  =============================  ==================================================
+
+3 Program
 =========
 
 The program is a list of 15 visits. A visit names a role, and the role names
@@ -50,6 +91,8 @@ takes the lowest remaining codeword ``l + 48 hi``. For G1 and G2 the start
 also stores ``o_snap_zero``, the inverse of the flags of the snapshot slot,
 which holds until the channel's next G1 or G2 start.
 
+The program answers the events below.
+
 .. table:: Program events
 
    =====================================  ============================================
@@ -69,7 +112,7 @@ next block event is, and its operations reach the memories only if the flip
 path's admission check finds that every one of them lands in time. A record
 that cannot is rejected there and counted as a late rejection.
 
-3 Calendar and lending
+4 Calendar and lending
 ======================
 
 Pool cycle ``t`` belongs to the owner of calendar slot ``t mod 4`` in the
@@ -81,6 +124,8 @@ with its weight when no channel that can borrow has credit left, and a
 borrower keeps the turn until its credit runs out. A channel with no work or
 in soft reset never borrows, and lending never changes what a channel
 decodes, only when.
+
+The statistics outputs are listed below.
 
 .. table:: Statistics outputs, one cycle after the issue decision
 
@@ -95,7 +140,7 @@ decodes, only when.
 Without the multi-channel build (``SCHED_EN`` = 0) there is one channel, the
 calendar always names it and nothing is lent.
 
-4 Verification
+5 Verification
 ==============
 
 ``dv/unit/sched/test_sched.py`` runs the unit against a cycle model of the
@@ -106,7 +151,7 @@ reaches the bus, as the flip path does, holds it busy for nine cycles, then
 clears most of its flags and sends random crossing updates that hold the
 target slot pending for up to 12 cycles and change its flags when they land.
 Concurrent assertions in the unit check the issue rule, the owner's priority
-and lending.
+and lending. The unit tests are listed below.
 
 .. table:: Unit tests
 
@@ -130,7 +175,7 @@ and lending.
                                weight
    ==========================  ======================================================
 
-5 Resources and Timing
+6 Resources and timing
 ======================
 
 The scan of a program and the grant of the calendar fall in the same cycle as
