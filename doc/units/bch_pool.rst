@@ -16,7 +16,8 @@ of four cycles and no stall. One issue cycle carries a group decode of one
 channel, so the issue descriptor and the reject rule are common to all lanes.
 No Chien search is used. Each lane solves the locator of degree three or
 less in closed form, finds its roots by a change of variable and constant
-tables, and turns each root into a bit index with a log table.
+tables, and turns each root into a bit index with a log table. The unit is
+built from the modules below.
 
 .. table:: Modules
 
@@ -35,14 +36,17 @@ The source order is ``asb_pkg.sv``, ``asb_bch_pkg.sv``, ``asb_bch_lane.sv``,
 2 Ports
 =======
 
-The ports are those of the instance in ``asb_top``. ``LANES`` may be reduced
-for layout only, and ``NUM_CH`` is the number of channels of the build.
+The ports are those of the instance in ``asb_top`` and are listed below.
+``LANES`` may be reduced for layout only, and ``NUM_CH`` is the number of
+channels of the build.
 
 .. table:: Ports
 
    ==================  =====  ===================================  ===================================================
    Port                Dir    Width                                Meaning
    ==================  =====  ===================================  ===================================================
+   ``i_clk``           in     1                                    core clock
+   ``i_rst_n``         in     1                                    synchronous reset, active low
    ``i_valid``         in     1                                    issue cycle
    ``i_iss``           in     ``iss_t``                            group decode descriptor, common to all lanes
    ``i_lane_valid``    in     ``LANES``                            lane carries a codeword
@@ -78,6 +82,8 @@ are the error locators ``X = alpha^e`` of bit index ``1019 - e``:
 * ``D = S1^3 + S3`` and ``E = S1^5 + S5``;
 * ``s1 = S1``, ``s2 = (S5 + S1^2 S3) / D``, ``s3 = D + S1 s2``.
 
+The cases of the solution are listed below.
+
 The substitution ``z = y + S1`` gives ``y^3 + (E/D) y + D``, and
 ``y = sqrt(E/D) u`` gives ``u^3 + u + k`` with ``k = D^(5/2) E^(-3/2)``. The
 only inversion is a table of ``Y = (DE)^(-1/2)``, from which
@@ -107,7 +113,7 @@ Newton's identities, and no further check is needed.
 The cubic table keeps two roots ``u0`` and ``u1`` for each ``k`` with three
 distinct roots (170 of the 1,024 values). The third root is ``u0 + u1``, so
 the third locator is the sum of the other two and ``S1``, and needs no
-multiplier.
+multiplier. Each lane holds the constant tables below.
 
 .. table:: Constant tables of one lane
 
@@ -174,11 +180,13 @@ one and four lanes.
 The full pool of 48 lanes is therefore about 495,000 cells and
 52,000 um2. Every stage meets a 1,500 ps clock in the estimate, stage 2 being
 the longest, so the stages keep about 1 ns of the 2.5 ns period for the
-wires of the full layout. A three-stage split would still fit the estimate
-but was not taken, for that margin.
+wires of the full layout. A three-stage split would also fit the estimate,
+and the fourth stage is kept for that margin.
 
 7 Assertions
 ============
+
+The assertions below run in every simulation of the unit.
 
 .. table:: Assertions
 
@@ -203,7 +211,8 @@ but was not taken, for that margin.
 8 Verification
 ==============
 
-``dv/unit/bch_pool/test_bch_pool.py`` runs under cocotb in a Verilator-compatible build. galois
+``dv/unit/bch_pool/test_bch_pool.py`` runs under cocotb in a
+Verilator-compatible build. galois
 builds BCH(1023,993) over GF(2^10) with ``x^10 + x^3 + 1``, and the test
 checks that its generator equals ``BCH_GEN``. Shortened codewords come from
 the galois encoder, errors are added to them, and the syndromes are computed
@@ -211,7 +220,8 @@ from their definition. The expected outcome of every word comes from an
 exhaustive search over all error patterns of weight three or less, which
 agrees with the injected errors wherever there are three or fewer, and with
 the bounded-distance decoder of galois on a sample of 16 words of every
-category (galois takes about 45 ms a word).
+category (galois takes about 45 ms a word). The vectors fall in the
+categories below.
 
 .. table:: Vector categories (26,000 words)
 
@@ -228,6 +238,8 @@ category (galois takes about 45 ms a word).
                three errors with one at a shortened exponent, ``S1`` alone, ``S1 = 0``
    ==========  =======================================================================
 
+The unit tests are listed below.
+
 .. table:: Unit tests
 
    ==========================  ==============================================================
@@ -243,10 +255,10 @@ category (galois takes about 45 ms a word).
    ==========================  ==============================================================
 
 The simulation model verilates the lane once and instantiates it ``LANES``
-times (``dv/unit/bch_pool/hier.vlt``), which keeps the 48-lane build short. Run the tests
-with ``python -m pytest dv/unit/bch_pool`` from the repository root, with
-``dv`` on ``PYTHONPATH``, in about two minutes on two cores. Ten one-line
-faults of the decision, compaction, log table, cube-root, snapshot and
+times (``dv/unit/bch_pool/hier.vlt``), which keeps the 48-lane build short.
+The tests run with ``python -m pytest dv/unit/bch_pool`` from the repository
+root, with ``dv`` on ``PYTHONPATH``, in about two minutes on two cores. Ten
+one-line faults of the decision, compaction, log table, cube-root, snapshot and
 pass-through logic were each caught by the 8-lane test. A fault that loads
 the first issue register without ``i_valid`` survives, and is equivalent,
 because the next register loads only behind a valid issue.
