@@ -18,7 +18,7 @@ drive both.
 
 The unit is a fixed pipeline with no stall. Every valid input cycle is a tick
 of the channel named by its tag and passes through every stage, whether or
-not it emits rows.
+not it emits rows. The unit is built from the modules below.
 
 .. table:: Modules
 
@@ -54,7 +54,60 @@ tick is presented at ``i_valid``.
    \-     ``n + 5``   store, ``o_nz`` and channel state outputs show the tick
    =====  ==========  ===========================================================
 
-2 Row assembly
+2 Ports
+=======
+
+The ports are those of the instance in ``asb_top`` and are listed below.
+``NUM_CH`` is 4, or 1 in the single-channel build. ``BUILT_BANKS`` (48 by
+default) is reduced for layout only (section 6).
+
+.. table:: Ports
+
+   =====================  =====  ===================================  ===============================================
+   Port                   Dir    Width                                Meaning
+   =====================  =====  ===================================  ===============================================
+   ``i_clk``              in     1                                    core clock
+   ``i_rst_n``            in     1                                    synchronous reset, active low
+   ``i_valid``            in     1                                    tick valid
+   ``i_info``             in     1,190                                information bits of the ten inner words
+   ``i_tag``              in     ``rx_tag_t``                         tag of the tick
+   ``i_rx_rst``           in     ``NUM_CH``                           receive soft reset per channel
+   ``o_arr_tick``         out    1                                    row operations of a tick
+   ``o_arr_ch``           out    ``ch_t``                             channel of the tick
+   ``o_arr_slot``         out    3                                    arriving block slot
+   ``o_arr_row_valid``    out    3                                    lane carries a row, filled from lane 0
+   ``o_arr_row``          out    3 x 9                                row index of each lane
+   ``o_arr_data``         out    3 x 510                              row bits of each lane
+   ``o_arr_wr``           out    3                                    write the row
+   ``o_arr_rd``           out    3                                    read the exiting block's row
+   ``o_arr_tag``          out    ``rd_tag_t``                         read tag of the tick
+   ``o_evt``              out    ``NUM_CH``                           block event
+   ``o_arr_blk``          out    ``NUM_CH`` x 3                       arriving block index ``a``
+   ``o_sf_cnt``           out    ``NUM_CH`` x 2                       superframe count
+   ``o_epoch``            out    ``NUM_CH`` x ``epoch_t``             epoch of the channel
+   ``o_nblk``             out    ``NUM_CH`` x 3                       complete blocks since the restart
+   ``o_evt_ticks``        out    ``NUM_CH`` x 8                       ticks up to the next block event
+   ``o_nz``               out    ``NUM_CH`` x 7 x 510                 nonzero flag of every codeword
+   ``i_iss_valid``        in     1                                    issue cycle
+   ``i_iss``              in     ``iss_t``                            issue descriptor
+   ``i_iss_lane_valid``   in     48                                   lane carries a codeword
+   ``i_iss_lane_hi``      in     48 x 4                               codeword ``c = lane + 48 hi``
+   ``o_rd_valid``         out    1                                    issue read valid
+   ``o_rd_iss``           out    ``iss_t``                            issue descriptor
+   ``o_rd_lane_valid``    out    48                                   lane valid
+   ``o_rd_lane_hi``       out    48 x 4                               codeword of the lane
+   ``o_rd_syn``           out    48 x 30                              syndrome ``{S5, S3, S1}`` of the codeword
+   ``i_clr_valid``        in     48                                   own clear per bank
+   ``i_clr_ch``           in     ``ch_t``                             channel of the clears
+   ``i_clr_slot``         in     3                                    slot of the clears
+   ``i_clr_hi``           in     48 x 4                               codeword of the clear per bank
+   ``i_upd_valid``        in     ``NUM_CH`` x 48                      crossing update per channel and bank
+   ``i_upd_slot``         in     ``NUM_CH`` x 48 x 3                  slot of the update
+   ``i_upd_hi``           in     ``NUM_CH`` x 48 x 4                  codeword of the update
+   ``i_upd_val``          in     ``NUM_CH`` x 48 x 30                 syndrome change, XORed into the codeword
+   =====================  =====  ===================================  ===============================================
+
+3 Row assembly
 ==============
 
 Cycle ``c = sf_pos % 3`` of row group ``g`` writes its 1,190 bits into the
@@ -70,7 +123,7 @@ rows pending, the next row of the arriving block and the arriving block index
 are kept per channel. Every group is emitted within three ticks, so the
 pending count is zero whenever a group completes, which an assertion checks.
 The pattern of rows per tick depends on where the block boundary falls in the
-group.
+group, as listed below.
 
 .. table:: Rows per tick in the ticks of cycles 2, 0 and 1 of a group
 
@@ -86,10 +139,10 @@ group.
 
 The tick after a block event always emits row 0 of the next block.
 
-3 Chain states
+4 Chain states
 ==============
 
-A channel is in one of three states. It is live from a restart until a tick
+A channel is in one of the three states below. It is live from a restart until a tick
 arrives whose tag is not live or carries another epoch, or until its receive
 soft reset. A live cycle at ``sf_pos`` 0 whose epoch differs from the chain's
 epoch, or that finds no live chain, restarts the chain: the schedule and the
@@ -119,7 +172,7 @@ the same for every row of the tick. Blocks read during the arrival of
 ``B(0)`` to ``B(8)`` are stale or are ``B(0)`` and ``B(1)``, so they carry
 ``deliver`` clear.
 
-4 Arrival syndromes
+5 Arrival syndromes
 ===================
 
 For every written row ``r`` the unit adds the row's own syndrome, the sum of
@@ -143,7 +196,7 @@ next event. In S4 the FROZEN slot is loaded with the accumulator, including
 the terms of the event tick, the accumulator restarts from zero and ``a``
 advances in ``o_arr_blk``, all at one clock edge.
 
-5 Syndrome store
+6 Syndrome store
 ================
 
 The store holds per channel seven group slots of 510 codewords of 30 bits and
@@ -154,7 +207,8 @@ seven slots and the accumulator.
 
 ``asb_syn_bank`` carries the ``keep_hierarchy`` attribute. Synthesis then
 builds its two forms (11 and 10 entries) once each and places them 192
-times, where a flat build of the four-channel store ran out of memory. The
+times, because a flat build of the four-channel store needs more memory
+than the synthesis run is given. The
 parameter ``BUILT_BANKS`` (48 by default) sets how many banks of each channel
 are built. It serves the layout build only, in which the banks past it are
 left out, read as zero and flag nothing.
@@ -207,7 +261,7 @@ content of lanes that are not valid is undefined.
 ``o_nz[ch][slot][c]`` is the OR of codeword ``c``, taken from the store
 registers, so an operation applied at an edge shows in the next cycle.
 
-6 Channel state outputs
+7 Channel state outputs
 =======================
 
 The outputs below are registers updated when a tick of the channel reaches
@@ -240,7 +294,7 @@ completes at ``sf_pos`` 1 of the next superframe. ``o_arr_blk``,
 ``o_sf_cnt`` and ``o_evt_ticks`` follow the flywheel count while the channel
 is idle or draining and have no meaning before its first restart.
 
-7 Latencies
+8 Latencies
 ===========
 
 The fixed latencies of the unit are listed below.
@@ -264,7 +318,7 @@ The fixed latencies of the unit are listed below.
 With ``asb_blk_mem`` the last rows of a block are written at the end of the
 cycle in which ``o_evt`` is high.
 
-8 Assertions
+9 Assertions
 ============
 
 The unit checks the following in simulation.
@@ -291,8 +345,8 @@ The unit checks the following in simulation.
                                 the tick of the syndrome stage restarts
    ===========================  ====================================================
 
-9 Verification
-==============
+10 Verification
+===============
 
 ``dv/unit/syn/test_syn.py`` tests ``asb_syn`` and ``asb_blk_mem`` together in
 the harness ``dv/unit/syn/tb_syn.sv``, which registers every input once. The
@@ -308,7 +362,8 @@ channel and bank, and compares every output in every cycle.
 Each block event of the model also checks the settled group against its
 definition, ``[B(j-1) transposed | B(j)]`` computed from the rows written,
 less the operations driven into the slot. After every event of the design the
-test reads the settled slot back through the issue port.
+test reads the settled slot back through the issue port. The unit tests are
+listed below.
 
 .. table:: Unit tests
 
@@ -340,7 +395,7 @@ about one minute in all. With Verilator the single-channel test takes about
 two and a half minutes and the four-channel test about four, most of it C++
 compilation.
 
-10 Resources and Timing
+11 Resources and timing
 =======================
 
 The four-channel build was synthesized at full size for the slow ASAP7
@@ -382,7 +437,7 @@ without buffers, so its paths are listed below by their start.
    ========================  ==========================================================
 
 The layout buffers these nets. The reset of the store reaches the entries
-through the registered copies of section 5, and each row syndrome and store
+through the registered copies of section 6, and each row syndrome and store
 operation drives the 77 entries of one bank instance, so neither heads the
 list. The issue read has no register ahead of its select,
 because the read must reach the pool in the cycle after the issue.
