@@ -20,7 +20,7 @@ for readout, writes the new data row and a zero toggle row one cycle later,
 and returns the rows read three cycles after the arrival tick. Between these
 accesses every channel has its own read-modify-write engine in each toggle
 bank, which applies the masks of the flip path to that channel's arrays
-only.
+only. The unit is built from the modules below.
 
 .. table:: Modules
 
@@ -33,7 +33,45 @@ only.
                           read-modify-write engine
    =====================  ==============================================================
 
-2 Organisation
+2 Ports
+=======
+
+The ports are those of the instance in ``asb_top`` and are listed below.
+``NUM_CH`` is 4, or 1 in the single-channel build. ``BUILT_DATA_BANKS`` (15
+by default) and ``BUILT_TOG_BANKS`` (48 by default) are reduced for layout
+only (section 3).
+
+.. table:: Ports
+
+   ====================  =====  ===================================  ===============================================
+   Port                  Dir    Width                                Meaning
+   ====================  =====  ===================================  ===============================================
+   ``i_clk``             in     1                                    core clock
+   ``i_rst_n``           in     1                                    synchronous reset, active low
+   ``i_arr_tick``        in     1                                    row operations of a tick
+   ``i_arr_ch``          in     ``ch_t``                             channel of the tick
+   ``i_arr_slot``        in     3                                    arriving block slot
+   ``i_arr_row_valid``   in     3                                    lane carries a row
+   ``i_arr_row``         in     3 x 9                                row index of each lane
+   ``i_arr_data``        in     3 x 510                              row bits to write
+   ``i_arr_wr``          in     3                                    write the row and clear its toggles
+   ``i_arr_rd``          in     3                                    read the row for readout
+   ``i_arr_tag``         in     ``rd_tag_t``                         read tag, passed to ``o_rd_tag``
+   ``o_rd_tick``         out    1                                    tick of three cycles before
+   ``o_rd_ch``           out    ``ch_t``                             channel of that tick
+   ``o_rd_valid``        out    3                                    lane was read
+   ``o_rd_row``          out    3 x 9                                row index of each lane
+   ``o_rd_data``         out    3 x 510                              data row as stored
+   ``o_rd_tog``          out    3 x 510                              toggle row as stored
+   ``o_rd_tag``          out    ``rd_tag_t``                         read tag of the tick
+   ``i_tog_valid``       in     ``NUM_CH`` x 48                      toggle request per channel and bank
+   ``o_tog_ready``       out    ``NUM_CH`` x 48                      request taken when valid
+   ``i_tog_slot``        in     ``NUM_CH`` x 48 x 3                  block slot of the request
+   ``i_tog_hi``          in     ``NUM_CH`` x 48 x 4                  row ``b + 48 hi`` of the request
+   ``i_tog_mask``        in     ``NUM_CH`` x 48 x 510                bits to toggle
+   ====================  =====  ===================================  ===============================================
+
+3 Organisation
 ==============
 
 The rows of one tick and of the tick before it are at most six consecutive
@@ -42,7 +80,8 @@ the reads of a tick never meet the writes of the tick before on one array,
 and because 510 is a multiple of 15 this holds across a block boundary too.
 The toggle memory is banked by row modulo 48 as the flip path requires, which
 has the same property. Each toggle bank keeps slots 0 to 3 and slots 4 to 6
-in separate arrays so that each fits one 64-row macro.
+in separate arrays so that each fits one 64-row macro. The arrays of one
+channel are listed below.
 
 .. table:: Arrays per channel
 
@@ -67,11 +106,11 @@ The parameters ``BUILT_DATA_BANKS`` (15 by default) and ``BUILT_TOG_BANKS``
 serve the layout build only. A bank left out reads as zero and never takes a
 toggle request.
 
-3 Arrival and readout
+4 Arrival and readout
 =====================
 
-The stages are counted from the cycle ``t`` in which a tick is presented on
-``i_arr_*``.
+The stages are listed below, counted from the cycle ``t`` in which a tick
+is presented on ``i_arr_*``.
 
 .. table:: Pipeline
 
@@ -91,7 +130,7 @@ are the rows as stored, so the corrected row is their XOR. A row is always
 read before the arriving block overwrites it. The content of a row never
 written since power-up is undefined.
 
-4 Toggle read-modify-write
+5 Toggle read-modify-write
 ==========================
 
 Each channel has one request port per toggle bank (``i_tog_*[c][b]``). The
@@ -127,7 +166,7 @@ rules are given below.
                                                     engine serve it alone
    ===============================================  ===========================================
 
-4.1 Service guarantee
+5.1 Service guarantee
 ---------------------
 
 The flip path's admission check relies on the bound below, which holds for
@@ -170,7 +209,7 @@ read by a drain more closely. The bound is not needed there, because the flip
 path holds no operation of the channel from its epoch change until decoding
 starts two block times later.
 
-5 Assertions
+6 Assertions
 ============
 
 The unit checks the following in simulation.
@@ -195,11 +234,11 @@ The unit checks the following in simulation.
    ``a_slot_range``         ticks name a slot and a channel of the build
    =======================  ============================================================
 
-6 Verification
+7 Verification
 ==============
 
-The unit is tested with ``asb_syn`` in ``dv/unit/syn/test_syn.py`` (see the
-``asb_syn`` unit document). The model keeps every row written and every mask
+The unit is tested with ``asb_syn`` in ``dv/unit/syn/test_syn.py``
+(asb_syn unit document, section Verification). The model keeps every row written and every mask
 applied, and checks each readout row, data and toggles, against the row
 written one window earlier XOR the masks taken since its arrival, including
 masks into blocks about to leave, back-to-back requests to one row and
@@ -207,7 +246,7 @@ requests that meet readout reads and arrival clears in their bank.
 
 Requests come on every channel and bank at random, and now and then as runs
 of 10 to 60 requests presented back to back. Every take is checked against
-the service guarantee of section 4.1, counting only the channel's own
+the service guarantee of section 5.1, counting only the channel's own
 accesses, and the run fails if it is late. The run also checks that no
 channel's readout and clears take more than two cycles of a bank in any ten
 cycles, and that requests were taken in cycles in which another channel read
@@ -232,15 +271,12 @@ dv/unit/syn``, seed 7).
    own access cycles in 16 cycles, worst       4          2
    ==========================================  =========  ==========
 
-7 Resources and Timing
+8 Resources and timing
 ======================
 
 The four-channel build was synthesized at full size for the slow ASAP7
 corner with the unit constraints (``make synth-units``), with the figures
-below. A run before the constant table, which computed the banks and indexes
-by multiply and shift, had its worst path from ``i_arr_row`` through that
-division into the bank decode and missed the clock by 260.8 ps when the
-netlist was read back.
+below.
 
 .. table:: Full-size synthesis
 
