@@ -103,7 +103,7 @@ are high only in the output cycle whose own marker caused them, and
 ``o_locked`` steps with the same cycle. ``o_llr`` and ``o_tag`` are
 undefined while ``o_valid`` is low.
 
-3 Marker Compare
+3 Marker compare
 ================
 
 The window of aligned cycle ``k - 1`` is the 1,280 hard decisions of input
@@ -128,7 +128,7 @@ all 160 offsets on to the lock stage. C3 reads ``i_rx_rst`` as it comes in,
 one cycle ahead of the lock stage, so both stages see the same soft reset
 for one aligned cycle.
 
-4 Search and Held Rotation
+4 Search and held rotation
 ==========================
 
 The lock stage works in one of the two modes below, chosen from the lock
@@ -161,7 +161,7 @@ in slots 2 and 0 in turn.
 The calendar slot advances by one on every valid cycle and is the slot of
 the tag. The owner of the cycle is ``slot_owner(map, slot)``.
 
-5 Lock Machines
+5 Lock machines
 ===============
 
 Each channel keeps its lock state, a count, a marker position and a chain
@@ -190,7 +190,7 @@ keeps counting through loss of frame and hunt. The marker position follows
 the last match in HUNT or PRESYNC and equals the chain position from a
 restart on.
 
-6 Restart and Loss of Frame
+6 Restart and loss of frame
 ===========================
 
 The tag carries the owner's state after the cycle. ``sf_pos`` is the chain
@@ -225,7 +225,7 @@ the value that ``i_rx_rst`` had in clock ``n + 2``. ``o_locked`` of a
 channel falls four clocks after ``i_rx_rst`` rises, whether cycles are
 valid or not.
 
-7 Resources and Timing
+7 Resources and timing
 ======================
 
 Synthesis of the four-channel build at the slow corner of ASAP7 with the
@@ -245,8 +245,8 @@ gave the figures below.
 
 The longest path runs from the rotation register through the four levels
 of the first shifter stage, whose selects each fan out to 12,800
-multiplexers. Synthesis trades the spare time for area, and a build for speed would have
-about 1.35 ns to spare. The registers of the RTL are counted by group below.
+multiplexers. Synthesis trades the spare time for area, and a build for
+speed would have about 1.35 ns to spare. The registers of the RTL are counted by group below.
 
 .. table:: Registers
 
@@ -317,8 +317,8 @@ The assertions below run in every simulation of the unit.
 ==============
 
 ``dv/unit/frm_rx/test_frm_rx.py`` runs the four-channel and the
-single-channel build side by side in the harness ``dv/unit/frm_rx/tb_frm_rx.sv``
-from a random initial state, with assertions on, and compares every output
+single-channel build side by side in the harness
+``dv/unit/frm_rx/tb_frm_rx.sv`` from a random initial state, with assertions on, and compares every output
 cycle with the model in ``dv/unit/frm_rx/frm_rx_model.py``. The model is
 written from the specification. It searches its own window bit by bit with
 the vote rule and runs the lock machines, calendar, positions and epochs.
@@ -383,13 +383,14 @@ The test is run with ``python -m pytest dv/unit/frm_rx`` from the repository
 root. It builds with the compiler named by ``ASB_VERILATE`` (default
 ``verilator``), and ``ASB_COVERAGE=1`` adds line and user coverage. It fails
 when any cocotb test fails or when the number of tests reported differs
-from the number selected.
-The eight tests simulate about 177,000 clocks. Build and run took 105
-to 155 seconds together on an eight-core machine shared with other jobs.
-With ``ASB_COVERAGE=1`` and Verilator itself, the unit reached 233 of 235
-lines (99.1 %) and 78 of 79 branch arms (98.7 %). The only arm not reached
+from the number selected. Without ``test_search_past_reset`` the tests
+simulate about 177,000 clocks. Build and run of all nine tests took 230
+seconds with the team simulator and two workers, on an eight-core machine
+shared with other jobs. With ``ASB_COVERAGE=1`` and Verilator itself, the
+unit reached 233 of 235 lines (99.1 %) and 78 of 79 branch arms (98.7 %). The only arm not reached
 is the ``default`` arm of the lock-state case, which no legal state takes.
 
-The three fault-injection rows of the unit (an inverted SYNC.UNLOCK of 0,
-an inverted wrap of the marker position and an inverted owner compare in
-held mode) were each applied to a copy of the RTL and caught by the test.
+The five fault rows of the unit (an inverted SYNC.UNLOCK of 0, an inverted
+wrap of the marker position, an inverted owner compare in held mode, an
+inverted test for a lock count of 1 and an inverted ``o_locked``) were each
+applied to a copy of the RTL and caught by the test.
