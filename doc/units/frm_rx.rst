@@ -387,8 +387,9 @@ from the number selected. Without ``test_search_past_reset`` the tests
 simulate about 177,000 clocks. Build and run of all nine tests took 230
 seconds with the team simulator and two workers, on an eight-core machine
 shared with other jobs. With ``ASB_COVERAGE=1`` and Verilator itself, the
-unit reached 233 of 235 lines (99.1 %) and 78 of 79 branch arms (98.7 %). The only arm not reached
-is the ``default`` arm of the lock-state case, which no legal state takes.
+test took 136 seconds and the unit reached 231 of 233 lines (99.1 %) and 78
+of 79 branch arms (98.7 %). The only arm not reached is the ``default`` arm
+of the lock-state case, which no legal state takes.
 
 The five fault rows of the unit (an inverted SYNC.UNLOCK of 0, an inverted
 wrap of the marker position, an inverted owner compare in held mode, an
