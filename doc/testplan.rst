@@ -89,20 +89,24 @@ The testbench connects the components below to ``asb_top``.
    Watchdog               every wait has a cycle bound from the stimulus length
    =====================  ======================================================
 
-The number of blocks checked per channel is ``ASB_TOP_BLOCKS`` (300 with
-``ASB_LONG``), the seed is ``ASB_SEED``, and ``ASB_BUILD`` selects the file
-list of a shipped build. Each test prints its figure and appends it to
-``build/top/results.txt``.
+Each test of section 4 checks a fixed number of blocks per channel (two to
+four), except ``target_zero_drops``, which checks ``ASB_TOP_BLOCKS`` (12
+unless set, 300 with ``ASB_LONG``). The run lengths of the target tests are
+given in section 10. The seed is ``ASB_SEED`` (1 unless set), and
+``ASB_BUILD`` selects the file list of a shipped build. Each test prints its
+figure and appends it to ``build/top/results.txt``.
 
 4 Tests
 =======
 
-The tests are listed below. Each builds its line with the model on a fixed
-seed and, except ``smoke_1x400g`` and ``marker_corruption``, locks at the
-first marker (``SYNC.LOCK`` of 1). ``make test`` runs the tests marked CI on
-the default build and the lists of section 8 on the other builds;
-``make test-long`` runs every test on every build with 300 blocks per
-channel. The internal invariant checkers run in every test.
+The tests of ``dv/top/top_tests.py`` are listed below. Each builds its line
+with the model on a fixed seed and, except ``smoke_1x400g`` and
+``marker_corruption``, locks at the first marker (``SYNC.LOCK`` of 1).
+``make test`` runs the tests marked CI on the default build, and the other
+builds run the lists of section 9. ``make test-long`` runs on every build
+the tests of every build's list and the long tests, and leaves out on the
+single-channel build the tests that need a map other than 1x400G. The
+internal invariant checkers run in every test.
 
 .. table:: Top-level tests
 
@@ -170,12 +174,12 @@ them assert that they occurred.
    ``exit_uncorrect``    block delivered with TUSER                          every AWGN test (B(2))
    lock retry            PRESYNC miss back to HUNT                           ``marker_corruption``
    tolerated miss        LOCKED miss below the unlock count                  ``marker_corruption``
-   loss of frame         LOCKED misses reaching the unlock count             ``target_isolation``
+   loss of frame         LOCKED misses reaching the unlock count             ``target_tests:isolation``
    soft reset            receive soft reset while locked, relock             ``rx_reset_one_channel``
    rotation              symbol offset other than 0                          ``awgn_*``, ``every_map``
    idle cycles           ``i_rx_valid`` low between valid cycles             ``every_map``
    underrun              zero-filled transmit row                            ``tx_line``,
-                                                                             ``tx_underrun``
+                                                                             ``fault_tests:tx_underrun``
    ====================  ==================================================  ==========================
 
 6 Readings of the specification
@@ -203,7 +207,7 @@ inconsistent.
    6     Bit order of a client byte on the transmit stream.               Byte i of TDATA, bit k is client bit 8 i + k,
                                                                           as on the receive stream.
    7     "Zero input drops".                                              Every block delivered and bit-exact, with
-                                                                          ABANDON, TAIL_SKIP and EGR_DROP at zero.
+                                                                          ABANDON, LATE_REJECT and EGR_DROP at zero.
    8     "Within 3% of its weight share".                                 Relative: share / (weight / 4) within 0.97 to
                                                                           1.03, shares taken over the pool cycles used.
    9     The transmit calendar after a soft reset or a map change.        Checked from the line itself: each channel's
@@ -233,8 +237,9 @@ A dash marks a figure that was not measured. At sigma 14.32 the line BER is
 
 The steady-state full-budget point is sigma 14.32 (Es/N0 13.98 dB), where
 the third pass is needed and the unlimited decoder is error-free wherever
-the fixed program is (``test_budget.py``: 4 seeds in ``make test``, 16 with
-``ASB_LONG=1``). Through the whole receive chain the first delivered blocks
+the fixed program is. The model test ``test_unlimited_error_free_where_fixed_is``
+checks this on 4 seeds in ``make test``, and its long form on 16 seeds with
+``ASB_LONG=1``. Through the whole receive chain the first delivered blocks
 after a restart fail from about sigma 14.2, because ``G(0)`` is never
 decoded and ``B(0)`` is covered by one component code only, so the
 whole-chain full-budget point of the top-level target tests is sigma 14.2.
@@ -345,16 +350,17 @@ form fails before the first clock edge.
    tail skip of ``asb_sched``             ``o_tail_skip`` excuses a G1 visit        absent
    =====================================  ========================================  =====================================
 
-The per-bank form has been run in every test of section 8.4. The per-channel
-form, with ``o_late_reject`` and ``o_idle``, has been run in
-``test_clean_awgn_1x400g``, ``test_inflight_at_event`` and
-``test_epoch_change_busy`` and in the deliberate test bugs of the port
-faults, on a build that joined the per-channel flip path and memories before
-they reached the main line. In the per-bank build the landing rule
-is counted and not enforced, because nothing in it guarantees the rule,
-unless ``ASB_INV_LANDING=1`` is set, as ``test_clean_awgn_1x400g`` and the
-``window_edges_inv`` run of ``test_more_scenarios`` do. A build with
-``o_late_reject`` enforces it.
+``asb_top`` connects the per-channel form, with ``o_late_reject`` and
+``o_idle`` and without ``o_tail_skip``, and each run logs the form it found
+at its start. Every top-level test and every simulation of section 8.4
+therefore runs the per-channel form, with the landing rule enforced. The
+per-bank form is exercised only by ``test_update_port_forms`` and
+``test_toggle_port_forms`` on stand-in handles, and the fault
+``upd_channel_swapped`` of section 8.5 applies to it alone. On a per-bank
+build the landing rule is counted and not enforced, because nothing in that
+form guarantees it, unless ``ASB_INV_LANDING=1`` is set, as
+``test_clean_awgn_1x400g`` and the ``window_edges_inv`` run of
+``test_more_scenarios`` do.
 
 8.4 Tests
 ---------
@@ -373,12 +379,16 @@ cocotb tests of ``dv/inv/inv_tests.py`` under the checkers.
    ``test_program_groups``
    ``test_operations_in_*``     a decode whose clear is applied and whose toggles and            test
                                 updates are not: the check with them included holds
+   ``test_update_port_forms``,  both port forms on stand-in handles: each update and toggle is   test
+   ``test_toggle_port_forms``,  taken with its channel and bank, a toggle only where ready is
+   ``test_port_form_refused``   high, and a port in neither form fails before the run
    ``test_held_program``        a program counted finished at cycle 100 whose last visit G4 is   test
                                 clean, with a G5 result of its own issues in flight: the held
                                 program check passes when that result is rejected late and
                                 fails when it is accepted or when an update into G4 was
                                 outstanding
-   ``test_clean_awgn_1x400g``   1x400G AWGN run, landing rule enforced                           test
+   ``test_clean_awgn_1x400g``   1x400G AWGN run, landing rule enforced, on the default build     test
+                                and, in ``make test-long``, also on the single-channel build
    ``test_inflight_at_event``   noiseless 1x400G line with three errors in every column of       test
                                 B(3), all in the rows of toggle bank 5; the G5 decode of G(4)
                                 leaves toggles and updates queued at the next event, groups
@@ -452,7 +462,8 @@ that need a map other than 1x400G.
    ============  ===================================================================
    Build         Tests
    ============  ===================================================================
-   default       the CI tests of section 4, ``registers_build``, ``latency`` in
+   default       the CI tests of section 4, the CI target tests of section 10,
+                 ``fault_tests:tx_underrun``, ``registers_build``, ``latency`` in
                  every map, ``counters`` and ``corr_counter`` in 1x400G, the
                  reset tests
    no_chase      ``smoke_1x400g``, ``awgn_hard_1x400g``, ``registers_build``,
@@ -463,6 +474,11 @@ that need a map other than 1x400G.
                  1x400G, ``registers_build``, ``latency`` in 1x400G, the reset
                  tests
    ============  ===================================================================
+
+The reset tests are ``core_reset``, ``apb_reset``, ``rx_soft_reset`` and
+``tx_soft_reset``. In the test lists the tests of this section carry the
+prefix ``build_tests:`` and a map the suffix ``/chmap=N`` (0 for 1x400G, 1
+for 2x200G, 2 for 1x200G+2x100G, 3 for 4x100G).
 
 The tests of this section are described below.
 
@@ -581,10 +597,10 @@ most 34 cycles that the specification's reset section gives.
 
 The tests of the requirement targets and of the landing guarantee stand in
 their own cocotb module, ``target_tests``, and are named
-``target_tests:<test>`` in the test lists. The zero-drop target keeps its
-test ``target_zero_drops`` of section 4, which reads the counter at offset
-0x2C (LATE_REJECT) and interrupt event 4 as well. The block counts below
-are per channel. A test runs its variants one after another on one
+``target_tests:<test>`` in the test lists. The zero-drop target is tested by
+``target_zero_drops`` of section 4, which also reads LATE_REJECT (counter
+offset 0x2C) and interrupt event 4. The block counts below are per
+channel. A test runs its variants one after another on one
 simulator, with a core reset and a new configuration between them.
 
 .. table:: Target tests
@@ -646,12 +662,14 @@ simulator, with a core reset and a new configuration between them.
                                  4x100G traffic is then bit-exact with the model
    ============================  ==================================================  ==============
 
-The run lengths are given below.
+The run lengths are given below, without ``ASB_LONG`` (the settings of
+``make test``, also for a long-only test run alone) and with it.
 
 .. table:: Run lengths of the target tests
 
    ========================  ===============  ==================
-   Test                      ``make test``    ``make test-long``
+   Test                      Without          ``ASB_LONG``
+                             ``ASB_LONG``     (``make test-long``)
    ========================  ===============  ==================
    ``isolation``             12 blocks        100 blocks
    ``isolation_200g``        12 blocks        100 blocks
@@ -767,6 +785,8 @@ below with the proof property that each one restates.
                                                                                  row index and value
    ``a_own_live``                      ``asb_flip_syn_sva``    ``f_live``        the stamp of that entry as written is
                                                                                  live
+   ``a_shadow_room``                   ``asb_flip_syn_sva``    entry model       the checker's copy of the entries of
+                                                                                 each channel never overflows
    ``a_rule``                          ``asb_sched_prog_sva``  ``f_rule_*``      a group start meets the issue rule, with
                                                                                  the own issue on the bus counted as busy
    ``a_progress``                      ``asb_sched_prog_sva``  ``f_progress_*``  a channel that is ready with work left
@@ -774,19 +794,23 @@ below with the proof property that each one restates.
    ``a_owner``                         ``asb_sched_sva``       ``f_owner_*``     the calendar owner is granted whenever
                                                                                  it can issue
    ``a_complete``                      ``asb_csr_sva``         ``f_complete``    PREADY within 48 APB cycles of an access
-   ``a_not_hung``                      ``asb_csr_sva``         ``f_not_hung``    the link opens within 48 APB cycles of
-                                                                                 both resets ending
+   ``a_not_hung``                      ``asb_csr_sva``         ``f_not_hung``    the crossing, once closed, opens again
+                                                                                 within 48 APB cycles outside the resets
    ``a_at_most``                       ``asb_csr_sva``         ``f_at_most``     a request is applied at most once
-   ``a_exactly``                       ``asb_csr_sva``         ``f_exactly``,    an acknowledged request is applied
-                                                               ``f_exactly_ok``  exactly once, unless it ended with
-                                                                                 PSLVERR after a core reset overlapped it
+   ``a_okay_once``                     ``asb_csr_sva``         ``f_okay_once``   an access that ends without PSLVERR
+                                                                                 sent its request, which was applied
+                                                                                 exactly once
+   ``a_error_none``                    ``asb_csr_sva``         ``f_err_none``    an access that ends with PSLVERR and
+                                                                                 without a served answer was not applied
+   ``a_error_once``                    ``asb_csr_sva``         ``f_err_once``    an access that ends with PSLVERR after
+                                                                                 a served answer was applied exactly once
+   ``a_clean_ok``                      ``asb_csr_sva``         ``f_clean_ok``    an access with no reset from its setup
+                                                                                 phase on ends with a served answer
    ``a_reset_wait``                    ``asb_csr_sva``         ``f_reset_wait``  an access held in core reset ends within
                                                                                  34 APB cycles
-   ``a_reset_err``                     ``asb_csr_sva``         ``f_reset_err``   such an access ends with PSLVERR
+   ``a_reset_err``                     ``asb_csr_sva``         ``f_reset_err``   such an access ends with PSLVERR and
+                                                                                 without a served answer
    ==================================  ======================  ================  ========================================
-
-The scheduler's tail deadline property was removed with the deadline itself,
-because the scheduler no longer applies one.
 
 11.3 Differences from the proofs
 --------------------------------
@@ -815,13 +839,19 @@ RTL, never to the product, and run with the unit test of its module.
    S1    syndrome bank update value inverted in    ``a_own``                       fails
          bit 0 for row index 3
    S2    syndrome bank flush leaves the use count  ``a_room``                      fails
-   S3    core reset in the request state answers   ``a_exactly``                   fails
-         as a served access
+   S3    core reset in the request state answers   ``a_exactly`` of the earlier    fails
+         as a served access                        crossing checker
    S4    an access ended by the grace time or a    ``a_reset_err``                 fails
          core reset answers without PSLVERR
    S5    own issue on the bus not counted as busy  ``a_rule``                      fails
          by the issue rule
    ====  ========================================  ==============================  ==========
+
+These runs were made before the last changes of the syndrome banks, the
+scheduler and the register crossing, and have not been repeated on the
+design as it stands. S3 and S4 ran on the earlier register crossing and its
+checker, whose outcome property ``a_exactly`` is not part of the present
+checker.
 
 The room property compares the whole reservation count with the entries
 reserved and not yet taken from the queue, so a count that leaks one entry at
@@ -1021,23 +1051,26 @@ logic does not depend on the number of lanes and every lane is the same
 module. At most two rows may be waived without a proof. M09 and M31 are
 waived. M09 changes the reset value of the stage-2 tick of the egress. Its
 extra tick reaches stage 5 without rows while the state of every channel is
-still at its reset value, and the output traces of product and fault were
-found identical over 6,000 cycles on 3 seeds in both builds. The fault holds
-only from reset, so the partitions of an equivalence checker cannot show it,
-and a miter must hold two whole copies of the egress. A miter with the
-output FIFO cut away at its input registers was tried, but the frontend of
-the proof flow did not finish reading asb_egress. With four channels its
-process lowering was still running after 500 s. With one channel and the
-row, placement and count modules black-boxed, one copy took four minutes to
-read, and the optimization before the proof did not finish in 400 s. A
-later miter of two whole copies with one channel and an output FIFO of four
-entries took 40 minutes and 4.4 GB to prepare on a loaded machine, and the
-property-directed engine then found a counterexample at step 12. In it the
-control of both copies is identical, and one data bit of a full beat
-differs. The registers without reset start from independent values in the
-two copies of that miter, which alone can give such a difference, and this
-was not resolved. No proof of M09 therefore stands. M31 was shown equal by an equivalence
-checker on the changed partition, but the run is not part of the repository.
+still at its reset value, and the output traces of product and fault are
+identical over 6,000 cycles on 3 seeds in both builds. The fault holds only
+from reset, so the partitions of an equivalence checker cannot show it, and
+a miter must hold two whole copies of the egress. No proof of M09 stands.
+The proof runs made on it are listed below.
+
+* A miter with the output FIFO cut away at its input registers: the
+  frontend did not finish reading asb_egress. With four channels its process
+  lowering was still running after 500 s. With one channel and the row,
+  placement and count modules black-boxed, one copy took four minutes to
+  read, and the optimization before the proof did not finish in 400 s.
+* A miter of two whole copies with one channel and an output FIFO of four
+  entries took 40 minutes and 4.4 GB to prepare on a loaded machine, and the
+  property-directed engine found a counterexample at step 12. In it the
+  control of both copies is identical and one data bit of a full beat
+  differs. The registers without reset start from independent values in the
+  two copies, which alone can give such a difference. This is not resolved.
+
+M31 was shown equal by an equivalence checker on the changed partition, but
+that run is not part of the repository.
 
 13.4 Results
 ------------
@@ -1068,44 +1101,43 @@ on the design as it stands.
    Total           69     41       64      3       2
    ==============  =====  =======  ======  ======  ======
 
-Rows M18 (the lane mask of the scheduler's program) and M77 (a column
-compare of the merge) left the table because their lines are gone since the
-scheduler's issue path and the merge were restructured. The rows of the
-admission moved into the files of its two stages with their text unchanged.
-M79 was then drawn for the merge, committed, and killed by the flip unit
-test.
+The table has no rows M18 (the lane mask of the scheduler's program), M58
+(the channel decode of the syndrome store's load) and M77 (a column compare
+of the merge), because their lines are gone from the RTL. The rows of the
+flip-path admission stand in the files of its two stages with their text
+unchanged.
 
-Rows M26 and M34 lie in asb_blk_mem and were drawn as part of the syndrome
-unit before it was split, so the files of asb_blk_mem hold five rows. Row
-M58 left the table because its line (the channel decode of the store's load)
-is gone since the store controls are registered per bank, and asb_syn keeps
-four rows of its own, the waived M31 among them. The four parts of the flip
-path were drawn after their restructure (M62 to M78), with the rows of the
-flip path as a whole counted toward their files. M65 (the compare of the
-column-vector wait in the admission) and M74 (the pending flag of the entry
-cycle in the merge) survived the flip unit test as it stood. The unit test
-``test_cv_wait`` was added, which makes records wait for the channel's column
-vectors with no block event near and checks that the next group is never
-flagged pending, and it kills both.
+Rows M26 and M34 lie in asb_blk_mem and are counted under the syndrome unit,
+of which asb_blk_mem was part when they were drawn. The files of asb_blk_mem
+therefore hold five rows, and asb_syn holds four rows of its own, the waived
+M31 among them. The rows of the four parts of the flip path are M62 to M79,
+and the rows of the flip path as a whole count toward their files. M65 (the
+compare of the column-vector wait in the admission) and M74 (the pending
+flag of the entry cycle in the merge) are killed by ``test_cv_wait``, which
+makes records wait for the channel's column vectors with no block event near
+and checks that the next group is never flagged pending. No other flip test
+kills them.
 
 M56 moves slots 0 to 3 of a toggle bank into the array of 33 rows and slots
 4 to 6 into the array of 44 rows. The macros under both arrays have 64 rows,
-so the moved rows were stored and read back unchanged, and the syndrome unit
-test passed on the fault. The unit test now binds a check to every toggle
-instance that each access stays within the rows of its array as the
-asb_blk_mem unit document gives them (section Organisation), and that check
-kills M56.
+so the moved rows are stored and read back unchanged, and the data checks
+of the syndrome unit test do not see the fault. The unit test also binds a
+check to every toggle instance that each access stays within the rows of its
+array as the asb_blk_mem unit document gives them (section Organisation),
+and that check kills M56.
 
-The transmit unit test ran on M50 until the wall clock stopped it after 18
-minutes, which is no kill, so M19 and M50 are run against
-``test_tx_out.py``. It checks the output queue against a queue model in
-every cycle of a fixed run of 4,000 cycles. Every other row names the pytest node and,
-where the runner allows it, the cocotb test that failed first on its
-fault, so that only that test runs. The runners of ``frm_rx`` and ``flip``
-count their own selection of cocotb tests and run whole.
+M19 and M50 are run against ``test_tx_out.py``, which checks the output queue
+against a queue model in every cycle of a fixed run of 4,000 cycles. The
+transmit unit test has no cycle bound on its wait for accepted symbols, and
+on M50 it ran until the wall clock stopped it after 18 minutes, which is no
+kill. Every other row names the pytest node and, where the runner allows it,
+the cocotb test that failed first on its fault, so that only that test runs.
+The runners of ``frm_rx`` and ``flip`` count their own selection of cocotb
+tests and run whole.
 
 ``make mutants`` took 717 s with ``JOBS=8`` on an 8-core machine that also
-ran the test step of ``make ci``, all 68 rows of that run passing. The proofs start
+ran the test step of ``make ci``, over the first 68 rows, all passing. M79,
+drawn after that run, is killed by the flip unit test. The proofs start
 first, because the proof of M40 is among the longest jobs (389 s with
 ``JOBS=1``), and the flip rows that need the whole flip unit test take up
 to 344 s each.
@@ -1294,7 +1326,7 @@ any channel has left HUNT, because the offset is held from then on.
 15.5 Measured figures
 ---------------------
 
-``make coverage-top`` has not yet run to its end. The figures below were
+``make coverage-top`` has not run to its end. The figures below were
 measured by ``make coverage-report COVER_UNITS="demap chase frm_rx bch_pool
 syn egress csr sched tx" COVER_TOPS=single`` on the unit runs of
 ``make coverage`` and the nine top-level tests of the single build. The flip
@@ -1411,10 +1443,10 @@ two cycles, so the other top-level tests, and the isolation tests that
 compare two runs cycle by cycle, see the cycles of the wrapper. The tests
 that reset one domain alone (``build_tests:core_reset`` and
 ``build_tests:apb_reset``) turn the random delays on with the run's seed in
-every build. A switch was chosen over random delays in every top-level
-build because the top-level builds are shared by all tests, and a proof that
-every top-level test and comparison is indifferent to the delays would cost
-a full top-level run per change of the model. The four-state start test of
+every build. The delays are random in these two tests only, because the
+top-level builds are shared by all tests, and showing that every top-level
+test and comparison is indifferent to the delays would cost a full
+top-level run per change of the model. The four-state start test of
 the crossing (``tb_csr_x``) keeps the wrapper, because it checks the
 wrapper's own flops from unknown values.
 
@@ -1506,23 +1538,27 @@ The runs below were made with the RTL assertions and the bound checkers of
    1.3 ns, simulator of ``make test``                    against the rule; 12, 14, 21 and 69 of them
                                                          ended with PSLVERR
    the same sweep with seeds 5, 6 and 7                  none against the rule
-   the sweep run twice over with seeds 2, 3 and 4,       none against the rule
-   before the last change to the APB side's wait for
-   the core's echo
+   the sweep run twice over with seeds 2, 3 and 4, on    none against the rule
+   an earlier form of the APB side's wait for the
+   core's echo
    ``test_csr`` (six runs) and ``test_sync_model``,      pass
    seed 1, simulator of ``make test``
    ``pytest -n 2 dv/unit/csr`` on a loaded machine       176 s
-   ``make coverage-csr`` (Verilator), before the pairs   every run passes; ``asb_csr`` lines
-   of APB resets were added                              230 / 233, branches 124 / 126
+   ``make coverage-csr`` (Verilator), on a sweep         every run passes; ``asb_csr`` lines
+   without the pairs of APB resets                       230 / 233, branches 124 / 126
    ``build_tests:core_reset`` and ``apb_reset`` with     pass in the default, no_chase, no_hist
    random delays, seed 1                                 and single builds
+   ``build_tests:registers_build``, and                  pass in both builds on both seeds; the
+   ``build_tests:core_reset`` with random delays, on     three accesses set up in the 320-cycle
+   seeds 2 and 3, no_chase and no_hist builds            core reset end with PSLVERR within 34
+                                                         APB cycles, the first access after the
+                                                         reset completes in 7 or 8 APB cycles,
+                                                         and 4 blocks after it are bit-exact
    ====================================================  ===========================================
 
-The other top-level tests were not rerun with the model, except
-``smoke_1x400g`` and ``registers_build`` on the default build, which passed
-on the crossing before the redesign. The isolation and long tests were not
-run. The fixed mode of the model is checked against the wrapper cycle by
-cycle by ``test_sync_model`` instead.
+Every other top-level test runs the model in its fixed mode, which
+``test_sync_model`` checks against the wrapper cycle by cycle. Their results
+are those of ``make test`` and of the long runs given with each target.
 
 17 Testbench throughput
 =======================
