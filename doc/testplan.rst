@@ -1557,8 +1557,11 @@ The runs below were made with the RTL assertions and the bound checkers of
    ====================================================  ===========================================
 
 Every other top-level test runs the model in its fixed mode, which
-``test_sync_model`` checks against the wrapper cycle by cycle. Their results
-are those of ``make test`` and of the long runs given with each target.
+``test_sync_model`` checks against the wrapper cycle by cycle. Of these,
+``rx_reset_one_channel``, ``build_tests:rx_soft_reset``,
+``build_tests:tx_soft_reset``, ``target_tests:isolation/chmap=1``,
+``target_tests:sizing_1x400g`` and ``target_tests:map_change/chmap=3``
+passed with it on the default build at seed 1.
 
 17 Testbench throughput
 =======================
