@@ -401,8 +401,9 @@ cocotb tests of ``dv/inv/inv_tests.py`` under the checkers.
    ``test_slowdown_12_blocks``  12-block 1x400G target run at most 3 times slower with the       long
                                 checkers
    ``test_more_scenarios``      other maps, idle cycles, resets, loss of frame and bursts        long
-   ``test_fault_caught``        deliberate test bugs of section 8.5                              test (2),
-                                                                                                 long (all)
+   ``test_fault_caught``        deliberate test bugs of section 8.5: ``tog_port_twice`` and      test (2),
+                                ``upd_dropped`` in ``make test``, and in ``make test-long``      long
+                                every fault that applies to the port form of ``asb_top``
    ===========================  ===============================================================  ==========
 
 8.5 Deliberate test bugs
