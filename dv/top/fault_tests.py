@@ -318,7 +318,7 @@ async def late_reject(dut):
             await env.reset()
             await env.configure(chmap, sync=sync_value(*FAST_SYNC))
         env.sink.clear_packets()
-        await env.regs.write("INT_ENABLE", sum(int_bit(ch, "TAIL_SKIP")
+        await env.regs.write("INT_ENABLE", sum(int_bit(ch, "LATE_REJECT")
                                                for ch in channels(chmap)))
         results, _ = expect(env, s, chmap, max_packets=LATE_BLOCKS + 6)
         need = {ch: required_packets(results[ch].packets, LATE_BLOCKS) for ch in channels(chmap)}
@@ -352,7 +352,7 @@ async def late_reject(dut):
         status = await env.regs.read("INT_STATUS")
         irq = int(dut.o_irq.value)
         count = counters[target]["LATE_REJECT"]
-        raised = bool(status & int_bit(target, "TAIL_SKIP"))
+        raised = bool(status & int_bit(target, "LATE_REJECT"))
         if variant != "clean":
             rejected += count
         if raised != (count > 0) or irq != int(count > 0):
@@ -361,7 +361,7 @@ async def late_reject(dut):
         for ch in others:
             if counters[ch]["LATE_REJECT"] or counters[ch]["ABANDON"]:
                 errors.append(f"channel {ch}: {counters[ch]}")
-            if status & (int_bit(ch, "TAIL_SKIP") | int_bit(ch, "ABANDON")):
+            if status & (int_bit(ch, "LATE_REJECT") | int_bit(ch, "ABANDON")):
                 errors.append(f"channel {ch}: INT_STATUS {status:#x}")
         if status & sum(int_bit(ch, "STALE") for ch in channels(chmap)):
             errors.append(f"stale operation discarded, INT_STATUS {status:#x}")

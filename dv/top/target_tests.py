@@ -35,8 +35,8 @@ FAIR_WARMUP      = 6
 # -----------------------------------------------------------------------------
 # Registers of the landing guarantee
 # -----------------------------------------------------------------------------
-LATE_REJECT    = 0x2C            # counter offset, was TAIL_SKIP
-EVT_LATE       = 4               # interrupt event, was tail decode skipped
+LATE_REJECT    = 0x2C            # counter offset
+EVT_LATE       = 4               # interrupt event
 STATUS_REFUSED = 1 << 8
 STATUS_MAP_OK  = 1 << 9
 

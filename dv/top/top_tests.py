@@ -129,14 +129,14 @@ def dump_packets(name, ch, received, expected):
 
 async def assert_no_loss(env, chs):
     """Counters that must stay zero for a run to match the model."""
-    counters = await env.regs.counters(chs, ["ABANDON", "TAIL_SKIP", "EGR_DROP"])
+    counters = await env.regs.counters(chs, ["ABANDON", "LATE_REJECT", "EGR_DROP"])
     for ch in chs:
         assert counters[ch]["ABANDON"] == 0, f"channel {ch}: program abandoned"
-        assert counters[ch]["TAIL_SKIP"] == 0, f"channel {ch}: tail decode skipped"
+        assert counters[ch]["LATE_REJECT"] == 0, f"channel {ch}: late rejection"
         assert counters[ch]["EGR_DROP"] == 0, f"channel {ch}: egress packet cut"
-    # no abandoned program, skipped tail, egress cut or stale operation was flagged
+    # no abandoned program, late rejection, egress cut or stale operation was flagged
     status = await env.regs.read("INT_STATUS")
-    events = ("ABANDON", "TAIL_SKIP", "EGR_CUT", "STALE")
+    events = ("ABANDON", "LATE_REJECT", "EGR_CUT", "STALE")
     raised = [f"ch{ch} {e}" for ch in chs for e in events if status & int_bit(ch, e)]
     assert not raised, f"INT_STATUS {status:#x}: " + ", ".join(raised)
     return counters
@@ -756,10 +756,9 @@ async def target_zero_drops(dut, chmap):
     results, _ = expect(env, s, chmap, max_packets=blocks + 6)
     results, scores, _ = await run_and_check(env, s, chmap, blocks, results=results,
                                              name=f"drops{chmap}")
-    # TAIL_SKIP is the offset of LATE_REJECT
-    losses = await env.regs.counters(channels(chmap), ["TAIL_SKIP", "ABANDON"])
+    losses = await env.regs.counters(channels(chmap), ["LATE_REJECT", "ABANDON"])
     record_result(f"target_zero_drops[{MAP_NAMES[chmap]}] counters",
-                  ", ".join(f"ch{ch} LATE_REJECT {losses[ch]['TAIL_SKIP']} "
+                  ", ".join(f"ch{ch} LATE_REJECT {losses[ch]['LATE_REJECT']} "
                             f"ABANDON {losses[ch]['ABANDON']}" for ch in channels(chmap)))
     await assert_no_loss(env, channels(chmap))
     unlimited_figure(s, chmap, env, results, f"target_zero_drops[{MAP_NAMES[chmap]}]")
@@ -881,7 +880,7 @@ async def target_fairness(dut):
             figures.append(f"ch{ch} {share:.4f} of {target:.2f}")
         if window_worst >= worst:
             worst, worst_figures = window_worst, figures
-    losses = await env.regs.counters(channels(chmap), ["ABANDON", "TAIL_SKIP", "SLOT_LENT",
+    losses = await env.regs.counters(channels(chmap), ["ABANDON", "LATE_REJECT", "SLOT_LENT",
                                                         "SLOT_BORROWED"], take=False)
     record_result("target_fairness", f"{MAP_NAMES[chmap]}, {n_windows} windows of 8 block "
                   f"times ({span * step} cycles), worst: " + ", ".join(worst_figures)
