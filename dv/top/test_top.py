@@ -19,8 +19,10 @@ ROOT = HERE.parents[1]
 sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 sys.path.insert(0, str(ROOT / "dv"))
+sys.path.insert(0, str(ROOT / "dv" / "replay"))
 
 import asb_paths  # noqa: E402
+import asb_replay as replay  # noqa: E402
 import filelist  # noqa: E402
 
 BUILD = asb_paths.build_dir("top")
@@ -227,19 +229,41 @@ def simulator_version():
     return done.stdout.strip()
 
 
-def top_setup(build):
-    """Runner, folder and build options of a variant, and the stamp they give."""
-    if build in _BUILT:
-        return _BUILT[build]
+def replay_on():
+    """Whether top-level tests run without assertions and are replayed with them.
+
+    ASB_REPLAY=1 or 0 decides. Without it the long runs (ASB_LONG) are
+    replayed and make test runs with assertions in the cocotb build.
+    """
+    if os.environ.get("ASB_ASSERT", "1") == "0" or asb_paths.coverage_args():
+        return False
+    flag = os.environ.get("ASB_REPLAY")
+    if flag is not None:
+        return flag == "1"
+    return bool(os.environ.get("ASB_LONG"))
+
+
+def top_setup(build, role="whole"):
+    """Runner, folder and build options of a variant, and the stamp they give.
+
+    The role "whole" is the cocotb build with assertions on. With the replay,
+    "run" is the cocotb build without assertions that records the ports, and
+    "replay" the build with assertions that plays the record back.
+    """
+    if (build, role) in _BUILT:
+        return _BUILT[(build, role)]
     srcs, params = filelist.sources(build)
     srcs = [SYNC_MODEL if Path(s).name == "asb_sync.sv" else s for s in srcs]
     missing = [str(s) for s in srcs if not Path(s).exists()]
     if missing:
         pytest.fail(f"RTL sources missing: {missing}")
     # ASB_ASSERT=0 builds without assertions, only to look past a failing one
-    asserts = os.environ.get("ASB_ASSERT", "1") != "0"
+    asserts = os.environ.get("ASB_ASSERT", "1") != "0" and role != "run"
     cover = asb_paths.coverage_args()
-    build_dir = BUILD / (build if asserts else build + "_noassert") / "shared"
+    folder = build if asserts else build + "_noassert"
+    if role != "whole":
+        folder = f"{build}_{role}"
+    build_dir = BUILD / folder / "shared"
     runner = fast_runner()
     jobs = min(4, os.cpu_count() or 2)
     if cover:
@@ -274,6 +298,8 @@ def top_setup(build):
         # delay taps that spare the invariant checkers a read of the nonzero
         # flags on every cycle; they check nothing themselves
         binds = binds + [INV_TAPS]
+    if role == "run":
+        binds = binds + [replay.RECORDER]
     options = dict(
         sources=[str(s) for s in srcs + binds],
         hdl_toplevel="asb_top",
@@ -286,16 +312,30 @@ def top_setup(build):
     )
     tool = (type(runner).__name__, shutil.which("verilator"), simulator_version())
     inputs = srcs + binds + ([waivers] if waivers.exists() else [])
+    if role == "replay":
+        tool = ("replay", shutil.which("verilator"), simulator_version())
+        inputs = inputs + [replay.HARNESS, Path(replay.__file__)]
     stamp = asb_paths.build_stamp((tool, sorted(options.items())), inputs)
-    _BUILT[build] = (runner, build_dir, options, stamp)
-    return _BUILT[build]
+    _BUILT[(build, role)] = (runner, build_dir, options, stamp)
+    return _BUILT[(build, role)]
+
+
+def replay_build(options):
+    """The replay model from the sources and options of its cocotb build."""
+    build_dir = Path(options["build_dir"])
+    replay.build(build_dir, options["sources"], options["parameters"], options["build_args"],
+                 min(4, os.cpu_count() or 2), Path(options["log_file"]))
 
 
 @contextmanager
-def top_model(build):
+def top_model(build, role="whole"):
     """The variant's one build, made once for every worker and held while a test runs."""
-    runner, build_dir, options, stamp = top_setup(build)
-    with asb_paths.shared_build(build_dir, stamp, "asb_top", lambda: runner.build(**options)):
+    runner, build_dir, options, stamp = top_setup(build, role)
+    if role == "replay":
+        make, product = (lambda: replay_build(options)), replay.PRODUCT
+    else:
+        make, product = (lambda: runner.build(**options)), "asb_top"
+    with asb_paths.shared_build(build_dir, stamp, product, make):
         yield runner, build_dir
 
 
@@ -319,11 +359,15 @@ def _results(xml_path):
 # -----------------------------------------------------------------------------
 @pytest.mark.parametrize("build,name", [case_param(b, t) for b, t in CASES])
 def test_top(build, name):
-    with top_model(build) as (runner, build_dir):
-        run_case(runner, build_dir, build, name)
+    if not replay_on():
+        with top_model(build) as (runner, build_dir):
+            run_case(runner, build_dir, build, name)
+        return
+    with top_model(build, "replay") as (_, replay_dir), top_model(build, "run") as (runner, build_dir):
+        run_case(runner, build_dir, build, name, replay_dir)
 
 
-def run_case(runner, build_dir, build, name):
+def run_case(runner, build_dir, build, name, replay_dir=None):
     # a name "module:test" runs a test of another cocotb module of this folder
     module, _, test = name.rpartition(":")
     module = module or "top_tests"
@@ -339,16 +383,21 @@ def run_case(runner, build_dir, build, name):
         "ASB_SEED": str(SEED),
         "ASB_BUILD": build,
     }
+    # the replay starts from the same random state as the run it follows
+    state = [f"+verilator+rand+reset+{RAND_RESET}", f"+verilator+seed+{SEED}"] \
+        + ([f"+asb_sync_random={SEED}"] if name in RANDOM_SYNC_TESTS else [])
+    playback = replay.Replay(replay_dir, test_dir, state) if replay_dir else None
+    plusargs = state + [f"+verilator+coverage+file+{test_dir / 'coverage_top.dat'}"] \
+        + ([playback.record_arg] if playback else [])
     start = time.time()
+    cpu_start = os.times()
     # cocotb exits 0 when a test fails, so the verdict comes from the results file
     try:
         runner.test(
             test_module=module,
             hdl_toplevel="asb_top",
             test_filter=rf"^{module}\.{re.escape(test)}$",
-            plusargs=[f"+verilator+rand+reset+{RAND_RESET}", f"+verilator+seed+{SEED}",
-                      f"+verilator+coverage+file+{test_dir / 'coverage_top.dat'}"]
-                     + ([f"+asb_sync_random={SEED}"] if name in RANDOM_SYNC_TESTS else []),
+            plusargs=plusargs,
             extra_env=env,
             build_dir=str(build_dir),
             test_dir=str(test_dir),
@@ -358,9 +407,29 @@ def run_case(runner, build_dir, build, name):
         )
     except (RuntimeError, SystemExit) as err:
         cases, failed = _results(xml)
+        late = replay_verdict(playback, start)
         pytest.fail(f"{build} {name}: simulation ended with {err!r}, failed {failed} "
-                    f"(see {test_dir / 'sim.log'})")
+                    f"(see {test_dir / 'sim.log'}){late}")
+    late = replay_verdict(playback, start)
     cases, failed = _results(xml)
-    print(f"{build} {name}: {time.time() - start:.1f} s")
-    assert cases, f"{build} {name}: no test ran (see {test_dir / 'sim.log'})"
-    assert not failed, f"{build} {name} failed (see {test_dir / 'sim.log'})"
+    spent = os.times()
+    cpu = (spent.children_user + spent.children_system) - (cpu_start.children_user + cpu_start.children_system)
+    print(f"{build} {name}: {time.time() - start:.1f} s, {cpu:.1f} s CPU of the simulators")
+    assert cases, f"{build} {name}: no test ran (see {test_dir / 'sim.log'}){late}"
+    assert not failed, f"{build} {name} failed (see {test_dir / 'sim.log'}){late}"
+    assert not late, f"{build} {name}: the cocotb run passed{late}"
+
+
+# The replay follows the recording run closely through the pipe, so once that
+# run has ended it needs little more than the time to finish its own cycles.
+REPLAY_GRACE_S = 600
+
+
+def replay_verdict(playback, start):
+    """Empty without a replay or for one that passed, else the reason."""
+    if playback is None:
+        return ""
+    status, text = playback.finish(REPLAY_GRACE_S + (time.time() - start))
+    reason = replay.verdict(status, text)
+    print(f"replay: {playback.seconds:.1f} s, {reason or 'passed'}")
+    return f"; {reason} (see {playback.log_file})" if reason else ""
