@@ -203,9 +203,10 @@ bool Replay::header(std::istream& in) {
 // -----------------------------------------------------------------------------
 // One event
 // -----------------------------------------------------------------------------
-// The data inputs are applied and settled first, and the outputs compared,
-// so that they are seen as the recorder saw them before the edge. The clocks
-// then change, and the edge is evaluated.
+// Where a clock rises, the outputs are compared before the edge, as the
+// recorder saw them, so new data inputs are settled first and the clocks
+// raised in a second evaluation. Where clocks only fall, no register
+// samples, and data and clocks are settled together before the compare.
 bool Replay::event(const std::string& line) {
   std::istringstream words(line.substr(1));
   std::string word;
@@ -222,20 +223,31 @@ bool Replay::event(const std::string& line) {
   }
 
   bool any_clock = false;
+  bool rises = events_ == 0;
   bool first_rose = false;
+  bool data = events_ == 0;
   for (int index : changed) {
     const Field& field = fields_[index];
     const Port& port = ports_[field.model];
     if (!port.input) continue;
     if (field.clock) {
       any_clock = true;
+      if (field.value[0] != 0) rises = true;
       if (index == first_clock_ && field.value[0] != 0) first_rose = true;
       continue;
     }
     put(port, field.value);
+    data = true;
   }
   if (!any_clock && events_ > 0) return fail("event " + std::to_string(events_) + " changes no clock");
-  settle();
+
+  if (rises && data) settle();
+  if (!rises) {
+    for (int index : changed) {
+      if (fields_[index].clock) put(ports_[fields_[index].model], fields_[index].value);
+    }
+    settle();
+  }
 
   for (const Field& field : fields_) {
     const Port& port = ports_[field.model];
@@ -245,11 +257,12 @@ bool Replay::event(const std::string& line) {
          ", replayed " + shorten(to_hex(port.bytes, port.bits)));
   }
 
-  for (int index : changed) {
-    const Field& field = fields_[index];
-    if (field.clock) put(ports_[field.model], field.value);
+  if (rises) {
+    for (int index : changed) {
+      if (fields_[index].clock) put(ports_[fields_[index].model], fields_[index].value);
+    }
+    settle();
   }
-  settle();
   events_++;
   if (first_rose) cycles_++;
   return failures_ == 0;
