@@ -45,7 +45,7 @@ def port_table(header: Path) -> str:
 # -----------------------------------------------------------------------------
 # Build
 # -----------------------------------------------------------------------------
-def build_command(build_dir: Path, sources, parameters: dict, args: list, jobs: int):
+def build_command(build_dir: Path, sources, parameters: dict, args: list):
     """The simulator's command for the replay model."""
     params = [f"-G{name}={value}" for name, value in parameters.items()]
     return (["verilator", "--cc", "--exe", "-Mdir", str(build_dir), "--top-module", "asb_top",
@@ -54,13 +54,13 @@ def build_command(build_dir: Path, sources, parameters: dict, args: list, jobs: 
             + [str(s) for s in sources])
 
 
-def build(build_dir: Path, sources, parameters: dict, args: list, jobs: int, log_file: Path):
+def build(build_dir: Path, sources, parameters: dict, args: list, log_file: Path):
     """Two passes: the first writes the model header, from which the port
     table of the harness is made, and the second builds the program, so that
     the simulator checks the whole build."""
     build_dir = Path(build_dir)
     build_dir.mkdir(parents=True, exist_ok=True)
-    command = build_command(build_dir, sources, parameters, args, jobs)
+    command = build_command(build_dir, sources, parameters, args)
     with open(log_file, "w") as log:
         subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, check=True)
         (build_dir / "asb_replay_ports.h").write_text(port_table(build_dir / "Vtop.h"))

@@ -324,7 +324,7 @@ def replay_build(options):
     """The replay model from the sources and options of its cocotb build."""
     build_dir = Path(options["build_dir"])
     replay.build(build_dir, options["sources"], options["parameters"], options["build_args"],
-                 min(4, os.cpu_count() or 2), Path(options["log_file"]))
+                 Path(options["log_file"]))
 
 
 @contextmanager
