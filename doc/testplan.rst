@@ -1527,10 +1527,85 @@ cycle by ``test_sync_model`` instead.
 17 Testbench throughput
 =======================
 
-17.1 Profile of a run
+17.1 Replay of the long runs
+----------------------------
+
+The simulator runs a build that holds concurrent assertions and the VPI in
+its slower program (section 17.3). A test of ``make test-long`` is
+therefore run twice at once from one stimulus. The cocotb run uses a build
+without assertions, which keeps the fast program, and a recorder bound into
+``asb_top`` writes the top's ports into a named pipe. A second build of the
+same variant, with assertions on and the checkers of ``dv/sva`` bound in,
+is driven from that pipe by a C++ harness without the VPI, and it keeps
+the fast program too. The test passes only when the cocotb test and the
+replay both pass. The builds of a variant are listed below by their folder
+under ``build/top``.
+
+.. table:: Builds of a variant
+
+   ==================  ==========  =========================  ================
+   Folder              Assertions  Bound files                Driven by
+   ==================  ==========  =========================  ================
+   ``VARIANT``         on          ``dv/sva`` checkers,       cocotb (VPI)
+                                   delay taps
+   ``VARIANT_run``     off         delay taps, port recorder  cocotb (VPI)
+   ``VARIANT_replay``  on          ``dv/sva`` checkers,       replay harness
+                                   delay taps
+   ==================  ==========  =========================  ================
+
+The first serves ``make test`` and the runs of ``dv/inv``, and the other two
+serve the replayed tests.
+
+The recorder (``dv/replay/asb_replay_rec.sv``) wakes on every change of
+``i_clk`` or ``i_pclk`` and writes one line that holds each port changed
+since the line before, in hexadecimal. Inputs and outputs are both written,
+with the values the registers see at that edge. A header names each port
+with its direction and width, and the recorder's final block closes the
+record with the count of its lines. The recorder uses no assertion, no
+sampled-value function, no ``$time`` and no string at module scope, each of
+which steps the build down to the slower program.
+
+The harness (``dv/replay/asb_replay_main.cpp``) takes its port table from
+the header of the model it is built with, so a port missing from the
+recorder fails the replay. At an edge where a clock rises, the new data
+inputs are settled first, every output is compared with the record, and
+the clocks then change. Where clocks only fall, data and clocks are settled
+together before the compare. The replay fails on:
+
+* an assertion or ``$error``, in the design or in a bound checker;
+* any output that differs from the record, at any edge;
+* a record whose ports differ from the model's, or an unreadable line;
+* a line that changes no clock;
+* a record that ends without its closing line, or whose count differs.
+
+After a failure the harness reads the record to its end, so that the cocotb
+run is never held up, and reports at most ten failures. Its verdict line
+gives the edges and the clock cycles played, and goes to ``replay.log``
+beside ``sim.log``.
+
+Both builds start from the random state of the same seed
+(``+verilator+rand+reset+2`` and ``+verilator+seed``), and the harness
+gives the model the empty name that the cocotb runner gives it, because
+the simulator draws the start state from the hierarchical names. With the
+default name the replay failed at its first edge on eleven outputs. A
+start state that differs between the builds therefore fails the replay, and
+is never skipped.
+
+``ASB_LONG`` turns the replay on, and ``ASB_REPLAY`` (1 or 0) sets it for
+any run. ``make test`` keeps one build with assertions per variant, as do
+the invariant runs of ``dv/inv``. The replay doubles the builds and the
+processes of a test, and its effect on the short runs of ``make test`` was
+not measured.
+
+The replay checks the ports only. The testbench's invariant checkers read
+internal signals of the build without assertions, and the replay shows
+that it reaches the same ports on every edge, not that every internal
+signal is equal.
+
+17.2 Profile of a run
 ---------------------
 
-A top-level run spends its time in one process, in which the simulator and
+A cocotb run spends its time in one process, in which the simulator and
 the Python testbench take turns on one thread. ``ASB_PROFILE=1`` counts the
 CPU time of that thread in each testbench component and logs it with the
 progress line, which also gives cycles per second and per CPU second. The
@@ -1538,7 +1613,7 @@ simulator's own share is what remains of the thread's time.
 
 The split below was measured on ``target_zero_drops`` in 4x100G with one
 block per channel, the testbench before and after the changes of section
-17.3 running side by side on the shared machine (load average 30 to 35 on
+17.4 running side by side on the shared machine (load average 30 to 35 on
 8 cores). Times are CPU milliseconds per cycle over the first 6,599 cycles
 (before) and 7,199 cycles (after), which cover lock, the first decodes and
 the first block events of every channel.
@@ -1561,19 +1636,27 @@ the first block events of every channel.
 
 The model and the line took 5.2 s of CPU before the first cycle and are
 left out of the table. The receive sink saw no beat in this span, and in
-the 1x400G runs of section 17.4 it took 0.02 ms a cycle. The register
+the 1x400G runs of section 17.5 it took 0.02 ms a cycle. The register
 master is idle between accesses, and a Python profile of a 4x100G run with
 two blocks per channel found 0.02 s in it.
 
-17.2 The simulator
+17.3 The simulator
 ------------------
 
-The simulator runs a build that holds concurrent assertions and the VPI in
-its slowest program. The table below gives the cost of an idle ``asb_top``
-after reset and of the callbacks a testbench adds to each cycle, measured
-in one process (load average about 30).
+The simulator has a fast program and a slower one, and a build's log says
+when it steps down to the slower one. A build with the VPI or public
+signals that holds any concurrent assertion steps down, as does one with
+``$past`` or ``$stable`` in procedural code. Immediate assertions in a
+clocked block and ``unique case`` checks do not. Small builds also stepped
+down for a ``string`` variable at module scope and for ``$time`` in a block
+woken by a clock. The same RTL with assertions, driven by a C++ harness
+without the VPI, keeps the fast program. Before the replay, every
+top-level build of ``asb_top`` held its assertions and ran in the slower
+program. The table below gives the cost of an idle ``asb_top`` after reset
+in that program and of the callbacks a testbench adds to each cycle,
+measured in one process (load average about 30).
 
-.. table:: Simulator costs per cycle
+.. table:: Simulator costs per cycle in the slower program
 
    ==============================================  ==========
    Item                                            CPU (ms)
@@ -1586,20 +1669,18 @@ in one process (load average about 30).
    Write of ``i_rx_sym`` (5,120 bits)              0.08
    ==============================================  ==========
 
-Under traffic a cycle costs 15 to 18 ms, three to four times an idle one.
-A build without assertions takes the simulator's fast program and ran
-idle cycles at 738 cycles per CPU second, against 116 with assertions on,
-measured side by side. The same build run without the VPI from a plain
-SystemVerilog bench, assertions on, was no faster (104 cycles per CPU
-second). Four simulator threads instead of one, and public access limited
-to the ports instead of every signal, changed the rate of a 4x100G run by
-less than the spread between runs (25.8 to 29.3 cycles per CPU second
-against 26.4). The assertions stay on in every run, so the simulator sets
-the pace of the long runs, and a change of the testbench can save at most
-the 15 to 20% of the time that Python takes.
+Under traffic a cycle costs 15 to 18 ms there, three to four times an idle
+one. A build without assertions ran idle cycles at 738 cycles per CPU
+second, against 116 with assertions on, measured side by side. A plain
+SystemVerilog bench without the VPI, assertions on, ran at 104 cycles per
+CPU second. Its build log was not read for a step-down, and in a small
+build a bench that calls ``$urandom_range`` stepped down. Four
+simulator threads instead of one, and public access limited to the ports
+instead of every signal, changed the rate of a 4x100G run by less than
+the spread between runs (25.8 to 29.3 cycles per CPU second against 26.4).
 
-17.3 Changes
-------------
+17.4 Changes to the testbench
+-----------------------------
 
 The invariant checkers look up the element handles of each memory and of
 the syndrome store once, and read each element as a bit string, where a
@@ -1633,13 +1714,14 @@ edge, as seeds 4 and 5 do without it. A module bound into ``asb_top``
 keeps the names, and seeds 1, 4 and 5 behaved as before with the delay
 taps bound in. The player would have saved the driver's 0.1 ms a cycle.
 
-17.4 Rates by map
------------------
+17.5 Rates of the testbench changes
+-----------------------------------
 
 The table below gives the rate of ``target_zero_drops`` in each map before
-and after the changes, each pair run side by side with the same settings
-(``ASB_TOP_BLOCKS`` 1, 3 in 1x400G) while the machine ran at a load
-average of 33 to 37 on 8 cores, with the other jobs of the team. The wall
+and after the changes of section 17.4, in the build with assertions, each
+pair run side by side with the same settings (``ASB_TOP_BLOCKS`` 1, 3 in
+1x400G) while the machine ran at a load average of 33 to 37 on 8 cores,
+with the other jobs of the team. The wall
 rate is the mean of the progress lines, and the CPU rate is taken over the
 whole span, model time excluded.
 
@@ -1660,6 +1742,75 @@ The changes save 2 to 7% of the CPU time of a cycle. A 300-block run of
 4x100G or 1x200G+2x100G is about 262,000 cycles, which takes 1.6 hours of
 CPU at 47 cycles per CPU second, and 7 hours at the 10 cycles a second of
 this load. The isolation test of those maps runs five variants of 100
-blocks, about 490,000 cycles. ``make test-long`` therefore cannot end in
-three hours on this machine with the assertions on, and the time of a run
-is set by the simulator and by the share of the cores it gets.
+blocks, about 490,000 cycles. In one build with the assertions on, the
+time of a run is set by the simulator's slower program, which led to the
+replay of section 17.1.
+
+17.6 Rates with the replay
+--------------------------
+
+The table below gives ``target_zero_drops`` in each map with
+``ASB_BUILD=default``, ``ASB_PROFILE=1`` and ``ASB_TOP_BLOCKS`` 1, or 3 in
+1x400G. Before is the build with assertions, run two tests at a time, and
+after is the replayed test, cocotb run and replay together, one test at a
+time. Both ran on the shared machine at a load average of 15 to 19 on 8
+cores, not side by side. The cycles are the clock cycles the replay played,
+the wall time is that of the whole test, and the CPU time per cycle is that
+of the cocotb thread without the model, plus that of the replay.
+
+.. table:: target_zero_drops before and after the replay
+
+   ==============  ======  =======  =======  =========  =========  =========
+   Map             Cycles  Before   After    Before     After      After,
+                           (s)      (s)      (ms CPU    (ms CPU    replay
+                                             a cycle)   a cycle)   alone
+   ==============  ======  =======  =======  =========  =========  =========
+   1x400G          3,194   252      98       20.7       30.3       11.4
+   2x200G          4,932   325      172      21.0       27.0       9.9
+   1x200G+2x100G   9,154   823      340      23.9       28.5       11.1
+   4x100G          9,645   693      319      21.7       30.1       12.9
+   ==============  ======  =======  =======  =========  =========  =========
+
+The wall time of a test falls to 39 to 53% of what it was, because the two
+programs run on two cores. The CPU time of a cycle rises by 19 to 46%.
+In the cocotb thread the simulator's share fell from 17.4 to 20.7 ms a
+cycle to 2.9 to 4.0 ms, but the invariant checkers rose from 2.7 to 3.2 ms
+to 13.9 to 14.8 ms. In the fast program the first read of an internal
+signal after a clock edge costs about 11 ms (measured on ``u_syn.wipe``,
+``u_syn.o_epoch``, ``u_syn.sy_tick``, ``u_syn.o_arr_tick`` and a register
+of the delay taps), where a read of a port costs nothing measurable, and
+the checkers read ``u_syn`` on every cycle. Those reads, not the
+simulator, now set the pace of the cocotb run, and the replay takes 10 to
+13 ms a cycle. The outcomes matched. 2x200G and 1x200G+2x100G failed at
+one block per channel in both builds, at the same simulation time and with
+the same message (``UNCORR 2``), and the other two maps passed in both.
+
+At the 30 cycles a second seen here, a 300-block run of 4x100G (about
+262,000 cycles) takes 2.4 hours and the isolation test of that map (about
+490,000 cycles) 4.5 hours, so ``make test-long`` still cannot end in three
+hours on this machine. Without the per-cycle internal reads, the cocotb
+thread would take 6 to 7 ms a cycle, and the replay would set the pace.
+
+17.7 Planted faults
+-------------------
+
+Two faults were planted, each in a copy of the repository made for it, and
+``smoke_1x400g`` was run there with ``ASB_REPLAY=1``. In both, the cocotb
+test passed in the build without assertions, and the replay failed the
+test, as the table below gives.
+
+.. table:: Planted faults and the replay's report
+
+   ============================  =====================================  ===========
+   Fault                         Replay's first report                  Clock cycle
+   ============================  =====================================  ===========
+   Condition of ``a_llr_range``  ``u_demap.a_llr_range`` failed, then   356
+   in ``asb_demap.sv``           "assertion or $error at event 948"
+   inverted (``!llr_low`` to
+   ``llr_low``)
+   Recorder writes ``o_irq``     "output o_irq at event 3000: recorded  1,129
+   inverted at its 3,000th line  1, replayed 0"
+   ============================  =====================================  ===========
+
+Without a planted fault, the replay passed in all four maps of section
+17.6.
