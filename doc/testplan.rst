@@ -1594,8 +1594,9 @@ is never skipped.
 ``ASB_LONG`` turns the replay on, and ``ASB_REPLAY`` (1 or 0) sets it for
 any run. ``make test`` keeps one build with assertions per variant, as do
 the invariant runs of ``dv/inv``. The replay doubles the builds and the
-processes of a test, and its effect on the short runs of ``make test`` was
-not measured.
+processes of a test and raised the CPU time of a cycle (section 17.6),
+while the workers of ``make test`` already fill the cores. Its effect on
+``make test`` was not measured.
 
 The replay checks the ports only. The testbench's invariant checkers read
 internal signals of the build without assertions, and the replay shows
