@@ -1645,13 +1645,13 @@ two blocks per channel found 0.02 s in it.
 ------------------
 
 The simulator has a fast program and a slower one, and a build's log says
-when it steps down to the slower one. A build with the VPI or public
-signals that holds any concurrent assertion steps down, as does one with
-``$past`` or ``$stable`` in procedural code. Immediate assertions in a
-clocked block and ``unique case`` checks do not. Small builds also stepped
-down for a ``string`` variable at module scope and for ``$time`` in a block
-woken by a clock. The same RTL with assertions, driven by a C++ harness
-without the VPI, keeps the fast program. Before the replay, every
+when it steps down to the slower one. In small builds, a build with the VPI
+or public signals that held any concurrent assertion stepped down, as did
+one with ``$past`` or ``$stable`` in procedural code, one with a ``string``
+variable at module scope and one with ``$time`` in a block woken by a
+clock. Immediate assertions in a clocked block and ``unique case`` checks
+did not. The RTL of ``asb_top`` with its assertions and the bound
+checkers, driven by a C++ harness without the VPI, keeps the fast program. Before the replay, every
 top-level build of ``asb_top`` held its assertions and ran in the slower
 program. The table below gives the cost of an idle ``asb_top`` after reset
 in that program and of the callbacks a testbench adds to each cycle,
