@@ -1651,11 +1651,12 @@ one with ``$past`` or ``$stable`` in procedural code, one with a ``string``
 variable at module scope and one with ``$time`` in a block woken by a
 clock. Immediate assertions in a clocked block and ``unique case`` checks
 did not. The RTL of ``asb_top`` with its assertions and the bound
-checkers, driven by a C++ harness without the VPI, keeps the fast program. Before the replay, every
-top-level build of ``asb_top`` held its assertions and ran in the slower
-program. The table below gives the cost of an idle ``asb_top`` after reset
-in that program and of the callbacks a testbench adds to each cycle,
-measured in one process (load average about 30).
+checkers, driven by a C++ harness without the VPI, keeps the fast
+program. Before the replay, every top-level build of ``asb_top`` held its
+assertions and ran in the slower program. The table below gives the cost
+of an idle ``asb_top`` after reset in that program and of the callbacks a
+testbench adds to each cycle, measured in one process (load average about
+30).
 
 .. table:: Simulator costs per cycle in the slower program
 
@@ -1777,10 +1778,11 @@ programs run on two cores. The CPU time of a cycle rises by 19 to 46%.
 In the cocotb thread the simulator's share fell from 17.4 to 20.7 ms a
 cycle to 2.9 to 4.0 ms, but the invariant checkers rose from 2.7 to 3.2 ms
 to 13.9 to 14.8 ms. In the fast program the first read of an internal
-signal after a clock edge costs about 11 ms (measured on ``u_syn.wipe``,
-``u_syn.o_epoch``, ``u_syn.sy_tick``, ``u_syn.o_arr_tick`` and a register
-of the delay taps), where a read of a port costs nothing measurable, and
-the checkers read ``u_syn`` on every cycle. Those reads, not the
+signal after a clock edge costs about 11 ms, where a read of a port costs
+0.03 ms. This was measured over 100 idle cycles for each of
+``u_syn.wipe``, ``u_syn.o_epoch``, ``u_syn.sy_tick``, ``u_syn.o_arr_tick``
+and a register of the delay taps, and the checkers read ``u_syn`` on every
+cycle. Those reads, not the
 simulator, now set the pace of the cocotb run, and the replay takes 10 to
 13 ms a cycle. The outcomes matched. 2x200G and 1x200G+2x100G failed at
 one block per channel in both builds, at the same simulation time and with
