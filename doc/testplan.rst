@@ -1815,5 +1815,25 @@ test, as the table below gives.
    inverted at its 3,000th line  1, replayed 0"
    ============================  =====================================  ===========
 
-Without a planted fault, the replay passed in all four maps of section
-17.6.
+Without a planted fault, the replay passed in every test it was run on:
+the four maps of section 17.6 and the tests below, with
+``ASB_TOP_BLOCKS`` 2 (1 for the last two).
+
+.. table:: Other tests run with the replay
+
+   ===================================  ========  ===========  ========
+   Test                                 Variant   Clock        cocotb
+                                                  cycles       result
+   ===================================  ========  ===========  ========
+   ``smoke_1x400g``                     single    4,780        passed
+   ``build_tests:registers_build``      single    5,198        passed
+   ``build_tests:core_reset``           default   7,587        passed
+   ``build_tests:apb_reset``            default   3,416        passed
+   ``rx_reset_one_channel``             default   10,916       passed
+   ``backpressure``                     default   4,170        passed
+   ``fault_tests:late_reject``          default   24,414       passed
+   ``target_tests:landing/chmap=3``     default   19,412       passed
+   ===================================  ========  ===========  ========
+
+The two reset tests run with random synchronizer delays, and their replays
+drew the same delays from the same seed.
