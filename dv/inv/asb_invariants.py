@@ -98,13 +98,29 @@ def codeword_syndrome(bits):
     return s
 
 
+def pack_words(bits):
+    """Rows of bits packed into 64-bit words, 1,024 bits a row."""
+    padded = np.zeros((bits.shape[0], 1024), dtype=np.uint8)
+    padded[:, :bits.shape[1]] = bits
+    return np.packbits(padded, axis=1, bitorder="little").view(np.uint64)
+
+
+P_MASKS = pack_words(P_BITS.T.astype(np.uint8))
+
+
 def group_syndromes(prev_rows, rows):
     """Syndromes of the 510 codewords of [prev transposed | rows].
 
-    Both blocks are 510 by 510 arrays of bits, indexed [row][column].
+    Both blocks are 510 by 510 arrays of bits, indexed [row][column]. Each
+    syndrome bit is the parity of the codeword under its mask of positions,
+    taken on packed words, because an integer matrix product takes tenfold
+    longer and a floating one starts threads of its own.
     """
-    part = rows.astype(np.int32) @ P_BITS[ROW_BITS:] + prev_rows.T.astype(np.int32) @ P_BITS[:ROW_BITS]
-    return (part & 1).astype(np.int64) @ WEIGHTS
+    words = pack_words(np.concatenate([prev_rows.T, rows], axis=1))
+    parity = np.bitwise_xor.reduce(words[:, None, :] & P_MASKS[None, :, :], axis=2)
+    for shift in (32, 16, 8, 4, 2, 1):
+        parity ^= parity >> np.uint64(shift)
+    return (parity & np.uint64(1)).astype(np.int64) @ WEIGHTS
 
 
 def row_bits(value):
