@@ -4,11 +4,18 @@
 """Invariant checkers that watch the unit ports and memories of asb_top.
 
 Start them with ``Invariants(dut).start()`` before the first clock edge, in a
-build made with --public. Every check runs in the read-only phase of a clock
-edge, and the first violation fails the test. The checkers read the ports of
-asb_bch_pool, asb_syn and asb_blk_mem, the arrays of the memories and the
-syndrome store, and the ABANDON counter. Decisions of the scheduler and the
-flip path are never read.
+build made with --public. The checkers read the ports of asb_bch_pool,
+asb_syn and asb_blk_mem, the arrays of the memories and the syndrome store,
+and the ABANDON counter. Decisions of the scheduler and the flip path are
+never read, and the first violation fails the test.
+
+Where the build binds the taps of asb_inv_taps.sv, the taps record the ports
+and the ABANDON counters cycle by cycle, and the checkers wake only in the
+cycle after a block event, whose check reads the memories, and before a
+buffer fills. They then replay every recorded cycle in order with the same
+checks, and check the waking cycle from the ports themselves. Reads of
+``chs`` and ``stats`` from a test replay the recorded cycles first. A build
+without the taps is checked from the ports on every cycle.
 
 Both forms of the update and toggle ports are accepted: one port per bank
 with a channel field, or one port per channel and bank. Neither form fails at
@@ -152,6 +159,8 @@ def flip_ops(group, lanes):
 # -----------------------------------------------------------------------------
 def val(handle):
     # the bit string straight from the simulator, without a typed value
+    if isinstance(handle, int):
+        return handle
     raw = getattr(handle, "_handle", None)
     if raw is not None:
         try:
@@ -164,6 +173,8 @@ def val(handle):
 
 def bits(handle):
     """Bit string of a signal, parsed by val_of() only where it is used."""
+    if isinstance(handle, int):
+        return handle
     raw = getattr(handle, "_handle", None)
     return raw.get_signal_val_binstr() if raw is not None else val(handle)
 
@@ -496,6 +507,208 @@ class Ports:
 
 
 # -----------------------------------------------------------------------------
+# Event buffers of the bound taps
+# -----------------------------------------------------------------------------
+STAMP_BITS     = 32
+STAMP_MASK     = (1 << STAMP_BITS) - 1
+LANE_BITS      = 8
+
+
+class Ring:
+    """One buffer of the taps, written at free-running positions.
+
+    Each record holds the cycle stamp in its low bits and the fields above it,
+    listed here low field first.
+    """
+
+    def __init__(self, taps, name, fields):
+        self.name = name
+        self.buf = getattr(taps, f"{name}_buf")
+        self.wr = getattr(taps, f"{name}_wr_r")
+        self.raw = [self.buf[i]._handle for i in self.buf.range]
+        self.depth = len(self.raw)
+        self.fields = fields
+        self.width = STAMP_BITS + sum(w for _, w in fields)
+        got = len(self.raw[0].get_signal_val_binstr())
+        if got != self.width:
+            raise InvariantError(f"taps buffer {name} holds {got} bits per record, the checkers "
+                                 f"expect {self.width}")
+        self.rd = 0
+
+    def start(self):
+        self.rd = val(self.wr)
+
+    def read(self):
+        """Records written since the last read, each as (stamp, fields)."""
+        wr = val(self.wr)
+        count = (wr - self.rd) & STAMP_MASK
+        if count > self.depth:
+            raise InvariantError(f"taps buffer {self.name} overran: {count} records written "
+                                 f"since the last read, {self.depth} kept")
+        out = []
+        for i in range(self.rd, self.rd + count):
+            word = int(self.raw[i % self.depth].get_signal_val_binstr(), 2)
+            stamp = word & STAMP_MASK
+            word >>= STAMP_BITS
+            rec = {}
+            for name, bits in self.fields:
+                rec[name] = word & ((1 << bits) - 1)
+                word >>= bits
+            out.append((stamp, rec))
+        self.rd = wr & STAMP_MASK
+        return out
+
+
+class Taps:
+    """Records of the unit ports kept by the bound taps, cycle by cycle.
+
+    A record stamped s holds the port values of the cycle whose read-only
+    phase saw the cycle counter at s. Ports that carry nothing in a cycle
+    leave no record, and the control word is recorded only where it changes
+    or carries a pulse, so the levels are carried from the cycle before.
+    """
+
+    def __init__(self, dut, taps, ports, nch):
+        self.taps = taps
+        self.nch = nch
+        self.cycle_r = taps.cycle_r
+        self.sync = taps.sync_r
+        self.nz_raw = [taps.nz_buf[i]._handle for i in taps.nz_buf.range]
+        syn, pool, mem = ports.syn, ports.pool, ports.mem
+        iss_w = width(pool.o_iss)
+        self.rings = {
+            "ctl": Ring(taps, "ctl", [
+                ("sync", 1), ("rst_n", 1), ("wipe", nch), ("epoch", width(syn.o_epoch)),
+                ("tick", width(syn.sy_tick)), ("arr_tick", 1), ("arr_ch", width(syn.o_arr_ch)),
+                ("evt", nch), ("arr_blk", width(syn.o_arr_blk)),
+                ("late_reject", width(ports.late_reject)), ("idle", width(ports.idle)),
+                ("abandon", 32 * nch)]),
+            "res": Ring(taps, "res", [
+                ("iss", iss_w), ("lane_valid", BANKS), ("accept", BANKS), ("fail", BANKS),
+                ("reject", BANKS), ("lane_hi", width(pool.o_lane_hi)),
+                ("nerr", width(pool.o_nerr)), ("pos", width(pool.o_pos))]),
+            "dec": Ring(taps, "dec", [
+                ("iss", iss_w), ("lane_valid", BANKS), ("lane_hi", width(pool.i_lane_hi))]),
+            "clr": Ring(taps, "clr", [
+                ("valid", BANKS), ("ch", width(syn.i_clr_ch)), ("slot", width(syn.i_clr_slot)),
+                ("hi", width(syn.i_clr_hi))]),
+            "upd": Ring(taps, "upd", [("lane", LANE_BITS), ("slot", 3), ("hi", 4), ("val", 30)]),
+            "tog": Ring(taps, "tog", [("lane", LANE_BITS), ("slot", 3), ("hi", 4),
+                                      ("mask", ROW_BITS)]),
+            "rd": Ring(taps, "rd", [
+                ("ch", width(mem.o_rd_ch)), ("tag", width(mem.o_rd_tag)),
+                ("valid", width(mem.o_rd_valid)), ("row", width(mem.o_rd_row)),
+                ("tog", width(mem.o_rd_tog))]),
+        }
+        self.base_stamp = 0
+        self.base_cycle = 0
+
+    @staticmethod
+    def refusal(ports):
+        """Why the taps cannot stand in for the ports of this build, or None."""
+        if ports.upd_form != "channel" or ports.tog_form != "channel":
+            return "the taps record the lanes of ports per channel and bank"
+        if ports.tail_skip is not None:
+            return "the taps do not record the tail skips"
+        if ports.late_reject is None or ports.idle is None:
+            return "the flip path lacks its late rejection or idle port"
+        return None
+
+    def start(self, cycle):
+        """Align the stamps with the checker's cycle count and drop older records."""
+        self.base_stamp = val(self.cycle_r)
+        self.base_cycle = cycle
+        for ring in self.rings.values():
+            ring.start()
+
+    def now(self):
+        """The checker's number of the cycle the simulator is in."""
+        return self.base_cycle + ((val(self.cycle_r) - self.base_stamp) & STAMP_MASK)
+
+    def cycle_of(self, stamp):
+        return self.base_cycle + ((stamp - self.base_stamp) & STAMP_MASK)
+
+    def nz(self, cycle):
+        """Bit string of the nonzero flags of a recorded cycle."""
+        stamp = (self.base_stamp + cycle - self.base_cycle) & STAMP_MASK
+        return self.nz_raw[stamp % len(self.nz_raw)].get_signal_val_binstr()
+
+    def nz_kept(self, now):
+        """The oldest cycle whose flags the taps still hold."""
+        return now - len(self.nz_raw)
+
+    def read(self):
+        """Every record written since the last read, as (cycle, kind, fields)."""
+        out = []
+        for kind, ring in self.rings.items():
+            for stamp, rec in ring.read():
+                out.append((self.cycle_of(stamp), kind, rec))
+        return out
+
+
+class Replay:
+    """Port values of one recorded cycle, read by the checks in place of the
+    handles. Pulses are zero unless a record sets them."""
+
+    def __init__(self, ports):
+        self.syn = type("Syn", (), {})()
+        self.pool = type("Pool", (), {})()
+        self.mem = type("Mem", (), {})()
+        self.upd_form = ports.upd_form
+        self.tog_form = ports.tog_form
+        self.nz_slots = ports.nz_slots
+        self.tail_skip = None
+        self.nch = ports.nch
+        self.upd = []
+        self.tog = []
+        self.abandon = None
+
+    @property
+    def csr(self):
+        raise InvariantError("the counter registers were read in a cycle replayed from the taps")
+
+    def load(self, levels, recs):
+        syn, pool, mem = self.syn, self.pool, self.mem
+        self.rst_n, syn.o_epoch, self.idle = levels
+        syn.wipe = syn.o_arr_tick = syn.o_evt = syn.i_clr_valid = 0
+        self.late_reject = 0
+        pool.o_valid = pool.i_valid = 0
+        mem.o_rd_tick = 0
+        self.upd = []
+        self.tog = []
+        self.abandon = None
+        for kind, rec in recs:
+            if kind == "ctl":
+                self.rst_n, syn.o_epoch, self.idle = rec["rst_n"], rec["epoch"], rec["idle"]
+                syn.wipe, syn.sy_tick = rec["wipe"], rec["tick"]
+                syn.o_arr_tick, syn.o_arr_ch = rec["arr_tick"], rec["arr_ch"]
+                syn.o_evt, syn.o_arr_blk = rec["evt"], rec["arr_blk"]
+                self.late_reject = rec["late_reject"]
+                self.abandon = rec["abandon"]
+            elif kind == "res":
+                pool.o_valid = 1
+                pool.o_iss, pool.o_lane_valid = rec["iss"], rec["lane_valid"]
+                pool.o_accept, pool.o_fail, pool.o_reject = rec["accept"], rec["fail"], rec["reject"]
+                pool.o_lane_hi, pool.o_nerr, pool.o_pos = rec["lane_hi"], rec["nerr"], rec["pos"]
+            elif kind == "dec":
+                pool.i_valid = 1
+                pool.i_iss, pool.i_lane_valid, pool.i_lane_hi = \
+                    rec["iss"], rec["lane_valid"], rec["lane_hi"]
+            elif kind == "clr":
+                syn.i_clr_valid, syn.i_clr_ch = rec["valid"], rec["ch"]
+                syn.i_clr_slot, syn.i_clr_hi = rec["slot"], rec["hi"]
+            elif kind == "upd":
+                self.upd.append(rec)
+            elif kind == "tog":
+                self.tog.append(rec)
+            else:
+                mem.o_rd_tick = 1
+                mem.o_rd_ch, mem.o_rd_tag, mem.o_rd_valid = rec["ch"], rec["tag"], rec["valid"]
+                mem.o_rd_row, mem.o_rd_tog = rec["row"], rec["tog"]
+        return self.rst_n, syn.o_epoch, self.idle
+
+
+# -----------------------------------------------------------------------------
 # Checker
 # -----------------------------------------------------------------------------
 class Invariants:
@@ -520,18 +733,67 @@ class Invariants:
         self.abandon_due = {}
         self.nz_hist = {}
         self.nz_checked = False
-        # flags of the current cycle and of one to three cycles back
-        try:
-            taps = dut.u_inv_taps
-            self.taps = (self.ports.nz, taps.nz_d1, taps.nz_d2, taps.nz_d3)
-        except AttributeError:
-            self.taps = None
         self.tog_halves = {}
         self._task = None
         # ASB_PROFILE times each step of the cycle
         self.timing = defaultdict(float) if os.environ.get("ASB_PROFILE") else None
-        self.log.info("invariants: %s, landing rule %s", self.ports.describe(),
-                      "enforced" if self.landing else "counted only")
+        self.taps = self._find_taps()
+        self.replay = None
+        self.live = True
+        self.now = 0
+        self.done = 0
+        self.levels = None
+        self.pending = defaultdict(list)
+        self.log.info("invariants: %s, landing rule %s, %s", self.ports.describe(),
+                      "enforced" if self.landing else "counted only",
+                      "ports read from the taps at block events" if self.buffered
+                      else "ports read every cycle")
+
+    def _find_taps(self):
+        """The bound event buffers, or None in a build without them.
+
+        ASB_INV_EVERY_CYCLE=1 reads the ports on every cycle even where the
+        taps are bound, which gives the same checks at the old cost.
+        """
+        self.buffered = False
+        try:
+            handle = self.dut.u_inv_taps
+        except AttributeError:
+            return None
+        taps = Taps(self.dut, handle, self.ports, self.nch)
+        refusal = Taps.refusal(self.ports)
+        if refusal is not None:
+            self.log.warning("invariants: ports read every cycle, because %s", refusal)
+        elif os.environ.get("ASB_INV_EVERY_CYCLE") != "1":
+            self.buffered = True
+        return taps
+
+    # -------------------------------------------------------------------------
+    # State read from outside, brought up to date with the taps first
+    # -------------------------------------------------------------------------
+    _lagging = False
+    replay = None
+    live = True
+
+    @property
+    def chs(self):
+        if self._lagging:
+            self.catch_up()
+        return self._chs
+
+    @chs.setter
+    def chs(self, value):
+        self._chs = value
+
+    @property
+    def stats(self):
+        if self._lagging:
+            self.catch_up()
+        return self._stats
+
+    @stats.setter
+    def stats(self, value):
+        self._stats = value
 
     # -------------------------------------------------------------------------
     # Control
@@ -546,7 +808,8 @@ class Invariants:
             self._task = None
 
     def summary(self):
-        return ", ".join(f"{k} {self.stats[k]}" for k in sorted(self.stats))
+        stats = self.stats
+        return ", ".join(f"{k} {stats[k]}" for k in sorted(stats))
 
     def finish(self):
         """Stop and fail on any error, or on a run in which nothing was checked."""
@@ -588,20 +851,114 @@ class Invariants:
         d = self.dut
         edge = RisingEdge(d.i_clk)
         ro = ReadOnly()
+        await edge
+        await ro
+        self.cycle += 1
+        if self.taps is not None:
+            self.taps.start(self.cycle)
+        self._live_cycle(self.cycle)
+        if self.buffered:
+            # sync_r is read as soon as the edge has been taken, and read
+            # again in the read-only phase before anything is checked
+            self._lagging = True
+            sync = self.taps.sync
+            while True:
+                await edge
+                if val(sync):
+                    await ro
+                    self._sync()
         while True:
             await edge
             await ro
-            self.cycle += 1
-            if not val(d.i_rst_n):
-                self.chs = [Channel(c) for c in range(self.nch)]
-                self.snap_due.clear()
-                self.verdict_due.clear()
-                self.abandon_due.clear()
-                continue
-            if self.timing is not None:
-                self._timed_cycle()
-                continue
-            self._cycle()
+            self._live_cycle(self.cycle + 1)
+
+    def _step(self, rst_n):
+        if not rst_n:
+            self.chs = [Channel(c) for c in range(self.nch)]
+            self.snap_due.clear()
+            self.verdict_due.clear()
+            self.abandon_due.clear()
+            return
+        if self.timing is not None:
+            self._timed_cycle()
+            return
+        self._cycle()
+
+    def _live_cycle(self, cycle):
+        """A cycle checked from the ports themselves."""
+        self.cycle = self.now = cycle
+        rst_n = val(self.dut.i_rst_n)
+        if self.taps is not None:
+            if self.taps.now() != cycle:
+                raise InvariantError(f"the taps count cycle {self.taps.now()} where the "
+                                     f"checkers count {cycle}")
+            self.nz_hist = {}
+        if self.buffered:
+            self.levels = (rst_n, val(self.ports.syn.o_epoch), val(self.ports.idle))
+        self._step(rst_n)
+        self.done = cycle
+
+    # -------------------------------------------------------------------------
+    # Cycles replayed from the taps
+    # -------------------------------------------------------------------------
+    def _sync(self):
+        """Wake of the taps: every recorded cycle, then this one from the ports.
+
+        The taps wake the checkers in the cycle after a block event, whose
+        check reads the memories, and before their buffers fill.
+        """
+        now = self.taps.now()
+        self._lagging = False
+        try:
+            if not val(self.taps.sync):
+                self._replay(now - 1, stop_at_sync=True)
+                return
+            self._replay(now - 1, stop_at_sync=False)
+            self._live_cycle(now)
+        finally:
+            self._lagging = True
+
+    def catch_up(self):
+        """Replay the recorded cycles up to the next wake of the taps."""
+        self._lagging = False
+        try:
+            self._replay(self.taps.now() - 1, stop_at_sync=True)
+        finally:
+            self._lagging = True
+
+    def _replay(self, last, stop_at_sync):
+        if self.done >= last and not self.pending:
+            return
+        start = time.thread_time()
+        for cycle, kind, rec in self.taps.read():
+            if cycle > self.done:
+                self.pending[cycle].append((kind, rec))
+        if self.timing is not None:
+            self.timing["_taps_read"] += time.thread_time() - start
+        self.now = last + 1
+        view = Replay(self.ports)
+        ports = self.ports
+        self.ports = view
+        self.live = False
+        try:
+            for cycle in range(self.done + 1, last + 1):
+                recs = self.pending.pop(cycle, ())
+                if any(kind == "ctl" and rec["sync"] for kind, rec in recs):
+                    if stop_at_sync:
+                        self.pending[cycle] = recs
+                        break
+                    raise InvariantError(f"cycle {cycle} woke no check, though the taps marked "
+                                         f"it for one")
+                self.cycle = cycle
+                self.replay = view
+                self.levels = view.load(self.levels, recs)
+                self.nz_hist = {}
+                self._step(view.rst_n)
+                self.done = cycle
+        finally:
+            self.ports = ports
+            self.replay = None
+            self.live = True
 
     def _cycle(self):
         self._restarts()
@@ -676,17 +1033,19 @@ class Invariants:
 
     def _nz(self):
         if self.taps is not None:
-            self.nz_hist = {}
             return
         self.nz_hist[self.cycle] = bits(self.ports.nz)
         self.nz_hist.pop(self.cycle - NZ_HISTORY, None)
 
     def nz_word(self, cycle):
-        """The nonzero flags of a recent cycle, from the delay taps where the
-        build has them, or from the history kept cycle by cycle."""
+        """The nonzero flags of a recent cycle, from the taps where the build
+        has them, or from the history kept cycle by cycle."""
         nz = self.nz_hist.get(cycle)
-        if nz is None and self.taps is not None and 0 <= self.cycle - cycle < len(self.taps):
-            nz = self.nz_hist[cycle] = val(self.taps[self.cycle - cycle])
+        if nz is None and self.taps is not None:
+            if cycle == self.now and self.live:
+                nz = self.nz_hist[cycle] = bits(self.ports.nz)
+            elif self.taps.nz_kept(self.now) < cycle < self.now and cycle <= self.cycle:
+                nz = self.nz_hist[cycle] = self.taps.nz(cycle)
         if nz is None:
             raise InvariantError(f"no nonzero flags kept for cycle {cycle}")
         if not isinstance(nz, int):
@@ -815,6 +1174,11 @@ class Invariants:
             self._accept(st, rec)
 
     def _updates(self):
+        if self.replay is not None:
+            for rec in self.replay.upd:
+                k = rec["lane"]
+                self._update(k // BANKS % self.nch, k % BANKS, rec["slot"], rec["hi"], rec["val"])
+            return
         syn = self.ports.syn
         valid = val(syn.i_upd_valid)
         if not valid:
@@ -870,6 +1234,12 @@ class Invariants:
     # Toggle memory ports
     # -------------------------------------------------------------------------
     def _toggles(self):
+        if self.replay is not None:
+            for rec in self.replay.tog:
+                k = rec["lane"]
+                self._toggle(k // BANKS % self.nch, rec["slot"], k % BANKS + BANKS * rec["hi"],
+                             rec["mask"])
+            return
         mem = self.ports.mem
         acc = val(mem.i_tog_valid) & val(mem.o_tog_ready)
         if not acc:
@@ -1207,6 +1577,11 @@ class Invariants:
                                  "; ".join(late[:3]))
 
     def _abandon_count(self, c):
+        if self.replay is not None:
+            if self.replay.abandon is None:
+                raise InvariantError(f"ch{c}: the taps kept no ABANDON count for cycle "
+                                     f"{self.cycle}")
+            return field(self.replay.abandon, 32 * c, 32)
         narrow = val(scope(self.ports.csr, "g_ch", c).u_cnt.narrow_r)
         return field(narrow, 32 * 6, 32)
 
@@ -1302,12 +1677,18 @@ class Invariants:
     def _check_syndromes(self, st):
         if not st.chain:
             return
+        if not self.live:
+            raise InvariantError(f"ch{st.ch}: the memories were due to be read in cycle "
+                                 f"{self.cycle}, replayed from the taps")
         c = st.ch
         groups = [st.arr - r for r in range(1, 7) if st.arr - r >= 0]
         if not groups:
             return
+        start = time.thread_time()
         data, tog = self._read_blocks(c)
         store = self._read_store(c)
+        if self.timing is not None:
+            self.timing["_snapshots memory reads"] += time.thread_time() - start
         if not self.nz_checked:
             self._check_nz_layout(c, store)
 

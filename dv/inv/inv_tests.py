@@ -134,15 +134,15 @@ async def rx_reset_busy_inv(dut):
     s = bank_burst_line(SEED + 1300, superframes=4, chmap=chmap, ch=target)
     env.rx.load(s.packed)
     inv = env.invariants
-    st = inv.chs[target]
-    await env.run_until(lambda: st.arr >= INFLIGHT_BLOCK + 2
-                        and sum(len(m) for m in st.exp_tog.values()) > 20,
+    # each poll goes through inv.chs, which brings the checkers up to date
+    await env.run_until(lambda: inv.chs[target].arr >= INFLIGHT_BLOCK + 2
+                        and sum(len(m) for m in inv.chs[target].exp_tog.values()) > 20,
                         len(s.packed), what="before reset", poll=1)
     events = inv.stats["events"]
     await env.regs.write("RX_RST", 1 << target)
     await ClockCycles(dut.i_clk, 300)
     await env.regs.write("RX_RST", 0)
-    await env.run_until(lambda: inv.stats["restarts"] >= 3 and st.arr >= 3,
+    await env.run_until(lambda: inv.stats["restarts"] >= 3 and inv.chs[target].arr >= 3,
                         len(s.packed), what="after reset", poll=50)
     inv.finish()
     record_result("rx_reset_busy_inv", inv.summary())
