@@ -573,6 +573,7 @@ class Taps:
         self.nch = nch
         self.cycle_r = taps.cycle_r
         self.sync = taps.sync_r
+        self.sync_next = taps.sync_nxt
         self.nz_raw = [taps.nz_buf[i]._handle for i in taps.nz_buf.range]
         syn, pool, mem = ports.syn, ports.pool, ports.mem
         iss_w = width(pool.o_iss)
@@ -624,6 +625,22 @@ class Taps:
     def now(self):
         """The checker's number of the cycle the simulator is in."""
         return self.base_cycle + ((val(self.cycle_r) - self.base_stamp) & STAMP_MASK)
+
+    def due(self, cycle):
+        """Whether the checkers must wake in the read-only phase of a cycle,
+        asked on its clock edge.
+
+        The simulator may call back on the edge before or after the registers
+        take their new values, so the cycle count tells which of the two flags
+        holds the answer.
+        """
+        stamp = val(self.cycle_r)
+        if stamp == (self.base_stamp + cycle - self.base_cycle) & STAMP_MASK:
+            return val(self.sync)
+        if stamp == (self.base_stamp + cycle - 1 - self.base_cycle) & STAMP_MASK:
+            return val(self.sync_next)
+        counted = self.cycle_of(stamp)
+        raise InvariantError(f"the taps count cycle {counted} at the clock edge of cycle {cycle}")
 
     def cycle_of(self, stamp):
         return self.base_cycle + ((stamp - self.base_stamp) & STAMP_MASK)
@@ -854,17 +871,16 @@ class Invariants:
         await edge
         await ro
         self.cycle += 1
+        self.edges = self.cycle
         if self.taps is not None:
             self.taps.start(self.cycle)
         self._live_cycle(self.cycle)
         if self.buffered:
-            # sync_r is read as soon as the edge has been taken, and read
-            # again in the read-only phase before anything is checked
             self._lagging = True
-            sync = self.taps.sync
             while True:
                 await edge
-                if val(sync):
+                self.edges += 1
+                if self.taps.due(self.edges):
                     await ro
                     self._sync()
         while True:
@@ -908,6 +924,9 @@ class Invariants:
         check reads the memories, and before their buffers fill.
         """
         now = self.taps.now()
+        if now != self.edges:
+            raise InvariantError(f"the taps count cycle {now} where the checkers count "
+                                 f"{self.edges} clock edges")
         self._lagging = False
         try:
             if not val(self.taps.sync):
