@@ -175,9 +175,10 @@ module asb_inv_taps
   // ---------------------------------------------------------------------------
   // The checkers read the memories in the cycle after a block event, and
   // drain the buffers before they fill. sync_r is set in those cycles and in
-  // no other. The checkers read it on each clock edge rather than wait on a
-  // change of it, because a callback on any signal below the top ports
-  // moves the simulator's fast program to its slow one.
+  // no other. The checkers read it, or sync_nxt where the callback comes
+  // before the registers update, on each clock edge. They do not wait on a
+  // change of it, because a callback on a signal below the top ports made
+  // the simulator's fast program several times slower.
   logic   [   NUM_CH-1:0] evt_d1_r;
   logic   [   NUM_CH-1:0] evt_d2_r;
   logic   [   NUM_CH-1:0] evt_d3_r;
