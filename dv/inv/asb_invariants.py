@@ -831,6 +831,8 @@ class Invariants:
     def finish(self):
         """Stop and fail on any error, or on a run in which nothing was checked."""
         self.stop()
+        if self._lagging:
+            self._last_cycle()
         self.log.info("invariants: %s", self.summary())
         if self.errors:
             raise InvariantError(f"{len(self.errors)} invariant errors, first: {self.errors[0]}")
@@ -936,6 +938,17 @@ class Invariants:
             self._live_cycle(now)
         finally:
             self._lagging = True
+
+    def _last_cycle(self):
+        """Every recorded cycle, and the cycle the simulator is in from the
+        ports, as the checkers that read the ports every cycle had done by the
+        end of a test."""
+        self.catch_up()
+        now = self.taps.now()
+        if self.done == now - 1:
+            self._lagging = False
+            self.edges = now
+            self._live_cycle(now)
 
     def catch_up(self):
         """Replay the recorded cycles up to the next wake of the taps."""
