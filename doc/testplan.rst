@@ -17,7 +17,8 @@ received line into the packets the receive stream must carry. The design's
 packets are compared with the model's bit for bit, per channel, including
 TUSER. The testbench runs in cocotb on the simulator's Verilator-compatible
 flow from a random initial state (``+verilator+rand+reset+2``) with
-assertions enabled.
+assertions enabled. The long runs of ``make test-long`` run without
+assertions and are replayed from their ports with them (section 17.1).
 
 Where the specification leaves a point open, the model takes one reading and
 section 6 lists it. A mismatch is resolved against the specification, never
@@ -1877,3 +1878,43 @@ the four maps of section 17.6 and the tests below, with
 
 The two reset tests run with random synchronizer delays, and their replays
 drew the same delays from the same seed.
+
+17.8 Taps of the invariant checkers
+-----------------------------------
+
+The invariant checkers take the unit ports from taps bound into
+``asb_top`` (``dv/inv/asb_inv_taps.sv``), which keep each cycle's pool
+results and inputs, clears, updates, toggles, readouts, control word,
+ABANDON counters and a history of 256 cycles of the nonzero flags, each
+stamped with its cycle. The checkers wake in the cycle after a block
+event, where the memory check runs, and before a buffer fills, and replay
+every recorded cycle through the same checks. A buffer overrun, a missed
+wake or a cycle count that disagrees raises an invariant error.
+``ASB_INV_EVERY_CYCLE=1`` reads the ports on every cycle instead. The
+taps hold no assertion and no sampled-value function, and a build with
+them and without assertions keeps the fast program.
+
+The table below gives the CPU time of ``target_zero_drops`` with one block
+per channel, in ms a cycle with the model and line left out, before and
+after the taps (before / after). The first pair ran side by side, and the others ran apart
+at a load average of 4 to 18.
+
+.. table:: CPU time per cycle with the checker taps
+
+   ===================================  ===============  ===============  ===============
+   Run                                  Whole (ms)       Checkers (ms)    Rest (ms)
+   ===================================  ===============  ===============  ===============
+   4x100G, assertions on, side by side  24.59 / 23.43    3.42 / 1.88      21.07 / 21.44
+   4x100G, assertions on                22.64 / 21.79    2.99 / 1.96      19.56 / 19.73
+   1x400G, assertions on                22.89 / 19.25    3.29 / 1.69      19.50 / 17.46
+   4x100G, assertions off               14.21 / 16.33    11.64 / 1.80     2.49 / 14.43
+   1x400G, assertions off               17.95 / 17.98    14.00 / 1.77     3.86 / 16.11
+   ===================================  ===============  ===============  ===============
+
+Without assertions the whole does not fall, because the checkers still
+read one flag of the taps on every clock edge, and in the fast program
+that read costs about 11 ms. Before the taps the same cost fell on the
+read of ``wipe`` in asb_syn. A value-change callback on a signal below the
+top ports was slower still (14 to 17 cycles per CPU second in 1x400G
+against 56). Waking the checkers from the tick counts, so that they read
+nothing between block events, has not been tried.

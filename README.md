@@ -126,7 +126,9 @@ The make targets are listed below.
 | `coverage`    | line and branch coverage of the unit testbenches, 90% per unit        |
 | `coverage-top`| release check: the unit runs merged with the top-level tests of every |
 |               | build, 90% per unit, and a count of every cover point of the test plan|
-| `test-long`   | every top-level test on every build, 300 blocks per channel           |
+| `test-long`   | every top-level test on every build, 300 blocks per channel, each run |
+|               | without assertions and replayed from its ports with them (Test Plan,  |
+|               | section 17)                                                           |
 | `synth`       | full-size synthesis unit by unit, the netlists joined at the top      |
 | `synth-units` | full-size synthesis of each unit                                      |
 | `synth-module`| one module of a unit alone, timed between registers                   |
@@ -182,11 +184,12 @@ serves layout and equivalence only.
 Each figure below was measured by the make target named with it, on seed 1.
 The figures of `make test` come from runs of 12 blocks per channel. Those
 marked "run alone" are tests of `make test-long` run one at a time with its
-settings. `make test-long` has not been run whole on this design. Rows
+settings, on the RTL before its release reading, which since changed
+comments, formatting and names and gave the flip path's registered channel
+map a reset. `make test-long` has not been run whole on this design. Rows
 marked "earlier design" were measured on the design before the last changes
 of the flip path, the scheduler, the syndrome unit and the register
-crossing, and every other row on the design as it stands. The results are
-given in the table below.
+crossing. The results are given in the table below.
 
 | Target of the requirements              | Result                                                                 | Make target   |
 |-----------------------------------------|------------------------------------------------------------------------|---------------|
@@ -211,11 +214,13 @@ given in the table below.
 |                                         | Neighbour's transmit path in soft reset for 300 cycles under traffic:  | `make test` settings, run alone, earlier design |
 |                                         | 4,590, 9,180 and 13,770 line cycles of the other channels identical    |               |
 |                                         | cycle for cycle in 2x200G, 1x200G+2x100G and 4x100G                    |               |
+|                                         | 1x200G+2x100G, saturated-LLR bursts into channel 1: 17 blocks of every | `make test-long`, run alone |
+|                                         | channel bit-exact with the model                                       |               |
 | Granted slots within 3% of the weight   | 1x200G+2x100G, all saturated: worst deviation 0.76% over 65 windows of | `make test`   |
 | share                                   | eight block times of the slowest channel, 1.36% over 73 windows of     |               |
 |                                         | eight block times of the fastest                                       |               |
-|                                         | 4x100G: 0.66%                                                          | `make test-long`, run alone |
-|                                         | 2x200G: 0.61%                                                          | `make test-long`, run alone, earlier design |
+|                                         | 4x100G: 0.66%, the same over windows of the fastest channel            | `make test-long`, run alone |
+|                                         | 2x200G: 0.68%, the same over windows of the fastest channel            | `make test-long`, run alone |
 | Inner decoder BER within 5% of          | +2.91%, +0.71%, +2.23% at Es/N0 13.2, 13.9 and 14.4 dB (1,071,000,     | `make test`   |
 | floating-point Chase                    | 1,428,000 and 3,094,000 bits, scale set from noise)                    |               |
 | Latency constant to the cycle           | first beat 1,566 to 1,569 (400G), 3,099 to 3,105 (200G), 6,165 to      | `make test`   |
@@ -225,16 +230,18 @@ given in the table below.
 |                                         | Chase                                                                  |               |
 | Landing of every correction before      | 1x400G, one channel at sigma 24 and, apart, saturated row bursts:      | `make test`   |
 | readout                                 | every block bit-exact with the model, no late rejection                |               |
-|                                         | 2x200G, a chain of errors that leaves a 486-codeword tail decode in    | `make test-long`, run alone, earlier design |
-|                                         | channel 1: 106 late rejections counted with their interrupt, every     |               |
-|                                         | delivered block exact or flagged, channel 0 identical to the clean run |               |
+|                                         | 2x200G, a chain of errors that leaves a tail decode in channel 1: 107  | `make test-long`, run alone |
+|                                         | late rejections counted with their interrupt, 6 of 8 blocks exact and  |               |
+|                                         | 2 flagged, channel 0 identical to the clean run. Saturated row bursts  |               |
+|                                         | into channel 1: 8 blocks exact, no late rejection                      |               |
 | Three passes within the block time      | 1x400G, sigma 14.2: worst program 155 cycles from the block event to   | `make test`   |
 |                                         | the last landing of its operations (last issue at 138, block time 218  |               |
 |                                         | to 219), no abandoned program                                          |               |
 |                                         | 1x400G, 300 blocks: worst program 155 cycles over 302 block times, no  | `make test-long`, run alone |
 |                                         | late rejection, no abandoned program                                   |               |
-| Counters against the model              | 4x100G: PREFEC, UNCORR, DEC_FAIL, TAIL_REJECT, SLOT_USED and CORR      | `make test-long`, run alone, earlier design |
-|                                         | equal to the model in every channel, and 1x400G in `make test`         |               |
+| Counters against the model              | 2x200G, 1x200G+2x100G and 4x100G: PREFEC, UNCORR, DEC_FAIL,            | `make test-long`, run alone |
+|                                         | TAIL_REJECT, SLOT_USED and CORR equal to the model in every channel    |               |
+|                                         | 1x400G: the same                                                       | `make test`   |
 | Register access across resets           | 4 clock ratios, synchronizer delays of 2 or 3 cycles at random, reads  | `make test`   |
 |                                         | and writes set up in every APB cycle across core and APB resets: 3,692 |               |
 |                                         | accesses at seed 1, none outside the rule of the Interface document    |               |
