@@ -65,13 +65,13 @@ FAULTS = {
     ),
     "tog_port_twice": (
         "asb_flip_tog_bank.sv",
-        "      load[c]      = !o_tog_valid[c] || i_tog_ready[c];",
-        "      load[c]      = !o_tog_valid[c] || (i_tog_ready[c] && !o_tog_mask[c][0]);",
+        "      load[c] = !o_tog_valid[c] || i_tog_ready[c];",
+        "      load[c] = !o_tog_valid[c] || (i_tog_ready[c] && !o_tog_mask[c][0]);",
     ),
     "tog_twice": (
         "asb_blk_mem_tog.sv",
-        "assign rmw_data  = held_r ? row_r : (ram_rdata[pend_loc.half] ^ row_r);",
-        "assign rmw_data  = held_r ? row_r : (ram_rdata[pend_loc.half] ^ row_r "
+        "assign rmw_data    = held_r ? row_r : (ram_rdata[pend_loc.half] ^ row_r);",
+        "assign rmw_data    = held_r ? row_r : (ram_rdata[pend_loc.half] ^ row_r "
         "^ (pend_loc.addr[0] ? row_r : '0));",
     ),
 }
