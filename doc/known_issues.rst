@@ -88,17 +88,24 @@ The open items of the testbenches and checks are listed below.
    ====  ==========================================================  ============================================================
    ID    Issue                                                       Reason
    ====  ==========================================================  ============================================================
-   K20   ``make test-long`` has not been run whole on this design.   A top-level cycle costs 21 to 24 ms of CPU in every map,
-         Run alone on it at 300 blocks a channel, the zero-drop      about 80% of it in the simulator, which runs a build with
-         runs of all four maps passed (no block dropped,             concurrent assertions and the VPI in its slower mode (Test
-         LATE_REJECT 0 and ABANDON 0 in every channel), and so did   plan, Testbench throughput). A 300-block 4x100G run took
-         the 1x400G sizing run and the 4x100G fairness run. The      6,832 s beside five other runs on 8 cores, and an isolation
-         isolation runs of 1x200G+2x100G and 4x100G, the new         run of a 100G map is about 490,000 cycles. Without
-         isolation runs and the transmit-reset runs passed at 12     assertions the simulator runs about six times faster, which
-         blocks on the design before its last changes and have not   would weaken the checks of the long runs.
-         been run at the 100 blocks of ``make test-long``. The
-         2x200G fairness, landing and counter runs were last made
-         on that earlier design.
+   K20   ``make test-long`` has not been run whole on this design.   ``make test-long`` holds about 194 top-level runs over the
+         Run alone at its settings on the RTL before its release     four builds. A 300-block 4x100G run is about 262,000 cycles
+         reading (which since changed comments, formatting and       and an isolation run of a 100G map about 490,000, and one
+         names and gave the flip path's registered channel map a     test runs at 27 to 40 cycles a second (K72).
+         reset), these passed: the zero-drop runs of all four maps
+         at 300 blocks a channel (no block dropped, LATE_REJECT 0
+         and ABANDON 0 in every channel), the 1x400G sizing run,
+         fairness in 2x200G and 4x100G, the counter runs of the
+         three multi-channel maps, the isolation runs of
+         1x200G+2x100G and 4x100G at 100 blocks,
+         ``fault_tests:late_reject``, ``saturated_burst`` and
+         ``target_tests:landing/chmap=3``. The 2x200G isolation run
+         at 100 blocks, the runs ``isolation_200g``,
+         ``isolation_beyond`` and ``isolation_tx_reset`` at 100
+         blocks (passed at 12 blocks on an earlier design), and the
+         other tests of the list at 300 blocks (``every_map``,
+         ``latency``, ``corr_counter``, ``tx_line/chmap=3`` and the
+         lists of the other builds) have not been run.
    K26   The last beat of every block is checked against the         Time. The last-beat figures also rest on a launch-to-output
          Specification in every map of the default build and in      offset of 33 cycles that reproduces all 21 first-beat
          1x400G of the reduced builds. The multi-channel maps of     figures but is not a stage figure of the Specification.
@@ -118,23 +125,24 @@ The open items of the testbenches and checks are listed below.
                                                                      not in the repository.
    K34   The flip bank proofs hold the flush input low, so the       The bound checkers restart their token counts at a flush.
          flush at an epoch change is checked only in simulation.
-   K38   ``.ci/run`` took 61 minutes (3,634 s) on 8 cores in its     The test step set the time (3,634 s, 157 tests) on a machine
-         last measured run, against the half-hour aim.               that also ran two 300-block simulations and a layout. The
-                                                                     second lane ran coverage (2,166 s, the flip unit test the
-                                                                     longest at 2,163 s), then the fault runs, lint, the proofs
-                                                                     and elaboration. The earlier run on a quiet machine took
-                                                                     2,725 s. Moving the long isolation and fairness tests out of
-                                                                     the test step would shorten it, and the test list has not
-                                                                     been changed.
+   K38   ``.ci/run`` took 52 minutes (3,138 s) on 8 cores in its     The test step set the time (2,940 s, 157 tests) on a machine
+         last run, against the half-hour aim.                        that also ran two 100-block isolation simulations. The
+                                                                     second lane ran coverage (2,158 s), then the fault runs,
+                                                                     lint, the proofs and elaboration. Moving the long isolation
+                                                                     and fairness tests out of the test step would shorten it,
+                                                                     and the test list has not been changed.
    K57   The held-program check of the invariant checkers has fired  No scenario ends a program held on a clean group, so a
          only on a state planted in the checker.                     scheduler copy that counts such a program finished was not
                                                                      caught by ``inflight_at_event_inv``.
    K58   The transmit unit test has no cycle bound on its wait for   A fault of the output queue ran it until the wall clock
          accepted symbols.                                           stopped it after 18 minutes. Such faults are run against
                                                                      ``test_tx_out.py``, which catches them in seconds.
-   K60   The top-level tests run in the simulator's slower mode,     Concurrent assertions in a build with the VPI make the
-         about 16% below a build without assertions in a short idle  simulator fall back to it. The assertions stay on.
-         run, and about six times below it under traffic.
+   K60   The top-level tests of ``make test`` run in the             Concurrent assertions in a build with the VPI make the
+         simulator's slower program, about six times below a build   simulator step down to it. ``make test-long`` runs its
+         without assertions under traffic.                           top-level tests without assertions and replays each with
+                                                                     them (K72, K73). ``make test`` keeps one build with
+                                                                     assertions, and the replay's effect on its short runs was
+                                                                     not measured.
    K62   The coverage runs of the top level turn the invariant       The checkers now look generate blocks up by name where a
          checkers off, so ``target_tests:sizing_1x400g`` cannot      build shows no array, which was tried on small instrumented
          pass there.                                                 builds only. The instrumented top has not been built since
@@ -146,6 +154,29 @@ The open items of the testbenches and checks are listed below.
          ``build_tests:apb_reset`` run the synchronizer model with   that compare two runs cycle by cycle have not been shown to
          random delays. Every other top-level test runs it fixed at  be indifferent to the delays.
          two cycles.
+   K72   The aim of running ``make test-long`` whole in about three  In the simulator's fast program the first read of a signal
+         hours is missed. A replayed test runs at 27 to 33 cycles a  below the top ports after a clock edge costs about 11 ms.
+         second (``target_zero_drops`` one test at a time, load      The invariant checkers read one flag of their bound taps on
+         average 15 to 19), 2.0 to 2.6 times its earlier rate, at    every edge (about 12 of the 16.3 ms a cycle of a 4x100G run
+         27 to 30 ms of CPU a cycle against 21 to 24 before. A       without assertions), and the replay costs 10 to 13 ms a
+         300-block 4x100G run would take about 2.4 hours and its     cycle in its own process. Waking the checkers from tick
+         isolation run about 4.5 hours.                              counts instead of a read on every edge has not been tried.
+   K73   The replay of ``make test-long`` compares the ports of      The invariant checkers and the tests read internal signals
+         asb_top only.                                               of the build without assertions. The replay shows that the
+                                                                     build with assertions reaches the same port values on every
+                                                                     clock edge, not that every internal signal is equal.
+   K74   ``target_zero_drops`` with ``ASB_TOP_BLOCKS=1`` fails in    Not analysed. The test passes at the 12 blocks of ``make
+         2x200G and 1x200G+2x100G. UNCORR reads 2 where one packet   test`` and the 300 of ``make test-long``. An uncorrectable
+         with TUSER was delivered around the snapshot, in the        block also flags its neighbours (K06), which a run of one
+         builds with and without assertions.                         block may end before delivering.
+   K76   The five deliberate faults of the bound checkers (Test      None has been run again on the design as it stands.
+         plan, section 11.4) were run on the design before the last
+         changes of the syndrome banks, the scheduler and the
+         register crossing. S3 was caught by a property that the
+         crossing checker no longer has.
+   K77   ``build_tests:core_reset`` starts its reset at the same     The reset waits on packet progress, so a new seed changes
+         line cycle on every seed (2,503 in no_chase and 2,510 in    the data and the synchronizer delays but not where the reset
+         no_hist at seeds 2 and 3).                                  falls.
    ====  ==========================================================  ============================================================
 
 4 Implementation
@@ -210,4 +241,12 @@ The open items of synthesis, layout and the formal proofs are listed below.
          ``o_tag`` of asb_chase to ``i_stat`` of asb_csr, with the   between two registers, and both ends are charged their
          units as black boxes.                                       units' port budgets. The joined path has not been timed
                                                                      (K41).
+   K75   Style gaps are left in the RTL. Several port widths are     Naming the port widths needs constants in the shared package
+         bare numbers (the ``stat_t`` fields, ``o_corrected``,       and a pass over every unit, and renames in asb_syn_emit move
+         ``o_tx_space``, ``i_hist_slots`` and ports of asb_sched,    the lines that fault rows M31, M59 and M61 name. The files
+         asb_sched_prog, asb_syn, asb_bch_lane, asb_bch_pool,        were formatted with Verible at a column limit of 120 with
+         asb_chase and asb_frm_rx). Some abbreviated names remain    indented ports and parameters, and their assertion sections
+         (in asb_syn_emit, asb_tx_frm, asb_tx_ingress and ``BNK``    and some constant tables keep a hand layout.
+         in asb_top). asb_syn_bank has no assertions of its own,
+         and no make target formats the RTL.
    ====  ==========================================================  ============================================================

@@ -205,8 +205,9 @@ crossing. The results are given in the table below.
 | Isolation from a neighbour in loss of   | 2x200G, sigma 14.2: 2,304 beats of channel 0 identical in data, TLAST, | `make test`   |
 | frame or at twice threshold BER         | TUSER and cycle to the clean run, with the neighbour in loss of frame, |               |
 |                                         | at twice threshold, in receive soft reset and hit by row bursts        |               |
-|                                         | 1x200G+2x100G and 4x100G: 4,608 and 6,912 beats identical in the same  | `make test` settings, run alone, earlier design |
-|                                         | four variants, not run at the 100 blocks of `make test-long` (K20)     |               |
+|                                         | 1x200G+2x100G and 4x100G, 100 blocks a channel: 38,400 and 57,600      | `make test-long`, run alone |
+|                                         | beats identical in the same four variants (neighbour at sigma 16.5     |               |
+|                                         | for twice threshold, 45 saturated row groups for the bursts)           |               |
 |                                         | 1x200G+2x100G with the 200G channel as the neighbour, in the same four | `make test` settings, run alone, earlier design |
 |                                         | variants and at sigma 24: 4,608 beats of each 100G channel identical   |               |
 |                                         | Neighbour beyond threshold (sigma 24): 2,304 beats identical in        | `make test` settings, run alone, earlier design |
@@ -234,6 +235,10 @@ crossing. The results are given in the table below.
 |                                         | late rejections counted with their interrupt, 6 of 8 blocks exact and  |               |
 |                                         | 2 flagged, channel 0 identical to the clean run. Saturated row bursts  |               |
 |                                         | into channel 1: 8 blocks exact, no late rejection                      |               |
+|                                         | 4x100G, 100 blocks a channel, channel 1 beyond threshold (sigma 24):   | `make test-long`, run alone |
+|                                         | every block exact with the model, no late rejection. Saturated row     |               |
+|                                         | bursts into channel 1: 72 late rejections counted there, 99 blocks     |               |
+|                                         | exact and 1 flagged, none in the other channels                        |               |
 | Three passes within the block time      | 1x400G, sigma 14.2: worst program 155 cycles from the block event to   | `make test`   |
 |                                         | the last landing of its operations (last issue at 138, block time 218  |               |
 |                                         | to 219), no abandoned program                                          |               |
@@ -333,10 +338,11 @@ The checks of `make ci` gave the figures below.
 | Line and branch coverage of the unit    | 99.2% of lines and 98.3% of branches, every unit at 95.8% or more of   | `make coverage` |
 | testbenches                             | both                                                                   |                 |
 
-`.ci/run` took 61 minutes (3,634 s) on a clean clone on 8 cores that also
-ran two 300-block simulations and a layout. The test step set the time
-(3,634 s). The other steps ran beside it in the second lane: coverage
-2,166 s, mutants 717 s, lint 494 s, formal 157 s and elab 35 s.
+`.ci/run` took 52 minutes (3,138 s) on a clean clone on 8 cores that also
+ran two 100-block isolation simulations. The test step set the time
+(2,940 s, 157 tests passed and 11 skipped). The other steps ran beside it
+in the second lane: coverage 2,158 s, mutants 590 s, lint 291 s, formal
+153 s and elab 30 s.
 
 `make coverage-top` ran for the single-channel build only, on an earlier
 design (K29). Merged with the unit runs, every unit reached at least 97.8%
@@ -363,9 +369,8 @@ lists every open item of the block.
   7.4).
 - The inner-decoder target is met only with the scale set from the noise
   (K07).
-- `make test-long` has not been run whole on this design, and the
-  isolation runs of 1x200G+2x100G and 4x100G have not been run at its 100
-  blocks (K20).
+- `make test-long` has not been run whole on this design (K20), and the
+  aim of running it in about three hours is missed (K72).
 - `make coverage-top` has not run to its end for the four-channel builds,
   because the simulator's compiler gives every bank and lane instance code
   of its own (3.4 to 4.15 million lines of C++) (K29).
