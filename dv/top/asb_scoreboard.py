@@ -84,3 +84,19 @@ def check_beats(beats, channels):
 def required_packets(expected, n):
     """The first n packets of the model that are not optional."""
     return [p for p in expected if not p.optional][:n]
+
+
+def uncorr_bounds(packets, open_beats, start, end):
+    """Lowest and highest UNCORR of a snapshot applied between cycles start and end.
+
+    A packet with TUSER counts once its last beat has left before start, and
+    never while its first beat is still to leave after end. A packet in
+    delivery at the snapshot may count either way, because the documents do
+    not say whether its first beat or its last counts it.
+    """
+    spans = [(p.first_cycle, p.last_cycle) for p in packets if p.tuser]
+    if open_beats and open_beats[0].user:
+        spans.append((open_beats[0].cycle, None))
+    low = sum(1 for _, last in spans if last is not None and last < start)
+    high = sum(1 for first, _ in spans if first <= end)
+    return low, high

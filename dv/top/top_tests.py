@@ -17,7 +17,7 @@ from asb_model.chain import RxConfig, RxModel
 from asb_model.params import (CALENDAR, MAP_NAMES, SF_TICKS, SLOTS, block_time_cycles,
                               channels, weight)
 from asb_regs import ID_VALUE, RESET_VALUES, int_bit, sync_value
-from asb_scoreboard import check_beats, compare_channel, required_packets
+from asb_scoreboard import check_beats, compare_channel, required_packets, uncorr_bounds
 
 SEED = int(os.environ.get("ASB_SEED", "1"))
 MAPS = [0, 1, 2, 3]
@@ -104,17 +104,27 @@ def check_packet_spans(env, chmap, chs):
 
 
 async def check_uncorr_counter(env, chs):
-    """UNCORR equals the packets delivered with TUSER around a snapshot."""
-    before = sim_cycle()
-    counters = await env.regs.counters(chs, ["UNCORR"])
-    after = sim_cycle()
+    """UNCORR counts the packets with TUSER delivered by the snapshot.
+
+    The packet still open at the sink counts as in delivery from its first
+    beat, so a block whose first beat left before the snapshot but whose last
+    had not may be counted or not.
+    """
+    start, end = await timed_snapshot(env)
+    counters = await env.regs.counters(chs, ["UNCORR"], take=False)
     for ch in chs:
-        pkts = env.sink.packets[ch]
-        low = sum(1 for p in pkts if p.tuser and p.last_cycle < before)
-        high = sum(1 for p in pkts if p.tuser and p.first_cycle <= after)
+        low, high = uncorr_bounds(env.sink.packets[ch], env.sink.open[ch], start, end)
         got = counters[ch]["UNCORR"]
-        assert low <= got <= high, (f"channel {ch}: UNCORR {got}, packets with TUSER "
-                                    f"{low} before and {high} around the snapshot")
+        assert low <= got <= high, (f"channel {ch}: UNCORR {got}, {low} packets with TUSER "
+                                    f"delivered before the snapshot (cycles {start} to {end}) "
+                                    f"and {high} started by its end")
+
+
+async def timed_snapshot(env):
+    """SNAPSHOT write, with the cycles before its setup phase and after its PREADY."""
+    start = sim_cycle()
+    await env.regs.snapshot()
+    return start, sim_cycle()
 
 
 def dump_packets(name, ch, received, expected):
