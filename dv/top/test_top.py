@@ -80,6 +80,7 @@ LONG_TESTS = [
     "target_tests:isolation_tx_reset/chmap=1",
     "target_tests:isolation_tx_reset/chmap=2",
     "target_tests:isolation_tx_reset/chmap=3",
+    "uncorr_snapshot",
 ]
 SINGLE_CI_TESTS = ["smoke_1x400g"]
 
@@ -129,7 +130,7 @@ KNOWN_FAILURES = {
 # tests that need a map other than 1x400G, left out of the single-channel build
 MULTI_CHANNEL = ("awgn_4x100g", "chmap=1", "chmap=2", "chmap=3", "saturated_burst",
                  "rx_reset_one_channel", "target_isolation", "target_fairness",
-                 "tx_underrun", "late_reject")
+                 "tx_underrun", "late_reject", "uncorr_snapshot")
 
 
 def selected_tests(build):

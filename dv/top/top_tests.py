@@ -779,6 +779,76 @@ async def target_zero_drops(dut, chmap):
                   f"({target_make()})")
 
 
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def uncorr_snapshot(dut):
+    """2x200G at the full-budget BER: snapshots taken back to back while the
+    first packets leave, every UNCORR within the model's TUSER packets
+    delivered by the snapshot, and at least one snapshot before, during and
+    after a packet with TUSER."""
+    chmap = 1
+    blocks = 3
+    chs = channels(chmap)
+    env = await bring_up(dut, chmap)
+    s = stim.build_line(chmap, stim.superframes_needed(blocks), SEED + 1500,
+                        sigma=stim.SIGMA_FULL_BUDGET, clean_markers=True)
+    results, _ = expect(env, s, chmap, max_packets=blocks + 6)
+    for ch in chs:
+        flags = [int(p.tuser) for p in results[ch].packets[:blocks]]
+        assert any(flags), f"channel {ch}: model TUSER {flags}, no uncorrectable block"
+    env.rx.load(s.packed)
+
+    # snapshots back to back until every channel has delivered its blocks
+    snaps = []
+    limit = sim_cycle() + len(s.packed) * 2 + 4000
+    while not all(env.sink.packet_count(ch) >= blocks for ch in chs):
+        assert sim_cycle() < limit, "snapshot loop: watchdog"
+        start, end = await timed_snapshot(env)
+        values = await env.regs.counters(chs, ["UNCORR"], take=False)
+        snaps.append((start, end, {ch: values[ch]["UNCORR"] for ch in chs}))
+
+    # packets against the model
+    for ch in chs:
+        score = compare_channel(ch, env.sink.packets[ch], results[ch].packets)
+        if score.errors:
+            dump_packets("uncorr_snapshot", ch, env.sink.packets[ch], results[ch].packets)
+        assert not score.errors, f"channel {ch}: " + "; ".join(score.errors[:5])
+    await assert_no_loss(env, chs)
+
+    # each snapshot against the packets delivered around it, TUSER from the model
+    errors = []
+    seen = {"before": 0, "during": 0, "after": 0}
+    counted = {"first": 0, "last": 0}
+    for ch in chs:
+        expected = results[ch].packets
+        spans = [(p.first_cycle, p.last_cycle) for p in env.sink.packets[ch]]
+        open_beats = env.sink.open[ch]
+        if open_beats:
+            spans.append((open_beats[0].cycle, None))
+        assert len(spans) <= len(expected), f"channel {ch}: packets beyond the model's"
+        if open_beats and any(b.user != expected[len(spans) - 1].tuser for b in open_beats):
+            errors.append(f"channel {ch}: TUSER of the open packet differs from the model")
+        flagged = [span for k, span in enumerate(spans) if expected[k].tuser]
+        for start, end, value in snaps:
+            low = sum(1 for _, last in flagged if last is not None and last < start)
+            high = sum(1 for first, _ in flagged if first <= end)
+            seen["after"] += low
+            seen["during"] += high - low
+            seen["before"] += len(flagged) - high
+            if not low <= value[ch] <= high:
+                errors.append(f"channel {ch}: UNCORR {value[ch]} at the snapshot of cycles "
+                              f"{start} to {end}, {low} to {high} expected")
+            elif high > low:
+                counted["first" if value[ch] == high else "last"] += 1
+    record_result("uncorr_snapshot", f"{MAP_NAMES[chmap]}: {len(snaps)} snapshots over "
+                  f"{blocks} blocks per channel; snapshots before, during and after a "
+                  f"packet with TUSER {seen['before']}, {seen['during']}, {seen['after']}; "
+                  f"a packet in delivery counted {counted['first']} times and not counted "
+                  f"{counted['last']} times")
+    assert not errors, "; ".join(errors[:5])
+    for where, count in seen.items():
+        assert count, f"no snapshot {where} a packet with TUSER"
+
+
 async def isolation_run(env, s, chmap, blocks, check, sync, results):
     env.sink.clear_packets()
     results, scores, start = await run_and_check(env, s, chmap, blocks, sync=sync, check=check,
