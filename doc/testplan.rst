@@ -509,13 +509,16 @@ The tests of this section are described below.
                           SLOT_USED of every channel equal the model's
    ``corr_counter``       the same line; CORR of every channel equals the model's       CI, long
                           toggles of the rows of delivered blocks read out
-   ``core_reset``         core reset of 320 cycles in mid-packet with the line, the     CI
-                          client stream and APB accesses running; ``o_rx_tvalid``,
-                          ``o_tx_tready`` and ``o_tx_valid`` low from the cycle in
-                          which the reset is driven; then a line whose first
-                          marker cycle, a client beat taken and the transmit
-                          ready come in the first cycle after the reset, and an
-                          APB write in the first APB cycle after it
+   ``core_reset``         core reset of 320 cycles with the line, the client stream     CI
+                          and APB accesses running, driven 0 to 1,529 cycles (drawn
+                          from the seed) after the 40th beat of the second packet,
+                          so that each seed places it at another point of the
+                          superframe; ``o_rx_tvalid``, ``o_tx_tready`` and
+                          ``o_tx_valid`` low from the cycle in which the reset is
+                          driven; then a line whose first marker cycle, a client
+                          beat taken and the transmit ready come in the first
+                          cycle after the reset, and an APB write in the first
+                          APB cycle after it
    ``apb_reset``          eight APB resets, each cutting a write of INT_ENABLE at a     CI
                           later APB cycle, under line and client traffic and STATUS
                           polling, each followed by a read in the first APB cycle

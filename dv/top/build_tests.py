@@ -46,6 +46,11 @@ LATENCY_BLOCKS      = 16
 # of its setup phase: the setup cycle and an access phase of at most 34.
 CORE_RESET_ERROR_BOUND = 1 + 34
 CORE_RESET_CYCLES      = 320
+# The reset of the core reset test falls a seed-drawn number of cycles, up to
+# one superframe of the 400G channel, after the second packet is under way, so
+# that the seeds place it at different points of the frame. The line before
+# it is three superframes long and still runs at the latest point.
+CORE_RESET_SPREAD      = SF_TICKS
 
 # Ticks of the slowest channel after the last whole superframe of the counter
 # test. The last whole block leaves within about 40, and a channel of twice the
@@ -561,8 +566,9 @@ async def core_reset(dut):
     every port in the first cycle after it."""
     env = await bring_up(dut, 0)
     apb = ApbPort(dut)
+    # one superframe of client bytes more for the latest reset point
     stream = transmit.random_client(np.random.default_rng(SEED + 1500),
-                                    3 * transmit.SF_CLIENT_BYTES)
+                                    4 * transmit.SF_CLIENT_BYTES)
     tx = TxStream(dut, stream)
     tx_line = TxLine(dut)
     tx.enabled = True
@@ -574,6 +580,16 @@ async def core_reset(dut):
     env.rx.load(before.packed)
     await env.run_until(lambda: env.sink.packet_count(0) >= 1 and len(env.sink.open[0]) >= 40,
                         len(before.packed), what="before reset", poll=1)
+    offset = int(np.random.default_rng(SEED + 1503).integers(0, CORE_RESET_SPREAD))
+    await ClockCycles(dut.i_clk, offset)
+    assert env.rx.pending() > 0, "line before the reset ended ahead of the reset"
+
+    # where the reset falls in the line and on the receive stream
+    line_cycle = len(env.rx.sent)
+    frame_cycle = line_cycle % SF_TICKS
+    phase = (f"line cycle {line_cycle}, {frame_cycle} into its superframe (block "
+             f"{frame_cycle * SF_BLOCKS // SF_TICKS}), {env.sink.packet_count(0)} packets "
+             f"delivered and {len(env.sink.open[0])} beats of the next")
 
     # core reset with the line running and APB accesses inside it
     failures = []
@@ -690,7 +706,8 @@ async def core_reset(dut):
         n_sf, carried = 0, 0
         problems.append(f"transmit line: {err}")
     record_result("core_reset", f"{len(in_reset)} APB accesses in a {CORE_RESET_CYCLES}-cycle "
-                  f"reset from cycle {reset_start}, ended after "
+                  f"reset from cycle {reset_start} ({offset} cycles after the 40th beat of "
+                  f"the second packet; {phase}), ended after "
                   f"{[(r[1], r[2]) if r else None for _, r in in_reset]} (PSLVERR, APB cycles); "
                   f"after release {score.matched} blocks bit-exact, {n_sf} transmit superframes "
                   f"with {carried} client bytes, first APB access {first_apb}")
