@@ -3,6 +3,7 @@
 # =============================================================================
 
 import logging
+import math
 import os
 import random
 from collections import deque
@@ -25,6 +26,14 @@ WORD_ROW_BITS = 17        # 16 information bits and one parity bit of each row
 # scrambled row bits or fill, so eight more equal symbols would have a chance
 # of about 2^-64 at each place of the line.
 RUN_BOUND = 16
+# A wait for accepted symbols fails once it has run for the cycles that the
+# count takes at the ready rate, times ACCEPT_MARGIN, plus ACCEPT_SLACK. The
+# margin covers the spread of random back-pressure and the slack the start of
+# the line, so that a line that stops fails within the bound instead of
+# running until the wall clock ends the simulation.
+ACCEPT_MARGIN = 1.25
+ACCEPT_SLACK = 256
+ACCEPT_POLL = 64
 
 
 def weight(map_code, ch):
@@ -269,8 +278,16 @@ class TxEnv:
         await ClockCycles(self.dut.clk, cycles)
 
     async def run_accepted(self, n):
+        assert self.ready_p > 0, "no symbol can be accepted with the line ready held low"
+        bound = math.ceil(n / self.ready_p * ACCEPT_MARGIN) + ACCEPT_SLACK
+        start = self.cycle
         while len(self.out) < n:
-            await ClockCycles(self.dut.clk, 64)
+            spent = self.cycle - start
+            assert spent < bound, \
+                (f"{len(self.out)} of {n} symbols accepted after {spent} cycles, past the bound "
+                 f"of {bound} for a ready rate of {self.ready_p}")
+            await ClockCycles(self.dut.clk, min(ACCEPT_POLL, bound - spent))
+        self.dut._log.info(f"{n} symbols accepted in {self.cycle - start} cycles, bound {bound}")
 
     # -------------------------------------------------------------------------
     # Checks
