@@ -833,41 +833,59 @@ single-channel build) against a core clock of 2.5 ns.
 11.4 Deliberate test bugs
 -------------------------
 
-The faults below are deliberate test bugs. Each was applied to a copy of the
-RTL, never to the product, and run with the unit test of its module.
+The faults below are deliberate test bugs. Each is a one-line change to a
+copy of the RTL, never to the product, and is run with the unit test of its
+module, with ``ASB_RTL_DIR`` pointing the testbench at the copy. A failed
+assertion stops the simulation, so the table gives the assertion that fired
+first, with the cocotb test and the simulated time at which it fired. S3,
+S4 and S5 were run on the design as it stands.
 
 .. table:: Deliberate test bugs for the bound checkers
 
-   ====  ========================================  ==============================  ==========
-   ID    Fault                                     Caught by                       Unit test
-   ====  ========================================  ==============================  ==========
-   S1    syndrome bank update value inverted in    ``a_own``                       fails
+   ====  ==========================================  ====================  ================================  ==========
+   ID    Fault                                       Caught by             Test, time                        Unit test
+   ====  ==========================================  ====================  ================================  ==========
+   S1    syndrome bank update value inverted in      not known             not finished                      not known
          bit 0 for row index 3
-   S2    syndrome bank flush leaves the use count  ``a_room``                      fails
-   S3    core reset in the request state answers   ``a_exactly`` of the earlier    fails
-         as a served access                        crossing checker
-   S4    an access ended by the grace time or a    ``a_reset_err``                 fails
-         core reset answers without PSLVERR
-   S5    own issue on the bus not counted as busy  ``a_rule``                      fails
-         by the issue rule
-   ====  ========================================  ==============================  ==========
+   S2    syndrome bank flush leaves the use count    not known             not run                           not known
+         as it was
+   S3    the core answers a request refused in       ``a_error_once``      ``test_core_reset``, 48,914 ns    fails
+         core reset as applied
+   S4    an access ended by the grace time or        ``a_okay_once``       ``test_core_reset``, 48,914 ns    fails
+         refused in core reset answers without
+         PSLVERR
+   S5    own issue on the bus not counted as busy    ``a_rule``            ``test_program_4x100``,           fails
+         by the issue rule                                                 1,275 ns
+   ====  ==========================================  ====================  ================================  ==========
 
-These runs were made before the last changes of the syndrome banks, the
-scheduler and the register crossing, and have not been repeated on the
-design as it stands. S3 and S4 ran on the earlier register crossing and its
-checker, whose outcome property ``a_exactly`` is not part of the present
-checker.
+The flip path unit test of S1 did not finish its four-channel build in the
+time of the run, and S2 was not started, so neither is known to be caught on
+the design as it stands. On the earlier syndrome banks S1 was caught by
+``a_own`` and S2 by ``a_room``.
+
+The earlier runs of S3 and S4 were made on the former register crossing,
+whose checker had the outcome property ``a_exactly``. In the present crossing
+the outcome of an access is decided by the answer word alone. S3 sets
+``applied`` in the answer to a request that the core refused in reset, so
+the access ends with the PSLVERR of a served access although the request was
+never applied, and ``a_error_once`` fires. S4 removes PSLVERR from every
+access that ends without a served answer. The first such access of the unit
+test ends OKAY without having sent a request, and ``a_okay_once`` fires in
+the same cycle in which ``a_reset_err`` would. The register unit test ran its
+full build (APB clock 7.3 ns). The seven cocotb tests ahead of
+``test_core_reset`` passed, and the tests after it did not run.
 
 The room property compares the whole reservation count with the entries
 reserved and not yet taken from the queue, so a count that leaks one entry at
-a flush fails at the next cycle (S2). The scheduler unit test shows each issue
+a flush fails it at the next cycle, as S2 did on the earlier banks. The scheduler unit test shows each issue
 to its flip path stand-in one cycle after it reaches the bus, as the flip path
 sees it, and ``test_own_issue_busy`` runs single-cycle group decodes with clean
 groups between them, so that the next start is often next to the group whose
 issue is still on the bus. The model counts the starts that only that issue
-holds back, and the test requires at least 20. S5 fails it, and fails
-``test_program_4x100`` as well, through ``a_rule`` and the model. Its
-one-line form from the operator list is row M54 of the fault table.
+holds back, and the test requires at least 20. S5 is row M54 of the fault
+table. Run with every test of the four-channel scheduler build, it fires
+``a_rule`` in ``test_program_4x100``, the first test, which stops the run.
+``test_own_issue_busy`` was not run alone against S5 on this design.
 
 12 Underrun and late rejection
 ==============================
