@@ -133,4 +133,59 @@ module asb_syn_bank
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // verilog_format: off
+  // The bank input reset is itself a register copy that starts undefined, so
+  // the operation checks start once it has been seen low.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_r = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge i_clk) begin
+    if (i_rst_n === 1'b0) reset_seen_r <= 1'b1;
+  end
+
+  // a restart tick emits no rows and completes no block
+  a_wipe_alone : assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+    i_wipe |-> !i_load && !i_arr);
+
+  // arrivals go to the finishing slot, the load to the one after it
+  a_load_apart : assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+    i_load && i_arr |-> (i_arr_slot != i_load_slot));
+
+  a_load_range : assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+    i_load |-> (int'(i_load_slot) < WIN_SLOTS));
+  a_clr_range : assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+    i_clr |-> (int'(i_clr_slot) < WIN_SLOTS) && (int'(i_clr_hi) < ENTRIES));
+  a_upd_in_bank : assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+    i_upd |-> (int'(i_upd_slot) < WIN_SLOTS) && (int'(i_upd_hi) < ENTRIES));
+  a_arr_range : assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+    i_arr |-> (int'(i_arr_slot) < WIN_SLOTS) && (int'(i_arr_hi) < ENTRIES));
+
+  // rows of a tick fill the lanes from 0
+  a_acc_rows_lead : assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+    (i_acc_row_en & (i_acc_row_en + 1'b1)) == '0);
+  a_acc_add_rows : assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+    i_acc_add |-> (|i_acc_row_en));
+
+  // every reset copy empties what it drives at the next edge
+  for (genvar s = 0; s < WIN_SLOTS; s++) begin : g_chk_slot
+    a_reset_slot : assert property (@(posedge i_clk)
+      !rst_n[s] |=> (o_nz[s] == '0));
+  end
+
+  logic [ENTRIES-1:0] acc_nz;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) acc_nz[e] = |acc_r[e];
+  end
+
+  a_reset_acc : assert property (@(posedge i_clk)
+    !rst_n[WIN_SLOTS] |=> (acc_nz == '0) && (o_nzany_r == '0));
+  // verilog_format: on
+`endif
+
 endmodule

@@ -343,7 +343,25 @@ The unit checks the following in simulation.
    ``a_upd_range``              an update names a slot and codeword of its bank
    ``a_wipe_copy``              every bank copy wipes exactly the channel that
                                 the tick of the syndrome stage restarts
+   ``a_wipe_alone``             a restart wipe comes with no block event load and
+                                no arrival in the bank
+   ``a_load_apart``             the arrivals and the load of one tick go to
+                                different slots
+   ``a_load_range``             a load names a slot of the window
+   ``a_clr_range``              a clear names a slot and codeword of the bank
+   ``a_upd_in_bank``            an update names a slot and codeword of the bank
+   ``a_arr_range``              an arrival names a slot and codeword of the bank
+   ``a_acc_rows_lead``          the accumulator rows of a tick fill lanes from 0
+   ``a_acc_add_rows``           an accumulator add carries at least one row
+   ``a_reset_slot``             the reset copy of a slot empties it at the next
+                                edge
+   ``a_reset_acc``              the reset copy of the accumulator empties it and
+                                clears the slot flags at the next edge
    ===========================  ====================================================
+
+The operation checks of ``asb_syn_bank`` start once the bank's input reset
+has been seen low, because that reset is itself a register copy with no
+defined value before the first edge.
 
 10 Verification
 ===============
