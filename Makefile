@@ -106,6 +106,37 @@ mutants: venv
 mutants-draw: venv
 	$(VPY) scripts/mutants.py draw --upto 5 --units $(DRAW_UNITS)
 
+# -----------------------------------------------------------------------------
+# Formatting of the RTL, kept out of ci
+# -----------------------------------------------------------------------------
+VERIBLE_FORMAT ?= verible-verilog-format
+FORMAT_FILES   := $(wildcard rtl/*.sv)
+FORMAT_OPTS    := --column_limit=120 --port_declarations_indentation=indent --named_port_indentation=indent \
+                  --named_parameter_indentation=indent --formal_parameters_indentation=indent \
+                  --compact_indexing_and_selections=false
+
+.PHONY: format format-check format-tool
+
+format-tool:
+	@command -v $(VERIBLE_FORMAT) >/dev/null || { echo "missing tool: $(VERIBLE_FORMAT)"; exit 1; }
+	@test -n "$(FORMAT_FILES)" || { echo "format: no files under rtl/"; exit 1; }
+
+format: format-tool
+	$(VERIBLE_FORMAT) $(FORMAT_OPTS) --inplace $(FORMAT_FILES)
+
+# Each file is formatted into a temporary folder and compared with its source.
+format-check: format-tool
+	@tmp=$$(mktemp -d); rc=0; \
+	 for f in $(FORMAT_FILES); do \
+	   mkdir -p $$tmp/$$(dirname $$f); \
+	   if ! $(VERIBLE_FORMAT) $(FORMAT_OPTS) $$f > $$tmp/$$f; then echo "format-check: $$f not parsed"; rc=1; \
+	   elif ! cmp -s $$f $$tmp/$$f; then echo "$$f"; rc=1; fi; \
+	 done; \
+	 rm -rf $$tmp; \
+	 if [ $$rc -eq 0 ]; then echo "format-check: $(words $(FORMAT_FILES)) files unchanged"; \
+	 else echo "format-check: files above differ from the formatter's output"; fi; \
+	 exit $$rc
+
 clean:
 	rm -rf $(BUILD_DIR)
 
