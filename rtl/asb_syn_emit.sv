@@ -29,7 +29,7 @@ module asb_syn_emit
 
   // verilog_format: off
   localparam int INFO_ROWS = GRP_ROWS * ROW_INFO;        // 3360
-  localparam int BUFS      = 2;
+  localparam int BUFFERS   = 2;
   // verilog_format: on
 
   // ---------------------------------------------------------------------------
@@ -43,12 +43,12 @@ module asb_syn_emit
   rx_tag_t                 in_tag_r;  // calendar slot unused
   /* verilator lint_on UNUSEDSIGNAL */
   logic    [INFO_BITS-1:0] in_info_r;
-  logic    [INFO_BITS-1:0] info_grp;
+  logic    [INFO_BITS-1:0] info_group;
 
   always_comb begin
     for (int j = 0; j < HAM_K; j++) begin
       for (int l = 0; l < HAM_WORDS; l++) begin
-        info_grp[HAM_WORDS*j+l] = i_info[HAM_K*l+j];
+        info_group[HAM_WORDS*j+l] = i_info[HAM_K*l+j];
       end
     end
   end
@@ -65,7 +65,7 @@ module asb_syn_emit
 
   always_ff @(posedge i_clk) begin
     in_tag_r  <= i_tag;
-    in_info_r <= info_grp;
+    in_info_r <= info_group;
   end
 
   // ---------------------------------------------------------------------------
@@ -73,200 +73,200 @@ module asb_syn_emit
   // ---------------------------------------------------------------------------
   logic      [     NUM_CH-1:0]                  chain_r;
   logic      [     NUM_CH-1:0]                  drain_r;
-  epoch_t    [     NUM_CH-1:0]                  cepoch_r;
-  logic      [     NUM_CH-1:0][            1:0] cyc_r;
-  logic      [     NUM_CH-1:0]                  gpar_r;
-  logic      [     NUM_CH-1:0][     PEND_W-1:0] pend_r;
-  logic      [     NUM_CH-1:0][      ROW_W-1:0] rnxt_r;
-  logic      [     NUM_CH-1:0][     SLOT_W-1:0] arr_r;
-  logic      [     NUM_CH-1:0][            1:0] sfc_r;
-  logic      [     NUM_CH-1:0][  ARR_CNT_W-1:0] narr_r;
-  logic      [     NUM_CH-1:0][EVT_TICKS_W-1:0] evtc_r;
+  epoch_t    [     NUM_CH-1:0]                  chain_epoch_r;
+  logic      [     NUM_CH-1:0][            1:0] cycle_r;
+  logic      [     NUM_CH-1:0]                  group_parity_r;
+  logic      [     NUM_CH-1:0][     PEND_W-1:0] pending_r;
+  logic      [     NUM_CH-1:0][      ROW_W-1:0] next_row_r;
+  logic      [     NUM_CH-1:0][     SLOT_W-1:0] arr_blk_r;
+  logic      [     NUM_CH-1:0][            1:0] sf_cnt_r;
+  logic      [     NUM_CH-1:0][  ARR_CNT_W-1:0] arr_cnt_r;
+  logic      [     NUM_CH-1:0][EVT_TICKS_W-1:0] evt_ticks_r;
   logic      [     NUM_CH-1:0]                  uncorr_r;
 
   // ---------------------------------------------------------------------------
   // Tick decision
   // ---------------------------------------------------------------------------
-  logic      [     NUM_CH-1:0]                  chsel;
-  logic                                         rst_ch;
-  logic                                         chain_cur;
-  logic                                         drain_cur;
-  epoch_t                                       cepoch_cur;
-  logic      [            1:0]                  cyc_cur;
-  logic                                         gpar_cur;
-  logic      [     PEND_W-1:0]                  pend_cur;
-  logic      [      ROW_W-1:0]                  rnxt_cur;
-  logic      [     SLOT_W-1:0]                  arr_cur;
-  logic      [            1:0]                  sfc_cur;
-  logic      [  ARR_CNT_W-1:0]                  narr_cur;
-  logic      [EVT_TICKS_W-1:0]                  evtc_cur;
-  logic                                         uncorr_cur;
-  logic      [  WIN_SLOTS-1:0]                  nzany_cur;
+  logic      [     NUM_CH-1:0]                  ch_sel;
+  logic                                         ch_rst;
+  logic                                         ch_chain;
+  logic                                         ch_drain;
+  epoch_t                                       ch_chain_epoch;
+  logic      [            1:0]                  ch_cycle;
+  logic                                         ch_group_parity;
+  logic      [     PEND_W-1:0]                  ch_pending;
+  logic      [      ROW_W-1:0]                  ch_next_row;
+  logic      [     SLOT_W-1:0]                  ch_arr_blk;
+  logic      [            1:0]                  ch_sf_cnt;
+  logic      [  ARR_CNT_W-1:0]                  ch_arr_cnt;
+  logic      [EVT_TICKS_W-1:0]                  ch_evt_ticks;
+  logic                                         ch_uncorr;
+  logic      [  WIN_SLOTS-1:0]                  ch_nzany;
   logic                                         restart;
-  logic                                         cont;
+  logic                                         continue_tick;
   logic                                         drain_tick;
   logic                                         live_tick;
-  logic      [            1:0]                  cyc;
-  logic                                         gpar;
-  logic      [       PEND_W:0]                  pend_in;
-  logic      [      ROW_W-1:0]                  rcur;
-  logic      [     SLOT_W-1:0]                  acur;
-  logic      [     SLOT_W-1:0]                  anxt;
-  logic      [        ROW_W:0]                  left;
-  logic      [            1:0]                  nrows;
+  logic      [            1:0]                  cycle;
+  logic                                         group_parity;
+  logic      [       PEND_W:0]                  pending;
+  logic      [      ROW_W-1:0]                  first_row;
+  logic      [     SLOT_W-1:0]                  arr_blk;
+  logic      [     SLOT_W-1:0]                  arr_blk_nxt;
+  logic      [        ROW_W:0]                  rows_left;
+  logic      [            1:0]                  tick_rows;
   logic                                         ends;
-  logic      [  ROW_POS_W-1:0]                  gpos;
-  logic                                         bsel;
+  logic      [  ROW_POS_W-1:0]                  group_pos;
+  logic                                         read_buffer;
   logic                                         deliver;
-  logic      [            1:0]                  sfc_nxt;
-  logic      [  ARR_CNT_W-1:0]                  narr_nxt;
-  logic      [EVT_TICKS_W-1:0]                  evtc_nxt;
+  logic      [            1:0]                  sf_cnt_nxt;
+  logic      [  ARR_CNT_W-1:0]                  arr_cnt_nxt;
+  logic      [EVT_TICKS_W-1:0]                  evt_ticks_nxt;
   logic                                         uncorr_nxt;
-  syn_tick_t                                    t1;
+  syn_tick_t                                    tick1;
 
   // state of the tick's channel, never one past NUM_CH
   always_comb begin
-    rst_ch     = 1'b0;
-    chain_cur  = 1'b0;
-    drain_cur  = 1'b0;
-    cepoch_cur = '0;
-    cyc_cur    = '0;
-    gpar_cur   = 1'b0;
-    pend_cur   = '0;
-    rnxt_cur   = '0;
-    arr_cur    = '0;
-    sfc_cur    = '0;
-    narr_cur   = '0;
-    evtc_cur   = '0;
-    uncorr_cur = 1'b0;
-    nzany_cur  = '0;
+    ch_rst          = 1'b0;
+    ch_chain        = 1'b0;
+    ch_drain        = 1'b0;
+    ch_chain_epoch  = '0;
+    ch_cycle        = '0;
+    ch_group_parity = 1'b0;
+    ch_pending      = '0;
+    ch_next_row     = '0;
+    ch_arr_blk      = '0;
+    ch_sf_cnt       = '0;
+    ch_arr_cnt      = '0;
+    ch_evt_ticks    = '0;
+    ch_uncorr       = 1'b0;
+    ch_nzany        = '0;
     for (int c = 0; c < NUM_CH; c++) begin
-      chsel[c] = (NUM_CH == 1) || (in_tag_r.ch == ch_t'(c));
-      if (chsel[c]) begin
-        rst_ch     = rx_rst_r[c];
-        chain_cur  = chain_r[c];
-        drain_cur  = drain_r[c];
-        cepoch_cur = cepoch_r[c];
-        cyc_cur    = cyc_r[c];
-        gpar_cur   = gpar_r[c];
-        pend_cur   = pend_r[c];
-        rnxt_cur   = rnxt_r[c];
-        arr_cur    = arr_r[c];
-        sfc_cur    = sfc_r[c];
-        narr_cur   = narr_r[c];
-        evtc_cur   = evtc_r[c];
-        uncorr_cur = uncorr_r[c];
-        nzany_cur  = i_nzany[c];
+      ch_sel[c] = (NUM_CH == 1) || (in_tag_r.ch == ch_t'(c));
+      if (ch_sel[c]) begin
+        ch_rst          = rx_rst_r[c];
+        ch_chain        = chain_r[c];
+        ch_drain        = drain_r[c];
+        ch_chain_epoch  = chain_epoch_r[c];
+        ch_cycle        = cycle_r[c];
+        ch_group_parity = group_parity_r[c];
+        ch_pending      = pending_r[c];
+        ch_next_row     = next_row_r[c];
+        ch_arr_blk      = arr_blk_r[c];
+        ch_sf_cnt       = sf_cnt_r[c];
+        ch_arr_cnt      = arr_cnt_r[c];
+        ch_evt_ticks    = evt_ticks_r[c];
+        ch_uncorr       = uncorr_r[c];
+        ch_nzany        = i_nzany[c];
       end
     end
   end
 
   always_comb begin
     // verilog_format: off
-    restart    = in_valid_r && in_tag_r.live && (in_tag_r.sf_pos == '0) && !rst_ch
-                 && (!chain_cur || (in_tag_r.epoch != cepoch_cur));
-    cont       = in_valid_r && !restart && chain_cur && in_tag_r.live
-                 && (in_tag_r.epoch == cepoch_cur) && !rst_ch;
-    drain_tick = in_valid_r && !restart && !cont && !rst_ch
-                 && (drain_cur || (chain_cur && (narr_cur >= ARR_CNT_W'(DELIVER_FROM))));
-    live_tick  = restart || cont;
+    restart       = in_valid_r && in_tag_r.live && (in_tag_r.sf_pos == '0) && !ch_rst
+                    && (!ch_chain || (in_tag_r.epoch != ch_chain_epoch));
+    continue_tick = in_valid_r && !restart && ch_chain && in_tag_r.live
+                    && (in_tag_r.epoch == ch_chain_epoch) && !ch_rst;
+    drain_tick    = in_valid_r && !restart && !continue_tick && !ch_rst
+                    && (ch_drain || (ch_chain && (ch_arr_cnt >= ARR_CNT_W'(DELIVER_FROM))));
+    live_tick     = restart || continue_tick;
 
     // schedule, a function of the channel cycle count alone
-    cyc     = restart ? 2'd0 : cyc_cur;
-    gpar    = restart ? 1'b0 : gpar_cur;
-    pend_in = {1'b0, (restart ? PEND_W'(0) : pend_cur)} + ((cyc == 2'd2) ? (PEND_W+1)'(GRP_ROWS) : '0);
-    rcur    = restart ? '0 : rnxt_cur;
-    acur    = restart ? '0 : arr_cur;
-    left    = (ROW_W+1)'(BLK_ROWS) - {1'b0, rcur};
-    nrows   = 2'(MAX_ROWS_TICK);
-    if (pend_in < (PEND_W+1)'(nrows)) nrows = 2'(pend_in);
-    if (left < (ROW_W+1)'(nrows)) nrows = 2'(left);
-    ends    = (nrows != 2'd0) && (left == (ROW_W+1)'(nrows));
-    gpos    = ROW_POS_W'((PEND_W+1)'(GRP_ROWS) - pend_in);
-    bsel    = (cyc == 2'd2) ? gpar : !gpar;
-    anxt    = ends ? slot_add(acur, SLOT_W'(1)) : acur;
-    deliver = drain_tick || (live_tick && (narr_cur >= ARR_CNT_W'(DELIVER_FROM)));
+    cycle        = restart ? 2'd0 : ch_cycle;
+    group_parity = restart ? 1'b0 : ch_group_parity;
+    pending      = {1'b0, (restart ? PEND_W'(0) : ch_pending)} + ((cycle == 2'd2) ? (PEND_W+1)'(GRP_ROWS) : '0);
+    first_row    = restart ? '0 : ch_next_row;
+    arr_blk      = restart ? '0 : ch_arr_blk;
+    rows_left    = (ROW_W+1)'(BLK_ROWS) - {1'b0, first_row};
+    tick_rows    = 2'(MAX_ROWS_TICK);
+    if (pending < (PEND_W+1)'(tick_rows)) tick_rows = 2'(pending);
+    if (rows_left < (ROW_W+1)'(tick_rows)) tick_rows = 2'(rows_left);
+    ends         = (tick_rows != 2'd0) && (rows_left == (ROW_W+1)'(tick_rows));
+    group_pos    = ROW_POS_W'((PEND_W+1)'(GRP_ROWS) - pending);
+    read_buffer  = (cycle == 2'd2) ? group_parity : !group_parity;
+    arr_blk_nxt  = ends ? slot_add(arr_blk, SLOT_W'(1)) : arr_blk;
+    deliver      = drain_tick || (live_tick && (ch_arr_cnt >= ARR_CNT_W'(DELIVER_FROM)));
     // verilog_format: on
 
-    sfc_nxt = restart ? 2'd0 : ((ends && (acur == SLOT_W'(WIN_SLOTS - 1))) ? sfc_cur + 2'd1 : sfc_cur);
+    sf_cnt_nxt = restart ? 2'd0 : ((ends && (arr_blk == SLOT_W'(WIN_SLOTS - 1))) ? ch_sf_cnt + 2'd1 : ch_sf_cnt);
 
-    narr_nxt = restart ? '0 : narr_cur;
-    if (ends && live_tick && (narr_nxt != '1)) narr_nxt = narr_nxt + 1'b1;
+    arr_cnt_nxt = restart ? '0 : ch_arr_cnt;
+    if (ends && live_tick && (arr_cnt_nxt != '1)) arr_cnt_nxt = arr_cnt_nxt + 1'b1;
 
-    if (restart) evtc_nxt = EVT_TICKS_W'(FIRST_TICKS);
-    else if (ends) evtc_nxt = BLK_TICKS[anxt];
-    else evtc_nxt = evtc_cur - 1'b1;
+    if (restart) evt_ticks_nxt = EVT_TICKS_W'(FIRST_TICKS);
+    else if (ends) evt_ticks_nxt = BLK_TICKS[arr_blk_nxt];
+    else evt_ticks_nxt = ch_evt_ticks - 1'b1;
 
     // the exiting block's row codewords are in FROZEN, its column codewords in G1
-    uncorr_nxt = uncorr_cur;
+    uncorr_nxt = ch_uncorr;
     if (ends && live_tick) begin
       uncorr_nxt = 1'b0;
       for (int s = 0; s < WIN_SLOTS; s++) begin
         // verilog_format: off
-        if ((SLOT_W'(s) == slot_sub(acur, SLOT_W'(ROLE_FROZEN)))
-            || (SLOT_W'(s) == slot_sub(acur, SLOT_W'(ROLE_G1)))) begin
+        if ((SLOT_W'(s) == slot_sub(arr_blk, SLOT_W'(ROLE_FROZEN)))
+            || (SLOT_W'(s) == slot_sub(arr_blk, SLOT_W'(ROLE_G1)))) begin
         // verilog_format: on
-          uncorr_nxt |= nzany_cur[s];
+          uncorr_nxt |= ch_nzany[s];
         end
       end
     end
 
     // tick record
-    t1       = '0;
-    t1.valid = in_valid_r;
-    t1.ch    = in_tag_r.ch;
-    t1.slot  = acur;
+    tick1       = '0;
+    tick1.valid = in_valid_r;
+    tick1.ch    = in_tag_r.ch;
+    tick1.slot  = arr_blk;
     for (int k = 0; k < MAX_ROWS_TICK; k++) begin
-      t1.row_valid[k] = (k < int'(nrows)) && (live_tick || drain_tick);
-      t1.row[k]       = rcur + ROW_W'(k);
-      t1.hi[k]        = div48(t1.row[k]);
-      t1.bank[k]      = CW_BANK_W'(t1.row[k] - ROW_W'(t1.hi[k]) * ROW_W'(BANKS));
+      tick1.row_valid[k] = (k < int'(tick_rows)) && (live_tick || drain_tick);
+      tick1.row[k]       = first_row + ROW_W'(k);
+      tick1.hi[k]        = div48(tick1.row[k]);
+      tick1.bank[k]      = CW_BANK_W'(tick1.row[k] - ROW_W'(tick1.hi[k]) * ROW_W'(BANKS));
     end
-    t1.wr          = live_tick;
-    t1.rd          = live_tick || drain_tick;
-    t1.tag.blk     = acur;
-    t1.tag.deliver = deliver;
-    t1.tag.uncorr  = uncorr_cur;
-    t1.tag.epoch   = restart ? in_tag_r.epoch : cepoch_cur;
-    t1.evt         = ends && live_tick;
-    t1.wipe        = restart;
-    t1.live        = live_tick;
-    t1.arr_blk     = anxt;
-    t1.sf_cnt      = sfc_nxt;
-    t1.nblk        = live_tick ? ((narr_nxt > ARR_CNT_W'(7)) ? 3'd7 : 3'(narr_nxt)) : 3'd0;
-    t1.epoch       = in_tag_r.epoch;
-    t1.evt_ticks   = evtc_nxt;
+    tick1.wr          = live_tick;
+    tick1.rd          = live_tick || drain_tick;
+    tick1.tag.blk     = arr_blk;
+    tick1.tag.deliver = deliver;
+    tick1.tag.uncorr  = ch_uncorr;
+    tick1.tag.epoch   = restart ? in_tag_r.epoch : ch_chain_epoch;
+    tick1.evt         = ends && live_tick;
+    tick1.wipe        = restart;
+    tick1.live        = live_tick;
+    tick1.arr_blk     = arr_blk_nxt;
+    tick1.sf_cnt      = sf_cnt_nxt;
+    tick1.nblk        = live_tick ? ((arr_cnt_nxt > ARR_CNT_W'(7)) ? 3'd7 : 3'(arr_cnt_nxt)) : 3'd0;
+    tick1.epoch       = in_tag_r.epoch;
+    tick1.evt_ticks   = evt_ticks_nxt;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      chain_r  <= '0;
-      drain_r  <= '0;
-      cepoch_r <= '0;
-      cyc_r    <= '0;
-      gpar_r   <= '0;
-      pend_r   <= '0;
-      rnxt_r   <= '0;
-      arr_r    <= '0;
-      sfc_r    <= '0;
-      narr_r   <= '0;
-      evtc_r   <= '0;
-      uncorr_r <= '0;
+      chain_r        <= '0;
+      drain_r        <= '0;
+      chain_epoch_r  <= '0;
+      cycle_r        <= '0;
+      group_parity_r <= '0;
+      pending_r      <= '0;
+      next_row_r     <= '0;
+      arr_blk_r      <= '0;
+      sf_cnt_r       <= '0;
+      arr_cnt_r      <= '0;
+      evt_ticks_r    <= '0;
+      uncorr_r       <= '0;
     end else begin
       for (int c = 0; c < NUM_CH; c++) begin
-        if (in_valid_r && chsel[c]) begin
-          chain_r[c]  <= live_tick;
-          drain_r[c]  <= drain_tick && !ends;
-          cepoch_r[c] <= restart ? in_tag_r.epoch : cepoch_cur;
-          cyc_r[c]    <= (cyc == 2'd2) ? 2'd0 : cyc + 2'd1;
-          gpar_r[c]   <= (cyc == 2'd2) ? !gpar : gpar;
-          pend_r[c]   <= PEND_W'(pend_in - (PEND_W+1)'(nrows));
-          rnxt_r[c]   <= ends ? '0 : rcur + ROW_W'(nrows);
-          arr_r[c]    <= anxt;
-          sfc_r[c]    <= sfc_nxt;
-          narr_r[c]   <= narr_nxt;
-          evtc_r[c]   <= evtc_nxt;
-          uncorr_r[c] <= uncorr_nxt;
+        if (in_valid_r && ch_sel[c]) begin
+          chain_r[c]        <= live_tick;
+          drain_r[c]        <= drain_tick && !ends;
+          chain_epoch_r[c]  <= restart ? in_tag_r.epoch : ch_chain_epoch;
+          cycle_r[c]        <= (cycle == 2'd2) ? 2'd0 : cycle + 2'd1;
+          group_parity_r[c] <= (cycle == 2'd2) ? !group_parity : group_parity;
+          pending_r[c]      <= PEND_W'(pending - (PEND_W + 1)'(tick_rows));
+          next_row_r[c]     <= ends ? '0 : first_row + ROW_W'(tick_rows);
+          arr_blk_r[c]      <= arr_blk_nxt;
+          sf_cnt_r[c]       <= sf_cnt_nxt;
+          arr_cnt_r[c]      <= arr_cnt_nxt;
+          evt_ticks_r[c]    <= evt_ticks_nxt;
+          uncorr_r[c]       <= uncorr_nxt;
         end
         if (rx_rst_r[c]) begin
           chain_r[c] <= 1'b0;
@@ -279,15 +279,15 @@ module asb_syn_emit
   // ---------------------------------------------------------------------------
   // Row group double buffers
   // ---------------------------------------------------------------------------
-  logic [NUM_CH-1:0][BUFS-1:0][GRP_BITS-1:0] grp_r;
+  logic [NUM_CH-1:0][BUFFERS-1:0][GRP_BITS-1:0] group_r;
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CH; c++) begin
-      for (int b = 0; b < BUFS; b++) begin
+      for (int b = 0; b < BUFFERS; b++) begin
         for (int y = 0; y < GRP_TICKS; y++) begin
-          if (in_valid_r && chsel[c] && (gpar == 1'(b)) && (cyc == 2'(y))) begin
+          if (in_valid_r && ch_sel[c] && (group_parity == 1'(b)) && (cycle == 2'(y))) begin
             for (int j = 0; j < HAM_K; j++) begin
-              grp_r[c][b][GRP_TICKS*HAM_WORDS*j+HAM_WORDS*y+:HAM_WORDS] <= in_info_r[HAM_WORDS*j+:HAM_WORDS];
+              group_r[c][b][GRP_TICKS*HAM_WORDS*j+HAM_WORDS*y+:HAM_WORDS] <= in_info_r[HAM_WORDS*j+:HAM_WORDS];
             end
           end
         end
@@ -298,64 +298,64 @@ module asb_syn_emit
   // ---------------------------------------------------------------------------
   // Row select
   // ---------------------------------------------------------------------------
-  syn_tick_t                                   t2_r;
-  logic      [       NUM_CH-1:0][    BUFS-1:0] src2_r;
-  logic      [MAX_ROWS_TICK-1:0][GRP_ROWS-1:0] lane2_r;
+  syn_tick_t                                   tick2_r;
+  logic      [       NUM_CH-1:0][ BUFFERS-1:0] read_buffer2_r;
+  logic      [MAX_ROWS_TICK-1:0][GRP_ROWS-1:0] lane_row2_r;
 
   always_ff @(posedge i_clk) begin
-    t2_r <= t1;
-    if (!i_rst_n) t2_r.valid <= 1'b0;
+    tick2_r <= tick1;
+    if (!i_rst_n) tick2_r.valid <= 1'b0;
   end
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CH; c++) begin
-      for (int b = 0; b < BUFS; b++) src2_r[c][b] <= chsel[c] && (bsel == 1'(b));
+      for (int b = 0; b < BUFFERS; b++) read_buffer2_r[c][b] <= ch_sel[c] && (read_buffer == 1'(b));
     end
     for (int k = 0; k < MAX_ROWS_TICK; k++) begin
-      lane2_r[k] <= '0;
+      lane_row2_r[k] <= '0;
       for (int p = 0; p < GRP_ROWS; p++) begin
-        lane2_r[k][p] <= (int'(gpos) + k == p);
+        lane_row2_r[k][p] <= (int'(group_pos) + k == p);
       end
     end
   end
 
-  logic [     GRP_BITS-1:0]               src;
-  logic [     GRP_ROWS-1:0][ROW_BITS-1:0] grp_rows;
+  logic [     GRP_BITS-1:0]               group_bits;
+  logic [     GRP_ROWS-1:0][ROW_BITS-1:0] group_rows;
   logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0] lane_rows;
   logic [MAX_ROWS_TICK-1:0][   SYN_W-1:0] lane_pos;
 
   always_comb begin
-    src = '0;
+    group_bits = '0;
     for (int c = 0; c < NUM_CH; c++) begin
-      for (int b = 0; b < BUFS; b++) begin
-        src |= grp_r[c][b] & {GRP_BITS{src2_r[c][b]}};
+      for (int b = 0; b < BUFFERS; b++) begin
+        group_bits |= group_r[c][b] & {GRP_BITS{read_buffer2_r[c][b]}};
       end
     end
     for (int p = 0; p < GRP_ROWS; p++) begin
-      grp_rows[p] = {src[INFO_ROWS+ROW_PAR*p+:ROW_PAR], src[ROW_INFO*p+:ROW_INFO]};
+      group_rows[p] = {group_bits[INFO_ROWS+ROW_PAR*p+:ROW_PAR], group_bits[ROW_INFO*p+:ROW_INFO]};
     end
     for (int k = 0; k < MAX_ROWS_TICK; k++) begin
       lane_rows[k] = '0;
       for (int p = 0; p < GRP_ROWS; p++) begin
-        lane_rows[k] |= grp_rows[p] & {ROW_BITS{lane2_r[k][p]}};
+        lane_rows[k] |= group_rows[p] & {ROW_BITS{lane_row2_r[k][p]}};
       end
-      lane_pos[k] = (t2_r.row[k] < ROW_W'(BLK_ROWS)) ? COL_POS[t2_r.row[k]] : '0;
+      lane_pos[k] = (tick2_r.row[k] < ROW_W'(BLK_ROWS)) ? COL_POS[tick2_r.row[k]] : '0;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Emitted rows
   // ---------------------------------------------------------------------------
-  syn_tick_t                                   t3_r;
+  syn_tick_t                                   tick3_r;
   logic      [MAX_ROWS_TICK-1:0][ROW_BITS-1:0] rows3_r;
 
   always_ff @(posedge i_clk) begin
-    t3_r    <= t2_r;
+    tick3_r <= tick2_r;
     rows3_r <= lane_rows;
-    if (!i_rst_n) t3_r.valid <= 1'b0;
+    if (!i_rst_n) tick3_r.valid <= 1'b0;
   end
 
-  assign o_tick = t3_r;
+  assign o_tick = tick3_r;
   assign o_rows = rows3_r;
 
   // Each store bank gets its own register copy of the accumulator controls
@@ -364,9 +364,9 @@ module asb_syn_emit
   acc_ctl_t acc_nxt;
 
   always_comb begin
-    acc_nxt.ch  = t2_r.ch;
+    acc_nxt.ch  = tick2_r.ch;
     acc_nxt.pos = lane_pos;
-    for (int k = 0; k < MAX_ROWS_TICK; k++) acc_nxt.row_en[k] = t2_r.valid && t2_r.row_valid[k] && t2_r.wr;
+    for (int k = 0; k < MAX_ROWS_TICK; k++) acc_nxt.row_en[k] = tick2_r.valid && tick2_r.row_valid[k] && tick2_r.wr;
     acc_nxt.add = |acc_nxt.row_en;
   end
 
@@ -395,7 +395,7 @@ module asb_syn_emit
   // a row group starts with every row of the previous one emitted
   a_group_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    in_valid_r && (cyc == 2'd2) |-> (pend_in == (PEND_W+1)'(GRP_ROWS)));
+    in_valid_r && (cycle == 2'd2) |-> (pending == (PEND_W+1)'(GRP_ROWS)));
 
   a_channel_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_valid_r |-> (int'(in_tag_r.ch) < NUM_CH));
@@ -406,7 +406,7 @@ module asb_syn_emit
   // the event of a live chain arrives exactly when the tick count runs out
   a_event_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    in_valid_r && cont && ends |-> (evtc_cur == EVT_TICKS_W'(1)));
+    in_valid_r && continue_tick && ends |-> (ch_evt_ticks == EVT_TICKS_W'(1)));
 `endif
 
 endmodule

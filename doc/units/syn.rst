@@ -449,7 +449,7 @@ without buffers, so its paths are listed below by their start.
    ========================  ==========================================================
    ``i_iss``                 the issue slot and channel decode, 266 and 264 loads,
                              into the read select of every bank
-   register ``t3_r``         the block slot and channel of the emission stage tick,
+   register ``tick3_r``      the block slot and channel of the emission stage tick,
                              copied into the store operations of the 192 bank
                              instances (197 and 192 loads)
    ========================  ==========================================================
