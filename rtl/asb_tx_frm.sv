@@ -38,16 +38,16 @@ module asb_tx_frm
   output logic o_underrun
 );
 
-  localparam int K_W = 2;
+  localparam int CHUNK_W = 2;
 
   // ---------------------------------------------------------------------------
   // Row position
   // ---------------------------------------------------------------------------
-  logic [SF_ROW_W-1:0] sfrow_r;  // row in superframe
-  logic [   ROW_W-1:0] brow_r;  // row in block
-  logic [         2:0] goff_r;  // row in row group
-  logic                gslot_r;  // group buffer slot
-  rem_t                term_r;  // x^(1019 - brow) mod g
+  logic [SF_ROW_W-1:0] sf_row_r;  // row in superframe
+  logic [   ROW_W-1:0] blk_row_r;  // row in block
+  logic [         2:0] grp_off_r;  // row in row group
+  logic                grp_slot_r;  // group buffer slot
+  rem_t                term_r;  // x^(1019 - blk_row) mod g
   logic                seen_r;  // client data since start
   logic                run_r;  // rows are being built
   logic [         7:0] wait_r;  // cycles waiting for the first data
@@ -55,12 +55,12 @@ module asb_tx_frm
   // ---------------------------------------------------------------------------
   // Chunk of rows for this cycle, never across a row group or a block
   // ---------------------------------------------------------------------------
-  logic [     K_W-1:0] chunk;
+  logic [ CHUNK_W-1:0] chunk;
 
   always_comb begin
-    chunk = K_W'(LANES);
-    if ((3'(GRP_ROWS) - goff_r) < 3'(chunk)) chunk = K_W'(3'(GRP_ROWS) - goff_r);
-    if ((ROW_W'(BLK_ROWS) - brow_r) < ROW_W'(chunk)) chunk = K_W'(ROW_W'(BLK_ROWS) - brow_r);
+    chunk = CHUNK_W'(LANES);
+    if ((3'(GRP_ROWS) - grp_off_r) < 3'(chunk)) chunk = CHUNK_W'(3'(GRP_ROWS) - grp_off_r);
+    if ((ROW_W'(BLK_ROWS) - blk_row_r) < ROW_W'(chunk)) chunk = CHUNK_W'(ROW_W'(BLK_ROWS) - blk_row_r);
   end
 
   // ---------------------------------------------------------------------------
@@ -73,15 +73,15 @@ module asb_tx_frm
   logic [WOFF_W-1:0]               take_words;
 
   always_comb begin
-    logic [WOFF_W-1:0] cum;
-    cum        = '0;
+    logic [WOFF_W-1:0] offset;
+    offset     = '0;
     take_words = '0;
     for (int l = 0; l < LANES; l++) begin
-      lane_valid[l] = K_W'(l) < chunk;
-      lane_off[l] = cum;
-      cum = cum + ((sfrow_r + SF_ROW_W'(l) < SF_ROW_W'(OH_ROWS)) ? WOFF_W'(OH_ROW_WORDS) : WOFF_W'(ROW_WORDS));
-      lane_data[l] = lane_valid[l] && (i_avail >= AVL_W'({cum, 2'b00}));
-      if (lane_data[l]) take_words = cum;
+      lane_valid[l] = CHUNK_W'(l) < chunk;
+      lane_off[l] = offset;
+      offset = offset + ((sf_row_r + SF_ROW_W'(l) < SF_ROW_W'(OH_ROWS)) ? WOFF_W'(OH_ROW_WORDS) : WOFF_W'(ROW_WORDS));
+      lane_data[l] = lane_valid[l] && (i_avail >= AVL_W'({offset, 2'b00}));
+      if (lane_data[l]) take_words = offset;
       lane_client[l] = lane_data[l] ? ROW_INFO'(i_win >> {lane_off[l], 5'b00000}) : '0;
     end
   end
@@ -101,22 +101,22 @@ module asb_tx_frm
 
   // term of the row after the chunk
   always_comb begin
-    rem_t t;
-    t         = term_r;
+    rem_t term;
+    term      = term_r;
     term_next = term_r;
     for (int l = 1; l <= LANES; l++) begin
-      t = rem_div_x(t);
-      if (chunk == K_W'(l)) term_next = t;
+      term = rem_div_x(term);
+      if (chunk == CHUNK_W'(l)) term_next = term;
     end
   end
 
-  logic [   ROW_W-1:0] brow_sum;
-  logic [         2:0] goff_sum;
-  logic [SF_ROW_W-1:0] sfrow_sum;
+  logic [   ROW_W-1:0] blk_row_sum;
+  logic [         2:0] grp_off_sum;
+  logic [SF_ROW_W-1:0] sf_row_sum;
 
-  assign brow_sum  = brow_r + ROW_W'(chunk);
-  assign goff_sum  = goff_r + 3'(chunk);
-  assign sfrow_sum = sfrow_r + SF_ROW_W'(chunk);
+  assign blk_row_sum = blk_row_r + ROW_W'(chunk);
+  assign grp_off_sum = grp_off_r + 3'(chunk);
+  assign sf_row_sum  = sf_row_r + SF_ROW_W'(chunk);
 
   // The first row is built once the buffer holds what the framer runs ahead
   // (two row groups and the pipeline), or after 255 cycles without it so an
@@ -124,10 +124,10 @@ module asb_tx_frm
   // byte are idle fill and are not counted as underrun.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_active) begin
-      sfrow_r    <= '0;
-      brow_r     <= '0;
-      goff_r     <= '0;
-      gslot_r    <= 1'b0;
+      sf_row_r   <= '0;
+      blk_row_r  <= '0;
+      grp_off_r  <= '0;
+      grp_slot_r <= 1'b0;
       term_r     <= COL_TERM0;
       seen_r     <= 1'b0;
       run_r      <= 1'b0;
@@ -138,12 +138,12 @@ module asb_tx_frm
       if ((i_avail >= AVL_W'(START)) || (wait_r == '1)) run_r <= 1'b1;
       o_underrun <= issue && any_zero && (seen_r || lane_data[0]);
       if (issue) begin
-        sfrow_r <= (sfrow_sum == SF_ROW_W'(SF_ROWS)) ? '0 : sfrow_sum;
-        brow_r  <= (brow_sum == ROW_W'(BLK_ROWS)) ? '0 : brow_sum;
-        goff_r  <= (goff_sum == 3'(GRP_ROWS)) ? 3'd0 : goff_sum;
-        gslot_r <= gslot_r ^ (goff_sum == 3'(GRP_ROWS));
-        term_r  <= (brow_sum == ROW_W'(BLK_ROWS)) ? COL_TERM0 : term_next;
-        seen_r  <= seen_r || lane_data[0];
+        sf_row_r   <= (sf_row_sum == SF_ROW_W'(SF_ROWS)) ? '0 : sf_row_sum;
+        blk_row_r  <= (blk_row_sum == ROW_W'(BLK_ROWS)) ? '0 : blk_row_sum;
+        grp_off_r  <= (grp_off_sum == 3'(GRP_ROWS)) ? 3'd0 : grp_off_sum;
+        grp_slot_r <= grp_slot_r ^ (grp_off_sum == 3'(GRP_ROWS));
+        term_r     <= (blk_row_sum == ROW_W'(BLK_ROWS)) ? COL_TERM0 : term_next;
+        seen_r     <= seen_r || lane_data[0];
       end
     end
   end
@@ -154,7 +154,7 @@ module asb_tx_frm
   logic                           s1_valid_r;
   logic [LANES-1:0]               s1_lane_valid_r;
   logic [LANES-1:0][ROW_INFO-1:0] s1_client_r;
-  logic [LANES-1:0][SF_ROW_W-1:0] s1_row;
+  logic [LANES-1:0][SF_ROW_W-1:0] s1_sf_row_r;
   logic                           s1_blk_first_r;
   logic                           s1_blk_last_r;
   logic                           s1_grp_slot_r;
@@ -174,12 +174,12 @@ module asb_tx_frm
     if (!i_stall) begin
       s1_lane_valid_r <= lane_valid;
       s1_client_r     <= lane_client;
-      for (int l = 0; l < LANES; l++) s1_row[l] <= sfrow_r + SF_ROW_W'(l);
-      s1_blk_first_r <= (brow_r == '0);
-      s1_blk_last_r  <= (brow_sum == ROW_W'(BLK_ROWS));
-      s1_grp_slot_r  <= gslot_r;
-      s1_grp_off_r   <= goff_r;
-      s1_grp_last_r  <= (goff_sum == 3'(GRP_ROWS));
+      for (int l = 0; l < LANES; l++) s1_sf_row_r[l] <= sf_row_r + SF_ROW_W'(l);
+      s1_blk_first_r <= (blk_row_r == '0);
+      s1_blk_last_r  <= (blk_row_sum == ROW_W'(BLK_ROWS));
+      s1_grp_slot_r  <= grp_slot_r;
+      s1_grp_off_r   <= grp_off_r;
+      s1_grp_last_r  <= (grp_off_sum == 3'(GRP_ROWS));
       s1_term_r      <= term_r;
     end
   end
@@ -190,37 +190,37 @@ module asb_tx_frm
   localparam logic [1:0] CH_BITS = 2'(CH);
 
   logic [1:0] map_bits;
-  logic [7:0] desc;
+  logic [7:0] descriptor;
 
-  assign map_bits = i_map;
-  assign desc     = {~CH_BITS, ~map_bits, CH_BITS, map_bits};
+  assign map_bits   = i_map;
+  assign descriptor = {~CH_BITS, ~map_bits, CH_BITS, map_bits};
 
   logic [LANES-1:0][ROW_INFO-1:0] info;
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      logic [ROW_INFO-1:0] scr;
+      logic [ROW_INFO-1:0] scramble;
       logic [        15:0] marker;
-      logic                oh;
+      logic                overhead;
 
-      scr = SCR_BASE;
+      scramble = SCR_BASE;
       for (int b = 0; b < SF_ROW_W; b++) begin
-        if (s1_row[l][b]) scr = scr ^ SCR_BASIS[b];
+        if (s1_sf_row_r[l][b]) scramble = scramble ^ SCR_BASIS[b];
       end
 
-      oh     = s1_row[l] < SF_ROW_W'(OH_ROWS);
-      marker = 16'(FRAME_MARKER >> {s1_row[l][1:0], 4'b0000});
+      overhead = s1_sf_row_r[l] < SF_ROW_W'(OH_ROWS);
+      marker   = 16'(FRAME_MARKER >> {s1_sf_row_r[l][1:0], 4'b0000});
 
-      if (oh) begin
+      if (overhead) begin
         for (int m = 0; m < OH_PER_ROW / 2; m++) begin
           info[l][OH_GROUP*m]     = marker[m];
-          info[l][OH_GROUP*m + 1] = desc[m % 8];
+          info[l][OH_GROUP*m + 1] = descriptor[m % 8];
           for (int t = 0; t < OH_GROUP_DATA; t++) begin
-            info[l][OH_GROUP*m + 2 + t] = s1_client_r[l][OH_GROUP_DATA*m + t] ^ scr[OH_GROUP*m + 2 + t];
+            info[l][OH_GROUP*m + 2 + t] = s1_client_r[l][OH_GROUP_DATA*m + t] ^ scramble[OH_GROUP*m + 2 + t];
           end
         end
       end else begin
-        info[l] = s1_client_r[l] ^ scr;
+        info[l] = s1_client_r[l] ^ scramble;
       end
     end
   end
@@ -255,7 +255,7 @@ module asb_tx_frm
   // verilog_format: off
 `ifndef SYNTHESIS
   a_row_range: assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_active)
-    (sfrow_r < SF_ROW_W'(SF_ROWS)) && (brow_r < ROW_W'(BLK_ROWS)) && (goff_r < 3'(GRP_ROWS)));
+    (sf_row_r < SF_ROW_W'(SF_ROWS)) && (blk_row_r < ROW_W'(BLK_ROWS)) && (grp_off_r < 3'(GRP_ROWS)));
   a_chunk_range: assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_active)
     chunk != '0);
 `endif

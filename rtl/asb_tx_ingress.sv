@@ -32,13 +32,13 @@ module asb_tx_ingress
   output logic [      CNT_W-1:0] o_wr_cnt
 );
 
-  localparam int NB = BEAT_BYTES;
-  localparam int GRP = 16;  // bytes per popcount group
-  localparam int NGRP = NB / GRP;
-  localparam int LOC_W = 4;
-  localparam int GCNT_W = 5;
-  localparam int Z_W = 8;  // nulls before a byte, 0..159
-  localparam int LO_STGS = 3;  // shift stages in the second cycle
+  localparam int BYTES = BEAT_BYTES;
+  localparam int GROUP_BYTES = 16;  // bytes per popcount group
+  localparam int GROUPS = BYTES / GROUP_BYTES;
+  localparam int LOCAL_W = 4;
+  localparam int GROUP_CNT_W = 5;
+  localparam int NULLS_W = 8;  // nulls before a byte, 0..159
+  localparam int LOW_STAGES = 3;  // shift stages in the second cycle
 
   // ---------------------------------------------------------------------------
   // Accept or discard
@@ -91,7 +91,7 @@ module asb_tx_ingress
   logic                 s0_valid_r;
   logic [     CH_W-1:0] s0_ch_r;
   logic [LINE_BITS-1:0] s0_data_r;
-  logic [       NB-1:0] s0_keep_r;
+  logic [    BYTES-1:0] s0_keep_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -112,27 +112,27 @@ module asb_tx_ingress
   // ---------------------------------------------------------------------------
   // Stage 1: null counts per group and within each group
   // ---------------------------------------------------------------------------
-  logic [  NB-1:0][ LOC_W-1:0] loc;
-  logic [NGRP-1:0][GCNT_W-1:0] gcnt;
+  logic [ BYTES-1:0][    LOCAL_W-1:0] local_nulls;
+  logic [GROUPS-1:0][GROUP_CNT_W-1:0] group_nulls;
 
   always_comb begin
-    for (int g = 0; g < NGRP; g++) begin
-      logic [GCNT_W-1:0] run;
+    for (int g = 0; g < GROUPS; g++) begin
+      logic [GROUP_CNT_W-1:0] run;
       run = '0;
-      for (int b = 0; b < GRP; b++) begin
-        loc[g*GRP+b] = LOC_W'(run);
-        run          = run + GCNT_W'(!s0_keep_r[g*GRP+b]);
+      for (int b = 0; b < GROUP_BYTES; b++) begin
+        local_nulls[g*GROUP_BYTES+b] = LOCAL_W'(run);
+        run                          = run + GROUP_CNT_W'(!s0_keep_r[g*GROUP_BYTES+b]);
       end
-      gcnt[g] = run;
+      group_nulls[g] = run;
     end
   end
 
-  logic                             s1_valid_r;
-  logic [     CH_W-1:0]             s1_ch_r;
-  logic [LINE_BITS-1:0]             s1_data_r;
-  logic [       NB-1:0]             s1_keep_r;
-  logic [       NB-1:0][ LOC_W-1:0] s1_loc_r;
-  logic [     NGRP-1:0][GCNT_W-1:0] s1_gcnt_r;
+  logic                                  s1_valid_r;
+  logic [     CH_W-1:0]                  s1_ch_r;
+  logic [LINE_BITS-1:0]                  s1_data_r;
+  logic [    BYTES-1:0]                  s1_keep_r;
+  logic [    BYTES-1:0][    LOCAL_W-1:0] s1_local_nulls_r;
+  logic [   GROUPS-1:0][GROUP_CNT_W-1:0] s1_group_nulls_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -143,11 +143,11 @@ module asb_tx_ingress
   end
 
   always_ff @(posedge i_clk) begin
-    s1_ch_r   <= s0_ch_r;
-    s1_data_r <= s0_data_r;
-    s1_keep_r <= s0_keep_r;
-    s1_loc_r  <= loc;
-    s1_gcnt_r <= gcnt;
+    s1_ch_r          <= s0_ch_r;
+    s1_data_r        <= s0_data_r;
+    s1_keep_r        <= s0_keep_r;
+    s1_local_nulls_r <= local_nulls;
+    s1_group_nulls_r <= group_nulls;
   end
 
   // ---------------------------------------------------------------------------
@@ -157,56 +157,56 @@ module asb_tx_ingress
   // digit per stage starting from the least significant. Kept bytes never
   // collide on this order, so each stage is a 2:1 mux per position.
   // ---------------------------------------------------------------------------
-  logic [NGRP-1:0][Z_W-1:0] gbase;
-  logic [  NB-1:0][Z_W-1:0] zcnt;
-  logic [ Z_W-1:0]          nulls;
+  logic [ GROUPS-1:0][NULLS_W-1:0] group_base;
+  logic [  BYTES-1:0][NULLS_W-1:0] nulls_before;
+  logic [NULLS_W-1:0]              nulls;
 
   // prefix sums over the groups, log depth
   always_comb begin
-    logic [NGRP-1:0][Z_W-1:0] sum;
-    for (int g = 0; g < NGRP; g++) sum[g] = Z_W'(s1_gcnt_r[g]);
-    for (int d = 1; d < NGRP; d = d * 2) begin
-      for (int g = NGRP - 1; g >= d; g--) sum[g] = sum[g] + sum[g-d];
+    logic [GROUPS-1:0][NULLS_W-1:0] sum;
+    for (int g = 0; g < GROUPS; g++) sum[g] = NULLS_W'(s1_group_nulls_r[g]);
+    for (int d = 1; d < GROUPS; d = d * 2) begin
+      for (int g = GROUPS - 1; g >= d; g--) sum[g] = sum[g] + sum[g-d];
     end
-    for (int g = 0; g < NGRP; g++) gbase[g] = (g == 0) ? '0 : sum[g-1];
-    nulls = sum[NGRP-1];
-    for (int i = 0; i < NB; i++) zcnt[i] = gbase[i/GRP] + Z_W'(s1_loc_r[i]);
+    for (int g = 0; g < GROUPS; g++) group_base[g] = (g == 0) ? '0 : sum[g-1];
+    nulls = sum[GROUPS-1];
+    for (int i = 0; i < BYTES; i++) nulls_before[i] = group_base[i/GROUP_BYTES] + NULLS_W'(s1_local_nulls_r[i]);
   end
 
   typedef struct packed {
-    logic           valid;
-    logic [Z_W-1:0] shift;
-    logic [7:0]     data;
-  } elem_t;
+    logic               valid;
+    logic [NULLS_W-1:0] shift;
+    logic [7:0]         data;
+  } element_t;
 
-  function automatic elem_t [NB-1:0] compact_stage(elem_t [NB-1:0] in, int k);
-    for (int q = 0; q < NB; q++) begin
+  function automatic element_t [BYTES-1:0] compact_stage(element_t [BYTES-1:0] elements, int k);
+    for (int q = 0; q < BYTES; q++) begin
       compact_stage[q] = '0;
-      if ((q + (1 << k) < NB) && in[q+(1<<k)].valid && in[q+(1<<k)].shift[k]) begin
-        compact_stage[q] = in[q+(1<<k)];
-      end else if (in[q].valid && !in[q].shift[k]) begin
-        compact_stage[q] = in[q];
+      if ((q + (1 << k) < BYTES) && elements[q+(1<<k)].valid && elements[q+(1<<k)].shift[k]) begin
+        compact_stage[q] = elements[q+(1<<k)];
+      end else if (elements[q].valid && !elements[q].shift[k]) begin
+        compact_stage[q] = elements[q];
       end
     end
   endfunction
 
-  elem_t [NB-1:0] lo_elem;
+  element_t [BYTES-1:0] low_elements;
 
   always_comb begin
-    elem_t [NB-1:0] e;
-    for (int i = 0; i < NB; i++) begin
-      e[i].valid = s1_keep_r[i];
-      e[i].shift = zcnt[i];
-      e[i].data  = s1_data_r[8*i +: 8];
+    element_t [BYTES-1:0] elements;
+    for (int i = 0; i < BYTES; i++) begin
+      elements[i].valid = s1_keep_r[i];
+      elements[i].shift = nulls_before[i];
+      elements[i].data  = s1_data_r[8*i +: 8];
     end
-    for (int k = 0; k < LO_STGS; k++) e = compact_stage(e, k);
-    lo_elem = e;
+    for (int k = 0; k < LOW_STAGES; k++) elements = compact_stage(elements, k);
+    low_elements = elements;
   end
 
-  logic              s2_valid_r;
-  logic  [ CH_W-1:0] s2_ch_r;
-  elem_t [   NB-1:0] s2_elem_r;
-  logic  [CNT_W-1:0] s2_cnt_r;
+  logic                 s2_valid_r;
+  logic     [ CH_W-1:0] s2_ch_r;
+  element_t [BYTES-1:0] s2_elements_r;
+  logic     [CNT_W-1:0] s2_cnt_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -217,9 +217,9 @@ module asb_tx_ingress
   end
 
   always_ff @(posedge i_clk) begin
-    s2_ch_r   <= s1_ch_r;
-    s2_elem_r <= lo_elem;
-    s2_cnt_r  <= CNT_W'(NB) - nulls;
+    s2_ch_r       <= s1_ch_r;
+    s2_elements_r <= low_elements;
+    s2_cnt_r      <= CNT_W'(BYTES) - nulls;
   end
 
   // ---------------------------------------------------------------------------
@@ -228,10 +228,10 @@ module asb_tx_ingress
   logic [LINE_BITS-1:0] packed_data;
 
   always_comb begin
-    elem_t [NB-1:0] e;
-    e = s2_elem_r;
-    for (int k = LO_STGS; k < Z_W; k++) e = compact_stage(e, k);
-    for (int i = 0; i < NB; i++) packed_data[8*i +: 8] = e[i].valid ? e[i].data : 8'h00;
+    element_t [BYTES-1:0] elements;
+    elements = s2_elements_r;
+    for (int k = LOW_STAGES; k < NULLS_W; k++) elements = compact_stage(elements, k);
+    for (int i = 0; i < BYTES; i++) packed_data[8*i +: 8] = elements[i].valid ? elements[i].data : 8'h00;
   end
 
   logic                 s3_valid_r;
@@ -279,7 +279,7 @@ module asb_tx_ingress
         if (!i_active[c]) begin
           fill_r[c] <= '0;
         end else if (s3_live && (s3_ch_r == CH_W'(c))) begin
-          fill_r[c] <= (fill_sum >= (OFF_W + 1)'(NB)) ? OFF_W'(fill_sum - (OFF_W + 1)'(NB)) : fill_sum[OFF_W-1:0];
+          fill_r[c] <= (fill_sum >= (OFF_W + 1)'(BYTES)) ? OFF_W'(fill_sum - (OFF_W + 1)'(BYTES)) : fill_sum[OFF_W-1:0];
         end
       end
     end
@@ -308,7 +308,7 @@ module asb_tx_ingress
   // verilog_format: off
 `ifndef SYNTHESIS
   a_count_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s2_valid_r |-> (s2_cnt_r <= CNT_W'(NB)));
+    s2_valid_r |-> (s2_cnt_r <= CNT_W'(BYTES)));
   a_discard_ready: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_tvalid && !dest_live) |-> o_tready);
   a_ready_in_reset: assert property (@(posedge i_clk) !i_rst_n |-> !o_tready);
