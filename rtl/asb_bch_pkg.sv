@@ -15,6 +15,7 @@ package asb_bch_pkg;
   localparam int GF_SIZE     = 1 << GF_M;                // 1024 field elements
   localparam int LANE_STAGES = 4;                        // i_valid to o_valid, cycles
   localparam int SNAP_STAGE  = 2;                        // register stage feeding the snapshot test
+  localparam int NERR_W      = 2;                        // errors located, 0..3
   // verilog_format: on
 
   typedef gf_t [GF_M-1:0] gf_mat_t;  // GF(2)-linear map, image of each bit

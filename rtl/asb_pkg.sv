@@ -72,6 +72,8 @@ package asb_pkg;
   localparam int MAX_CH = 4;
   localparam int CH_W = 2;
   localparam int SLOTS = 4;
+  localparam int CAL_SLOT_W = 2;  // calendar slot, 0..3
+  localparam int SF_CNT_W = 2;  // superframe count, modulo 4
   localparam int EPOCH_W = 4;
   localparam int GEN_W = 2;
 
@@ -87,7 +89,7 @@ package asb_pkg;
   } map_e;
 
   // calendar owner of each slot
-  function automatic ch_t slot_owner(map_e map, logic [1:0] slot);
+  function automatic ch_t slot_owner(map_e map, logic [CAL_SLOT_W-1:0] slot);
     unique case (map)
       MAP_1X400:       slot_owner = 2'd0;
       MAP_2X200:       slot_owner = {1'b0, slot[0]};
@@ -107,7 +109,7 @@ package asb_pkg;
   endfunction
 
   // lowest slot of a channel, where its superframes start (weights 1 and 2)
-  function automatic logic [1:0] ch_first_slot(map_e map, ch_t ch);
+  function automatic logic [CAL_SLOT_W-1:0] ch_first_slot(map_e map, ch_t ch);
     unique case (map)
       MAP_1X400:       ch_first_slot = 2'd0;
       MAP_2X200:       ch_first_slot = {1'b0, ch[0]};
@@ -126,6 +128,8 @@ package asb_pkg;
   localparam int BANKS = 48;
   localparam int PASSES = 3;
   localparam int GROUPS_DEC = 5;  // G1 .. G5
+  localparam int NBLK_W = 3;  // blocks arrived in the window, 0..7
+  localparam int HIST_SLOTS_W = 10;  // slots granted in a block time, 0..1023
 
   // group role relative to the arriving block index a: slot = (a - role) mod 7
   typedef enum logic [2:0] {
@@ -238,33 +242,45 @@ package asb_pkg;
 
   // receive cycle tag, set by the frame aligner
   typedef struct packed {
-    logic                live;    // channel locked, cycle is part of its chain
-    ch_t                 ch;
-    logic [1:0]          slot;    // calendar slot
-    logic [SF_POS_W-1:0] sf_pos;  // channel cycle in superframe, 0..1529
-    epoch_t              epoch;
+    logic                  live;    // channel locked, cycle is part of its chain
+    ch_t                   ch;
+    logic [CAL_SLOT_W-1:0] slot;    // calendar slot
+    logic [SF_POS_W-1:0]   sf_pos;  // channel cycle in superframe, 0..1529
+    epoch_t                epoch;
   } rx_tag_t;
+
+  // ---------------------------------------------------------------------------
+  // Register file
+  // ---------------------------------------------------------------------------
+  localparam int APB_ADDR_W = 12;
+  localparam int APB_DATA_W = 32;
+  localparam int APB_STRB_W = APB_DATA_W / 8;
+  localparam int APB_PROT_W = 3;
+  localparam int REG_WORD_W = 4;  // register word in a counter or histogram page, 0..15
+  localparam int FRM_CFG_W = 4;  // marker mismatches, lock and unlock counts, 0..15
+  localparam int TX_SPACE_W = 4;  // free client lines, 0..15
+  localparam int KEEP_CODE_W = 2;  // egress beat keep: full, tail, tail of block 0, none
 
   // receive configuration from the register file
   typedef struct packed {
-    map_e               map;
-    logic [MAX_CH-1:0]  rx_rst;      // per-channel receive soft reset
-    logic [MAX_CH-1:0]  tx_rst;      // per-channel transmit soft reset
-    logic [SCALE_W-1:0] scale_x;
-    logic [SCALE_W-1:0] scale_y;
-    logic [3:0]         sync_thr;    // marker mismatches allowed
-    logic [3:0]         lock_cnt;
-    logic [3:0]         unlock_cnt;
+    map_e                 map;
+    logic [MAX_CH-1:0]    rx_rst;      // per-channel receive soft reset
+    logic [MAX_CH-1:0]    tx_rst;      // per-channel transmit soft reset
+    logic [SCALE_W-1:0]   scale_x;
+    logic [SCALE_W-1:0]   scale_y;
+    logic [FRM_CFG_W-1:0] sync_thr;    // marker mismatches allowed
+    logic [FRM_CFG_W-1:0] lock_cnt;
+    logic [FRM_CFG_W-1:0] unlock_cnt;
   } cfg_t;
 
   // group decode issued to the pool, common to all lanes of one issue cycle
   typedef struct packed {
-    ch_t               ch;
-    logic [SLOT_W-1:0] slot;     // group slot = block index of its newer block
-    role_e             role;     // ROLE_G1 .. ROLE_G5
-    epoch_t            epoch;
-    logic [1:0]        sf_cnt;   // channel superframe count at issue
-    logic [SLOT_W-1:0] arr_blk;  // arriving block index at issue
+    ch_t                 ch;
+    logic [SLOT_W-1:0]   slot;     // group slot = block index of its newer block
+    role_e               role;     // ROLE_G1 .. ROLE_G5
+    epoch_t              epoch;
+    logic [SF_CNT_W-1:0] sf_cnt;   // channel superframe count at issue
+    logic [SLOT_W-1:0]   arr_blk;  // arriving block index at issue
   } iss_t;
 
   // readout tick tag, common to the rows read in one channel cycle
@@ -278,24 +294,28 @@ package asb_pkg;
   // ---------------------------------------------------------------------------
   // Statistics increments towards the register file, per channel
   // ---------------------------------------------------------------------------
+  localparam int PREFEC_W = 6;  // inner decoder bit changes per cycle, 0..50
+  localparam int CORR_W = 11;  // toggles delivered per cycle, 0..1530
+  localparam int EVT_W = 6;  // pool events per cycle, 0..48
+
   typedef struct packed {
-    logic [5:0]  prefec;         // inner decoder bit changes this cycle, 0..50
-    logic [10:0] corrected;      // toggles delivered this cycle, 0..1530
-    logic        uncorr_blk;     // block delivered with TUSER
-    logic        slot_used;
-    logic        slot_lent;
-    logic        slot_borrowed;
-    logic [5:0]  tail_reject;    // decodes rejected by the snapshot rule
-    logic [5:0]  dec_fail;       // decodes the component decoder failed
-    logic        abandon;        // program unfinished at a block event
-    logic [5:0]  late_reject;    // codewords rejected by the landing deadline, 0..48
-    logic        flip_stall;     // cycle with the flip-path share full
-    logic [5:0]  stale;          // operations of an old epoch or slot discarded
-    logic        egr_drop;       // packet cut by egress overflow
-    logic        tx_underrun;    // transmit row zero-filled
-    logic        tx_discard;     // transmit beat discarded
-    logic        lof;            // loss of frame
-    logic        lock;           // lock acquired
+    logic [PREFEC_W-1:0] prefec;         // inner decoder bit changes this cycle
+    logic [CORR_W-1:0]   corrected;      // toggles delivered this cycle
+    logic                uncorr_blk;     // block delivered with TUSER
+    logic                slot_used;
+    logic                slot_lent;
+    logic                slot_borrowed;
+    logic [EVT_W-1:0]    tail_reject;    // decodes rejected by the snapshot rule
+    logic [EVT_W-1:0]    dec_fail;       // decodes the component decoder failed
+    logic                abandon;        // program unfinished at a block event
+    logic [EVT_W-1:0]    late_reject;    // codewords rejected by the landing deadline
+    logic                flip_stall;     // cycle with the flip-path share full
+    logic [EVT_W-1:0]    stale;          // operations of an old epoch or slot discarded
+    logic                egr_drop;       // packet cut by egress overflow
+    logic                tx_underrun;    // transmit row zero-filled
+    logic                tx_discard;     // transmit beat discarded
+    logic                lof;            // loss of frame
+    logic                lock;           // lock acquired
   } stat_t;
 
   localparam int HIST_BINS = 16;

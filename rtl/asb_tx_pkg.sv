@@ -20,10 +20,12 @@ package asb_tx_pkg;
   localparam int OFF_W = 8;  // byte offset in a line
   localparam int CNT_W = 8;  // bytes in a beat, 0..160
   localparam int WOFF_W = 6;  // word offset in a line
-  localparam int SPACE_W = 4;
+  localparam int SPACE_W = TX_SPACE_W;
   localparam int SPACE_MAX = 15;
   localparam int OUT_DEPTH = 4;  // output FIFO entries
   localparam int REM_COLS = 30;  // columns per remainder slice
+  localparam int GRP_OFF_W = 3;  // row in a row group, 0..6
+  localparam int CHUNK_W = 2;  // rows encoded in one engine cycle, 0..3
 
   // rows encoded per engine cycle, by the largest weight the channel can take
   function automatic int ch_lanes(int ch);
