@@ -16,25 +16,25 @@ module asb_csr
   input logic i_presetn,
 
   // APB4
-  input  logic        i_psel,
-  input  logic        i_penable,
-  input  logic        i_pwrite,
-  input  logic [11:0] i_paddr,
-  input  logic [31:0] i_pwdata,
-  input  logic [ 3:0] i_pstrb,
-  input  logic [ 2:0] i_pprot,
-  output logic [31:0] o_prdata,
-  output logic        o_pready,
-  output logic        o_pslverr,
+  input  logic                  i_psel,
+  input  logic                  i_penable,
+  input  logic                  i_pwrite,
+  input  logic [APB_ADDR_W-1:0] i_paddr,
+  input  logic [APB_DATA_W-1:0] i_pwdata,
+  input  logic [APB_STRB_W-1:0] i_pstrb,
+  input  logic [APB_PROT_W-1:0] i_pprot,
+  output logic [APB_DATA_W-1:0] o_prdata,
+  output logic                  o_pready,
+  output logic                  o_pslverr,
 
   // core side
-  output cfg_t                    o_cfg,
-  input  stat_t [NUM_CH-1:0]      i_stat,
-  input  logic  [NUM_CH-1:0]      i_locked,
-  input  logic  [NUM_CH-1:0]      i_hist_valid,
-  input  logic  [NUM_CH-1:0][9:0] i_hist_slots,
-  input  logic                    i_map_busy,
-  output logic                    o_irq
+  output cfg_t                                 o_cfg,
+  input  stat_t [NUM_CH-1:0]                   i_stat,
+  input  logic  [NUM_CH-1:0]                   i_locked,
+  input  logic  [NUM_CH-1:0]                   i_hist_valid,
+  input  logic  [NUM_CH-1:0][HIST_SLOTS_W-1:0] i_hist_slots,
+  input  logic                                 i_map_busy,
+  output logic                                 o_irq
 );
 
   // ---------------------------------------------------------------------------
@@ -72,20 +72,20 @@ module asb_csr
   // ---------------------------------------------------------------------------
   // APB side
   // ---------------------------------------------------------------------------
-  logic        apb_req;
-  logic        apb_tag;
-  logic        apb_write;
-  logic [11:0] apb_addr;
-  logic [31:0] apb_wdata;
-  logic [ 3:0] apb_strb;
-  logic        apb_link_rst;
-  logic        core_ack_r;
-  logic        link_echo_r;
-  logic        core_busy_r;
-  logic [31:0] resp_rdata_r;
-  logic        resp_err_r;
-  logic        resp_applied_r;
-  logic        resp_retry_r;
+  logic                  apb_req;
+  logic                  apb_tag;
+  logic                  apb_write;
+  logic [APB_ADDR_W-1:0] apb_addr;
+  logic [APB_DATA_W-1:0] apb_wdata;
+  logic [APB_STRB_W-1:0] apb_strb;
+  logic                  apb_link_rst;
+  logic                  core_ack_r;
+  logic                  link_echo_r;
+  logic                  core_busy_r;
+  logic [APB_DATA_W-1:0] resp_rdata_r;
+  logic                  resp_err_r;
+  logic                  resp_applied_r;
+  logic                  resp_retry_r;
 
   asb_csr_apb u_apb (
     .i_pclk     (i_pclk),
@@ -131,17 +131,17 @@ module asb_csr
     CS_EXEC = 1'b1
   } core_state_e;
 
-  logic               req_s;
-  logic               apb_rst_s;
-  logic               pending;
-  logic               fresh;
-  logic               take;
-  core_state_e        cs_r;
-  logic               cap_write_r;
-  logic        [11:0] cap_addr_r;
-  logic        [31:0] cap_wdata_r;
-  logic        [ 3:0] cap_strb_r;
-  logic               exec;
+  logic                         req_s;
+  logic                         apb_rst_s;
+  logic                         pending;
+  logic                         fresh;
+  logic                         take;
+  core_state_e                  cs_r;
+  logic                         cap_write_r;
+  logic        [APB_ADDR_W-1:0] cap_addr_r;
+  logic        [APB_DATA_W-1:0] cap_wdata_r;
+  logic        [APB_STRB_W-1:0] cap_strb_r;
+  logic                         exec;
 
   // The flops fill from the APB side's toggle and indication, which the APB
   // reset defines, so they need no reset of their own.
@@ -214,16 +214,16 @@ module asb_csr
   // ---------------------------------------------------------------------------
   // Address decode
   // ---------------------------------------------------------------------------
-  logic [ 3:0] page;
-  logic [ 7:0] offset;
-  logic [ 1:0] ch_sel;
-  logic [ 3:0] word;
-  logic        ch_ok;
-  logic        hit_global;
-  logic        hit_cnt;
-  logic        hit_hist;
-  logic        mapped;
-  logic [31:0] wmask;
+  logic [           3:0] page;
+  logic [           7:0] offset;
+  logic [           1:0] ch_sel;
+  logic [REG_WORD_W-1:0] word;
+  logic                  ch_ok;
+  logic                  hit_global;
+  logic                  hit_cnt;
+  logic                  hit_hist;
+  logic                  mapped;
+  logic [APB_DATA_W-1:0] wmask;
 
   assign page       = cap_addr_r[11:8];
   assign offset     = cap_addr_r[7:0];
@@ -236,7 +236,7 @@ module asb_csr
   assign mapped     = hit_global || hit_cnt || hit_hist;
 
   always_comb begin
-    for (int b = 0; b < 4; b++) wmask[8*b +: 8] = {8{cap_strb_r[b]}};
+    for (int b = 0; b < APB_STRB_W; b++) wmask[8*b +: 8] = {8{cap_strb_r[b]}};
   end
 
   // upper write bits serve only wide builds
@@ -270,15 +270,15 @@ module asb_csr
   // ---------------------------------------------------------------------------
   // Configuration registers
   // ---------------------------------------------------------------------------
-  logic [       1:0] map_r;
-  logic              refused_r;
-  logic [NUM_CH-1:0] rx_rst_r;
-  logic [NUM_CH-1:0] tx_rst_r;
-  logic [      15:0] scale_r;
-  logic [       3:0] thr_r;
-  logic [       3:0] lock_r;
-  logic [       3:0] unlock_r;
-  logic              map_ok;
+  logic [          1:0] map_r;
+  logic                 refused_r;
+  logic [   NUM_CH-1:0] rx_rst_r;
+  logic [   NUM_CH-1:0] tx_rst_r;
+  logic [         15:0] scale_r;
+  logic [FRM_CFG_W-1:0] thr_r;
+  logic [FRM_CFG_W-1:0] lock_r;
+  logic [FRM_CFG_W-1:0] unlock_r;
+  logic                 map_ok;
 
   // a map change needs every channel in both soft resets, no closing beat
   // waiting and an idle flip path, judged on the state of this cycle
@@ -367,8 +367,8 @@ module asb_csr
   // ---------------------------------------------------------------------------
   // Counters and histograms
   // ---------------------------------------------------------------------------
-  logic [NUM_CH-1:0][31:0] cnt_rdata;
-  logic [NUM_CH-1:0][31:0] hist_rdata;
+  logic [NUM_CH-1:0][APB_DATA_W-1:0] cnt_rdata;
+  logic [NUM_CH-1:0][APB_DATA_W-1:0] hist_rdata;
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_ch
     asb_csr_cnt u_cnt (
@@ -400,8 +400,8 @@ module asb_csr
   // ---------------------------------------------------------------------------
   // Read data and response
   // ---------------------------------------------------------------------------
-  logic [31:0] rdata;
-  logic [31:0] global_rdata;
+  logic [APB_DATA_W-1:0] rdata;
+  logic [APB_DATA_W-1:0] global_rdata;
 
   always_comb begin
     global_rdata = '0;
@@ -441,12 +441,12 @@ module asb_csr
 
   always_ff @(posedge i_clk) begin
     if (exec) begin
-      resp_rdata_r   <= cap_write_r ? 32'd0 : rdata;
+      resp_rdata_r   <= cap_write_r ? '0 : rdata;
       resp_err_r     <= !mapped || (wr_map && !map_ok);
       resp_applied_r <= 1'b1;
       resp_retry_r   <= 1'b0;
     end else if (answer) begin
-      resp_rdata_r   <= 32'd0;
+      resp_rdata_r   <= '0;
       resp_err_r     <= 1'b1;
       resp_applied_r <= 1'b0;
       resp_retry_r   <= apb_rst_s || ((cs_r == CS_IDLE) && !fresh);

@@ -2,7 +2,9 @@
 // asb_csr_apb.sv : APB4 slave and request side of the core crossing
 // =============================================================================
 
-module asb_csr_apb #(
+module asb_csr_apb
+  import asb_pkg::*;
+#(
   parameter int GRACE  = 32,  // APB cycles to wait for the crossing
   parameter int SETTLE = 14   // APB cycles before the echo is believed
 ) (
@@ -10,33 +12,33 @@ module asb_csr_apb #(
   input logic i_presetn,
 
   // APB4
-  input  logic        i_psel,
-  input  logic        i_penable,
-  input  logic        i_pwrite,
-  input  logic [11:0] i_paddr,
-  input  logic [31:0] i_pwdata,
-  input  logic [ 3:0] i_pstrb,
-  output logic [31:0] o_prdata,
-  output logic        o_pready,
-  output logic        o_pslverr,
+  input  logic                  i_psel,
+  input  logic                  i_penable,
+  input  logic                  i_pwrite,
+  input  logic [APB_ADDR_W-1:0] i_paddr,
+  input  logic [APB_DATA_W-1:0] i_pwdata,
+  input  logic [APB_STRB_W-1:0] i_pstrb,
+  output logic [APB_DATA_W-1:0] o_prdata,
+  output logic                  o_pready,
+  output logic                  o_pslverr,
 
   // towards the core domain
-  output logic        o_req,
-  output logic        o_tag,
-  output logic        o_write,
-  output logic [11:0] o_addr,
-  output logic [31:0] o_wdata,
-  output logic [ 3:0] o_strb,
-  output logic        o_link_rst,
+  output logic                  o_req,
+  output logic                  o_tag,
+  output logic                  o_write,
+  output logic [APB_ADDR_W-1:0] o_addr,
+  output logic [APB_DATA_W-1:0] o_wdata,
+  output logic [APB_STRB_W-1:0] o_strb,
+  output logic                  o_link_rst,
 
   // from the core domain
-  input logic        i_ack,
-  input logic        i_link_echo,
-  input logic        i_busy,
-  input logic [31:0] i_rdata,
-  input logic        i_err,
-  input logic        i_applied,
-  input logic        i_retry
+  input logic                  i_ack,
+  input logic                  i_link_echo,
+  input logic                  i_busy,
+  input logic [APB_DATA_W-1:0] i_rdata,
+  input logic                  i_err,
+  input logic                  i_applied,
+  input logic                  i_retry
 );
 
   typedef enum logic [1:0] {
