@@ -32,10 +32,10 @@ module asb_egress
   output logic                   o_tuser,
 
   // statistics
-  output logic [NUM_CH-1:0][10:0] o_corrected,
-  output logic [NUM_CH-1:0]       o_uncorr_blk,
-  output logic [NUM_CH-1:0]       o_drop,
-  output logic                    o_map_busy
+  output logic [NUM_CH-1:0][CORR_W-1:0] o_corrected,
+  output logic [NUM_CH-1:0]             o_uncorr_blk,
+  output logic [NUM_CH-1:0]             o_drop,
+  output logic                          o_map_busy
 );
 
   // ---------------------------------------------------------------------------
@@ -50,14 +50,15 @@ module asb_egress
   localparam int ROW_WORDS = ROW_INFO / WORD_W;  // 15
   localparam int OH_ROW_WORDS = (ROW_INFO - OH_PER_ROW) / WORD_W;  // 14
   localparam int STG_SLOTS = 4;  // staging beats per channel
+  localparam int STG_W = $clog2(STG_SLOTS);
   localparam int SEQ_W = 3;  // beat sequence, modulo 8
   localparam int USED_W = $clog2(FIFO_DEPTH + 1);
   localparam int DATA_LIMIT = FIFO_DEPTH - NUM_CH;  // one entry kept per channel for its closing beat
 
-  localparam logic [1:0] KEEP_FULL = 2'd0;
-  localparam logic [1:0] KEEP_TAIL = 2'd1;
-  localparam logic [1:0] KEEP_TAIL0 = 2'd2;
-  localparam logic [1:0] KEEP_NONE = 2'd3;
+  localparam logic [KEEP_CODE_W-1:0] KEEP_FULL = 2'd0;
+  localparam logic [KEEP_CODE_W-1:0] KEEP_TAIL = 2'd1;
+  localparam logic [KEEP_CODE_W-1:0] KEEP_TAIL0 = 2'd2;
+  localparam logic [KEEP_CODE_W-1:0] KEEP_NONE = 2'd3;
 
   typedef logic [WORD_W-1:0] word_t;
 
@@ -217,7 +218,7 @@ module asb_egress
   // ---------------------------------------------------------------------------
   word_t [STG_SLOTS-1:0][BEAT_WORDS-1:0] s5_slot_data;
   logic  [STG_SLOTS-1:0][BEAT_WORDS-1:0] s5_slot_wmask;
-  logic  [         10:0]                 s4_count;
+  logic  [   CORR_W-1:0]                 s4_count;
 
   asb_egress_align #(
     .SLOTS_STG(STG_SLOTS)
@@ -227,7 +228,7 @@ module asb_egress
     .i_oh        (s2_oh_r),
     .i_bits      (s2_bits),
     .i_off       (s2_off_r),
-    .i_slot      (s2_fb_r[1:0]),
+    .i_slot      (s2_fb_r[STG_W-1:0]),
     .o_slot_data (s5_slot_data),
     .o_slot_wmask(s5_slot_wmask)
   );
@@ -253,11 +254,11 @@ module asb_egress
     logic [BEAT_IDX_W-1:0] cc;
   } ctl_t;
 
-  ctl_t        s2_ctl;
-  ctl_t        s3_ctl_r;
-  ctl_t        s4_ctl_r;
-  ctl_t        s5_ctl_r;
-  logic [10:0] s5_count_r;
+  ctl_t              s2_ctl;
+  ctl_t              s3_ctl_r;
+  ctl_t              s4_ctl_r;
+  ctl_t              s5_ctl_r;
+  logic [CORR_W-1:0] s5_count_r;
 
   always_comb begin
     s2_ctl          = '0;
@@ -291,14 +292,14 @@ module asb_egress
   end
 
   // slot metadata: window beat j of the tick is beat fb + j of the packet
-  logic [STG_SLOTS-1:0]      s5_slot_last;
-  logic [STG_SLOTS-1:0][1:0] s5_slot_keep;
+  logic [STG_SLOTS-1:0]                  s5_slot_last;
+  logic [STG_SLOTS-1:0][KEEP_CODE_W-1:0] s5_slot_keep;
 
   always_comb begin
     for (int s = 0; s < STG_SLOTS; s++) begin
-      logic [           1:0] win;
+      logic [     STG_W-1:0] win;
       logic [BEAT_IDX_W-1:0] beat;
-      win             = 2'(s) - s5_ctl_r.fb[1:0];
+      win             = STG_W'(s) - s5_ctl_r.fb[STG_W-1:0];
       beat            = s5_ctl_r.fb + BEAT_IDX_W'(win);
       s5_slot_last[s] = (beat == BEAT_IDX_W'(PKT_BEATS - 1));
       s5_slot_keep[s] = !s5_slot_last[s] ? KEEP_FULL : (s5_ctl_r.blk0 ? KEEP_TAIL0 : KEEP_TAIL);
@@ -310,67 +311,67 @@ module asb_egress
   // ---------------------------------------------------------------------------
   typedef logic [NUM_CH == 1 ? 0 : $clog2(NUM_CH)-1:0] chi_t;
 
-  word_t [    NUM_CH-1:0][ STG_SLOTS-1:0][BEAT_WORDS-1:0] stg_r;
-  logic  [    NUM_CH-1:0][ STG_SLOTS-1:0]                 stg_last_r;
-  logic  [    NUM_CH-1:0][ STG_SLOTS-1:0][           1:0] stg_keep_r;
-  logic  [    NUM_CH-1:0][ STG_SLOTS-1:0]                 stg_user_r;
+  word_t [     NUM_CH-1:0][  STG_SLOTS-1:0][ BEAT_WORDS-1:0] stg_r;
+  logic  [     NUM_CH-1:0][  STG_SLOTS-1:0]                  stg_last_r;
+  logic  [     NUM_CH-1:0][  STG_SLOTS-1:0][KEEP_CODE_W-1:0] stg_keep_r;
+  logic  [     NUM_CH-1:0][  STG_SLOTS-1:0]                  stg_user_r;
 
-  logic  [    NUM_CH-1:0]                                 act_r;
-  logic  [    NUM_CH-1:0]                                 uncorr_r;
-  logic  [    NUM_CH-1:0][     SEQ_W-1:0]                 wseq_r;
-  logic  [    NUM_CH-1:0][     SEQ_W-1:0]                 lseq_r;
-  logic  [    NUM_CH-1:0]                                 open_r;
-  logic  [    NUM_CH-1:0]                                 cut_r;
-  logic  [    NUM_CH-1:0]                                 close_r;
-  logic  [    USED_W-1:0]                                 used_r;
+  logic  [     NUM_CH-1:0]                                   act_r;
+  logic  [     NUM_CH-1:0]                                   uncorr_r;
+  logic  [     NUM_CH-1:0][      SEQ_W-1:0]                  wseq_r;
+  logic  [     NUM_CH-1:0][      SEQ_W-1:0]                  lseq_r;
+  logic  [     NUM_CH-1:0]                                   open_r;
+  logic  [     NUM_CH-1:0]                                   cut_r;
+  logic  [     NUM_CH-1:0]                                   close_r;
+  logic  [     USED_W-1:0]                                   used_r;
 
-  logic  [    NUM_CH-1:0]                                 act_nxt;
-  logic  [    NUM_CH-1:0]                                 uncorr_nxt;
-  logic  [    NUM_CH-1:0][     SEQ_W-1:0]                 wseq_nxt;
-  logic  [    NUM_CH-1:0][     SEQ_W-1:0]                 lseq_nxt;
-  logic  [    NUM_CH-1:0]                                 open_nxt;
-  logic  [    NUM_CH-1:0]                                 cut_nxt;
-  logic  [    NUM_CH-1:0]                                 close_nxt;
+  logic  [     NUM_CH-1:0]                                   act_nxt;
+  logic  [     NUM_CH-1:0]                                   uncorr_nxt;
+  logic  [     NUM_CH-1:0][      SEQ_W-1:0]                  wseq_nxt;
+  logic  [     NUM_CH-1:0][      SEQ_W-1:0]                  lseq_nxt;
+  logic  [     NUM_CH-1:0]                                   open_nxt;
+  logic  [     NUM_CH-1:0]                                   cut_nxt;
+  logic  [     NUM_CH-1:0]                                   close_nxt;
 
-  chi_t                                                   ch;
-  logic                                                   tick;
-  logic                                                   flush_tick;
-  logic                                                   start;
-  logic                                                   act_now;
-  logic                                                   accept;
-  logic                                                   uncorr_now;
-  logic  [     SEQ_W-1:0]                                 wseq_after;
-  logic                                                   ready;
-  logic  [           1:0]                                 head;
-  logic                                                   head_touch;
-  logic                                                   head_last;
-  logic  [           1:0]                                 head_keep;
-  logic                                                   head_user;
-  word_t [BEAT_WORDS-1:0]                                 head_data;
+  chi_t                                                      ch;
+  logic                                                      tick;
+  logic                                                      flush_tick;
+  logic                                                      start;
+  logic                                                      act_now;
+  logic                                                      accept;
+  logic                                                      uncorr_now;
+  logic  [      SEQ_W-1:0]                                   wseq_after;
+  logic                                                      ready;
+  logic  [      STG_W-1:0]                                   head;
+  logic                                                      head_touch;
+  logic                                                      head_last;
+  logic  [KEEP_CODE_W-1:0]                                   head_keep;
+  logic                                                      head_user;
+  word_t [ BEAT_WORDS-1:0]                                   head_data;
 
-  logic                                                   push;
-  logic  [ LINE_BITS-1:0]                                 push_data;
-  logic  [           1:0]                                 push_keep;
-  logic                                                   push_last;
-  ch_t                                                    push_dest;
-  logic                                                   push_user;
-  logic  [    NUM_CH-1:0]                                 drop;
-  logic                                                   close_sel_v;
-  chi_t                                                   close_sel;
+  logic                                                      push;
+  logic  [  LINE_BITS-1:0]                                   push_data;
+  logic  [KEEP_CODE_W-1:0]                                   push_keep;
+  logic                                                      push_last;
+  ch_t                                                       push_dest;
+  logic                                                      push_user;
+  logic  [     NUM_CH-1:0]                                   drop;
+  logic                                                      close_sel_v;
+  chi_t                                                      close_sel;
 
   // state of the tick's channel
-  logic                                                   rst_cur;
-  logic                                                   act_cur;
-  logic                                                   uncorr_cur;
-  logic  [     SEQ_W-1:0]                                 wseq_cur;
-  logic  [     SEQ_W-1:0]                                 lseq_cur;
-  logic                                                   open_cur;
-  logic                                                   cut_cur;
-  logic                                                   close_cur;
-  logic  [ STG_SLOTS-1:0]                                 stg_last_cur;
-  logic  [ STG_SLOTS-1:0][           1:0]                 stg_keep_cur;
-  logic  [ STG_SLOTS-1:0]                                 stg_user_cur;
-  word_t [ STG_SLOTS-1:0][BEAT_WORDS-1:0]                 stg_cur;
+  logic                                                      rst_cur;
+  logic                                                      act_cur;
+  logic                                                      uncorr_cur;
+  logic  [      SEQ_W-1:0]                                   wseq_cur;
+  logic  [      SEQ_W-1:0]                                   lseq_cur;
+  logic                                                      open_cur;
+  logic                                                      cut_cur;
+  logic                                                      close_cur;
+  logic  [  STG_SLOTS-1:0]                                   stg_last_cur;
+  logic  [  STG_SLOTS-1:0][KEEP_CODE_W-1:0]                  stg_keep_cur;
+  logic  [  STG_SLOTS-1:0]                                   stg_user_cur;
+  word_t [  STG_SLOTS-1:0][ BEAT_WORDS-1:0]                  stg_cur;
 
   assign ch   = (NUM_CH == 1) ? '0 : chi_t'(s5_ctl_r.ch);
   assign tick = s5_ctl_r.tick;
@@ -417,7 +418,7 @@ module asb_egress
 
   // head beat of the channel, merged with this tick's words
   assign ready      = tick && !flush_tick && (wseq_after != lseq_cur);
-  assign head       = lseq_cur[1:0];
+  assign head       = lseq_cur[STG_W-1:0];
   assign head_touch = accept && (s5_slot_wmask[head] != '0);
   assign head_last  = head_touch ? s5_slot_last[head] : stg_last_cur[head];
   assign head_keep  = head_touch ? s5_slot_keep[head] : stg_keep_cur[head];
@@ -580,12 +581,12 @@ module asb_egress
   // ---------------------------------------------------------------------------
   // Output FIFO
   // ---------------------------------------------------------------------------
-  logic                 fifo_push_r;
-  logic [LINE_BITS-1:0] fifo_data_r;
-  logic [          1:0] fifo_keep_r;
-  logic                 fifo_last_r;
-  ch_t                  fifo_dest_r;
-  logic                 fifo_user_r;
+  logic                   fifo_push_r;
+  logic [  LINE_BITS-1:0] fifo_data_r;
+  logic [KEEP_CODE_W-1:0] fifo_keep_r;
+  logic                   fifo_last_r;
+  ch_t                    fifo_dest_r;
+  logic                   fifo_user_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -8,7 +8,8 @@ module asb_egress_align
   parameter  int SLOTS_STG  = 4,
   localparam int WORD_W     = 32,
   localparam int BEAT_WORDS = LINE_BITS / WORD_W,
-  localparam int WORD_OFF_W = 6
+  localparam int WORD_OFF_W = 6,
+  localparam int SLOT_IDX_W = $clog2(SLOTS_STG)
 ) (
   input logic i_clk,
 
@@ -17,7 +18,7 @@ module asb_egress_align
   input logic [MAX_ROWS_TICK-1:0]               i_oh,
   input logic [MAX_ROWS_TICK-1:0][ROW_INFO-1:0] i_bits,
   input logic [   WORD_OFF_W-1:0]               i_off,
-  input logic [              1:0]               i_slot,
+  input logic [   SLOT_IDX_W-1:0]               i_slot,
 
   // contribution per staging slot, three cycles later
   output logic [SLOTS_STG-1:0][BEAT_WORDS-1:0][WORD_W-1:0] o_slot_data,
@@ -51,7 +52,7 @@ module asb_egress_align
   word_t [TICK_WORDS-1:0] stream_r;
   logic  [TICK_WORDS-1:0] stream_mask_r;
   logic  [WORD_OFF_W-1:0] off_r;
-  logic  [           1:0] slot_r;
+  logic  [SLOT_IDX_W-1:0] slot_r;
 
   always_comb begin
     word_t [ROW_WORDS-1:0] row_words;
@@ -86,9 +87,9 @@ module asb_egress_align
   // ---------------------------------------------------------------------------
   // Word shift into a three-beat window
   // ---------------------------------------------------------------------------
-  word_t [WIN_WORDS-1:0] win_r;
-  logic  [WIN_WORDS-1:0] win_mask_r;
-  logic  [          1:0] win_slot_r;
+  word_t [ WIN_WORDS-1:0] win_r;
+  logic  [ WIN_WORDS-1:0] win_mask_r;
+  logic  [SLOT_IDX_W-1:0] win_slot_r;
 
   always_ff @(posedge i_clk) begin
     win_r      <= (WIN_WORDS * WORD_W)'(stream_r) << {off_r, 5'd0};
@@ -101,7 +102,7 @@ module asb_egress_align
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < SLOTS_STG; s++) begin
-      unique case (2'(s) - win_slot_r)
+      unique case (SLOT_IDX_W'(s) - win_slot_r)
         2'd0: begin
           o_slot_data[s]  <= win_r[0 +: BEAT_WORDS];
           o_slot_wmask[s] <= win_mask_r[0 +: BEAT_WORDS];

@@ -12,12 +12,12 @@ module asb_egress_fifo
   input logic i_rst_n,
 
   // write side
-  input logic                 i_push,
-  input logic [LINE_BITS-1:0] i_data,
-  input logic [          1:0] i_keep,
-  input logic                 i_last,
-  input logic [     CH_W-1:0] i_dest,
-  input logic                 i_user,
+  input logic                   i_push,
+  input logic [  LINE_BITS-1:0] i_data,
+  input logic [KEEP_CODE_W-1:0] i_keep,
+  input logic                   i_last,
+  input logic [       CH_W-1:0] i_dest,
+  input logic                   i_user,
 
   // stream side
   output logic                   o_tvalid,
@@ -34,7 +34,7 @@ module asb_egress_fifo
   // ---------------------------------------------------------------------------
   localparam int KEEP_BYTES = LINE_BITS / 8;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [KEEP_CODE_W-1:0] {
     KEEP_FULL  = 2'd0,
     KEEP_TAIL  = 2'd1,  // 40 bytes
     KEEP_TAIL0 = 2'd2,  // 24 bytes, block 0
@@ -42,11 +42,11 @@ module asb_egress_fifo
   } keep_e;
 
   typedef struct packed {
-    logic                 user;
-    logic [CH_W-1:0]      dest;
-    logic                 last;
-    logic [1:0]           keep;
-    logic [LINE_BITS-1:0] data;
+    logic                   user;
+    logic [CH_W-1:0]        dest;
+    logic                   last;
+    logic [KEEP_CODE_W-1:0] keep;
+    logic [LINE_BITS-1:0]   data;
   } entry_t;
 
   typedef struct packed {
@@ -59,7 +59,7 @@ module asb_egress_fifo
 
   localparam int ENTRY_W = $bits(entry_t);
 
-  function automatic logic [KEEP_BYTES-1:0] keep_mask(logic [1:0] code);
+  function automatic logic [KEEP_BYTES-1:0] keep_mask(logic [KEEP_CODE_W-1:0] code);
     unique case (keep_e'(code))
       KEEP_FULL:  keep_mask = '1;
       KEEP_TAIL:  keep_mask = KEEP_BYTES'({40{1'b1}});

@@ -8,15 +8,15 @@ module asb_egress_popcnt
   input  logic                                   i_clk,
   input  logic [MAX_ROWS_TICK-1:0]               i_valid,
   input  logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0] i_tog,
-  output logic [             10:0]               o_count
+  output logic [       CORR_W-1:0]               o_count
 );
 
   localparam int CHUNK_W = 32;
   localparam int CHUNKS = (ROW_BITS + CHUNK_W - 1) / CHUNK_W;  // 16
   localparam int PAD_W = CHUNKS * CHUNK_W;
 
-  typedef logic [5:0] chunk_cnt_t;
-  typedef logic [8:0] row_cnt_t;
+  typedef logic [$clog2(CHUNK_W+1)-1:0] chunk_cnt_t;
+  typedef logic [$clog2(ROW_BITS+1)-1:0] row_cnt_t;
 
   chunk_cnt_t [MAX_ROWS_TICK-1:0][CHUNKS-1:0] chunk_r;
   row_cnt_t   [MAX_ROWS_TICK-1:0]             row_r;
@@ -44,7 +44,7 @@ module asb_egress_popcnt
 
   // tick sum
   always_ff @(posedge i_clk) begin
-    o_count <= 11'(row_r[0]) + 11'(row_r[1]) + 11'(row_r[2]);
+    o_count <= CORR_W'(row_r[0]) + CORR_W'(row_r[1]) + CORR_W'(row_r[2]);
   end
 
 endmodule
