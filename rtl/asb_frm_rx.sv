@@ -13,11 +13,11 @@ module asb_frm_rx
   input logic     i_valid,
   input llr_bus_t i_llr,
 
-  input map_e              i_map,
-  input logic [NUM_CH-1:0] i_rx_rst,
-  input logic [       3:0] i_sync_thr,
-  input logic [       3:0] i_lock_cnt,
-  input logic [       3:0] i_unlock_cnt,
+  input map_e                 i_map,
+  input logic [   NUM_CH-1:0] i_rx_rst,
+  input logic [FRM_CFG_W-1:0] i_sync_thr,
+  input logic [FRM_CFG_W-1:0] i_lock_cnt,
+  input logic [FRM_CFG_W-1:0] i_unlock_cnt,
 
   output logic                  o_valid,
   output llr_bus_t              o_llr,
@@ -41,12 +41,12 @@ module asb_frm_rx
   // ---------------------------------------------------------------------------
   // Configuration
   // ---------------------------------------------------------------------------
-  map_e              map_r;
-  logic [       3:0] sync_thr_r;
-  logic [       3:0] lock_cnt_r;
-  logic [       3:0] unlock_cnt_r;
-  logic [NUM_CH-1:0] rx_rst_r;
-  logic [MAX_CH-1:0] search;
+  map_e                 map_r;
+  logic [FRM_CFG_W-1:0] sync_thr_r;
+  logic [FRM_CFG_W-1:0] lock_cnt_r;
+  logic [FRM_CFG_W-1:0] unlock_cnt_r;
+  logic [   NUM_CH-1:0] rx_rst_r;
+  logic [   MAX_CH-1:0] search;
 
   // Loaded in every clock, reset included, so that a valid cycle in the first
   // clock after a reset is compared under the configured map and threshold.

@@ -13,11 +13,11 @@ module asb_frm_rx_cmp
   input logic i_clk,
   input logic i_rst_n,
 
-  input logic                i_valid,
-  input logic [WIN_BITS-1:0] i_hard,
-  input map_e                i_map,
-  input logic [         3:0] i_sync_thr,
-  input logic [  MAX_CH-1:0] i_search,    // channels whose candidates may be taken
+  input logic                 i_valid,
+  input logic [ WIN_BITS-1:0] i_hard,
+  input map_e                 i_map,
+  input logic [FRM_CFG_W-1:0] i_sync_thr,
+  input logic [   MAX_CH-1:0] i_search,    // channels whose candidates may be taken
 
   output logic             o_valid,
   output logic [ SYMS-1:0] o_cand,
@@ -147,7 +147,7 @@ module asb_frm_rx_cmp
   for (genvar o = 0; o < SYMS; o++) begin : g_thr
     logic [HALF_W:0] mis;
     assign mis            = {1'b0, s1_mis_lo_r[o]} + {1'b0, s1_mis_hi_r[o]};
-    assign s2_cand_nxt[o] = s1_desc_ok_r[o] && (mis <= {3'b000, i_sync_thr});
+    assign s2_cand_nxt[o] = s1_desc_ok_r[o] && (mis <= (HALF_W + 1)'(i_sync_thr));
   end
 
   always_ff @(posedge i_clk) begin

@@ -20,10 +20,10 @@ module asb_frm_rx_lock
   input ch_t              i_ch,
 
   // configuration, registered
-  input map_e              i_map,
-  input logic [NUM_CH-1:0] i_rx_rst,
-  input logic [       3:0] i_lock_cnt,
-  input logic [       3:0] i_unlock_cnt,
+  input map_e                 i_map,
+  input logic [   NUM_CH-1:0] i_rx_rst,
+  input logic [FRM_CFG_W-1:0] i_lock_cnt,
+  input logic [FRM_CFG_W-1:0] i_unlock_cnt,
 
   output logic                 o_valid,
   output logic    [ OFF_W-1:0] o_rot,
@@ -34,7 +34,7 @@ module asb_frm_rx_lock
 );
 
   // verilog_format: off
-  localparam int CNT_W = 4;
+  localparam int CNT_W = FRM_CFG_W;
   localparam int PAD_N = 1 << OFF_W;
   // verilog_format: on
 
