@@ -15,9 +15,9 @@ module asb_sched
   // channel state
   input logic   [NUM_CH-1:0]                              i_evt,
   input logic   [NUM_CH-1:0][   SLOT_W-1:0]               i_arr_blk,
-  input logic   [NUM_CH-1:0][          1:0]               i_sf_cnt,
+  input logic   [NUM_CH-1:0][ SF_CNT_W-1:0]               i_sf_cnt,
   input epoch_t [NUM_CH-1:0]                              i_epoch,
-  input logic   [NUM_CH-1:0][          2:0]               i_nblk,
+  input logic   [NUM_CH-1:0][   NBLK_W-1:0]               i_nblk,
   input logic   [NUM_CH-1:0][WIN_SLOTS-1:0][BLK_ROWS-1:0] i_nz,
 
   // flip path state
@@ -33,12 +33,12 @@ module asb_sched
   output logic [    NUM_CH-1:0][BLK_ROWS-1:0] o_snap_zero,
 
   // statistics
-  output logic [NUM_CH-1:0]      o_used,
-  output logic [NUM_CH-1:0]      o_lent,
-  output logic [NUM_CH-1:0]      o_borrowed,
-  output logic [NUM_CH-1:0]      o_abandon,
-  output logic [NUM_CH-1:0]      o_hist_valid,
-  output logic [NUM_CH-1:0][9:0] o_hist_slots
+  output logic [NUM_CH-1:0]                   o_used,
+  output logic [NUM_CH-1:0]                   o_lent,
+  output logic [NUM_CH-1:0]                   o_borrowed,
+  output logic [NUM_CH-1:0]                   o_abandon,
+  output logic [NUM_CH-1:0]                   o_hist_valid,
+  output logic [NUM_CH-1:0][HIST_SLOTS_W-1:0] o_hist_slots
 );
 
   localparam int CHX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;

@@ -13,7 +13,7 @@ module asb_sched_prog
   input logic                                 i_evt,
   input logic   [   SLOT_W-1:0]               i_arr_blk,
   input epoch_t                               i_epoch,
-  input logic   [          2:0]               i_nblk,
+  input logic   [   NBLK_W-1:0]               i_nblk,
   input logic   [WIN_SLOTS-1:0][BLK_ROWS-1:0] i_nz,
 
   // flip path state
@@ -31,10 +31,10 @@ module asb_sched_prog
   output logic  [POOL_LANES-1:0][CW_HI_W-1:0] o_lane_hi,
   input  logic                                i_grant,
 
-  output logic [BLK_ROWS-1:0] o_snap_zero,
-  output logic                o_abandon,
-  output logic                o_hist_valid,
-  output logic [         9:0] o_hist_slots
+  output logic [    BLK_ROWS-1:0] o_snap_zero,
+  output logic                    o_abandon,
+  output logic                    o_hist_valid,
+  output logic [HIST_SLOTS_W-1:0] o_hist_slots
 );
 
   // verilog_format: off
@@ -57,15 +57,15 @@ module asb_sched_prog
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  logic   [ VISIT_W-1:0] visit_r;  // next visit; VISITS when finished
-  logic                  active;  // group decode in progress
-  role_e                 role_r;
-  logic   [BLK_ROWS-1:0] work_r;  // codewords not yet issued
-  logic   [BLK_ROWS-1:0] snap_zero_r;
-  epoch_t                epoch_r;
-  logic   [         9:0] hist_r;
+  logic   [     VISIT_W-1:0] visit_r;  // next visit; VISITS when finished
+  logic                      active;  // group decode in progress
+  role_e                     role_r;
+  logic   [    BLK_ROWS-1:0] work_r;  // codewords not yet issued
+  logic   [    BLK_ROWS-1:0] snap_zero_r;
+  epoch_t                    epoch_r;
+  logic   [HIST_SLOTS_W-1:0] hist_r;
 
-  logic                  restart;
+  logic                      restart;
 
   assign restart = i_evt || (i_epoch != epoch_r);
 
@@ -114,7 +114,7 @@ module asb_sched_prog
         int'(ROLE_G2): snap_ok = !pend_pad[slot_sub(i_arr_blk, SLOT_W'(ROLE_G1))];
         default:       snap_ok = 1'b1;
       endcase
-      decodable[r] = (i_nblk >= 3'(r + 1));
+      decodable[r] = (i_nblk >= NBLK_W'(r + 1));
       rule[r] = !busy_eff[s] && !busy_eff[slot_add(s, SLOT_W'(1))] && !busy_eff[slot_sub(s, SLOT_W'(1))] &&
           !pend_pad[s] && snap_ok;
       nonempty[r] = slot_any[s];
