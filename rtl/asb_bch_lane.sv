@@ -22,7 +22,7 @@ module asb_bch_lane
   output logic                          o_accept,
   output logic                          o_fail,
   output logic                          o_reject,
-  output logic [        1:0]            o_nerr,
+  output logic [ NERR_W-1:0]            o_nerr,
   output logic [  BCH_T-1:0][POS_W-1:0] o_pos
 );
 
@@ -176,22 +176,22 @@ module asb_bch_lane
   // ---------------------------------------------------------------------------
   // A zero locator is the root of z (z^2 + S1 z + sigma2), sigma3 = 0, so the
   // locator has degree 2 and the other two roots are the errors.
-  logic                        good;
-  logic                        hit;
-  logic                        accept;
-  logic [      1:0]            nerr;
-  logic [BCH_T-1:0][POS_W-1:0] pos;
+  logic                         good;
+  logic                         hit;
+  logic                         accept;
+  logic [NERR_W-1:0]            nerr;
+  logic [ BCH_T-1:0][POS_W-1:0] pos;
 
   always_comb begin
     if (st3_r.deg1) begin
       good = st3_r.ok && st3_r.found[0];
       hit  = st3_r.hit[0];
-      nerr = 2'd1;
+      nerr = NERR_W'(1);
       pos  = {{(BCH_T - 1) * POS_W{1'b0}}, st3_r.idx[0]};
     end else begin
       good = st3_r.ok && &(st3_r.found | st3_r.zero);
       hit  = |st3_r.hit;
-      nerr = (|st3_r.zero) ? 2'd2 : 2'd3;
+      nerr = (|st3_r.zero) ? NERR_W'(2) : NERR_W'(3);
       if (st3_r.zero[0]) begin
         pos = {{POS_W{1'b0}}, st3_r.idx[2], st3_r.idx[1]};
       end else if (st3_r.zero[1]) begin
@@ -228,7 +228,7 @@ module asb_bch_lane
       o_accept <= accept;
       o_fail   <= valid3_r && !st3_r.idle && !good;
       o_reject <= valid3_r && !st3_r.idle && good && hit;
-      o_nerr   <= accept ? nerr : 2'd0;
+      o_nerr   <= accept ? nerr : '0;
       o_pos    <= accept ? pos : '0;
     end
   end

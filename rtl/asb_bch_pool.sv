@@ -28,7 +28,7 @@ module asb_bch_pool
   output logic [LANES-1:0]                         o_accept,
   output logic [LANES-1:0]                         o_fail,
   output logic [LANES-1:0]                         o_reject,
-  output logic [LANES-1:0][        1:0]            o_nerr,
+  output logic [LANES-1:0][ NERR_W-1:0]            o_nerr,
   output logic [LANES-1:0][  BCH_T-1:0][POS_W-1:0] o_pos
 );
 
