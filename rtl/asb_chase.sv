@@ -17,12 +17,11 @@ module asb_chase
   output logic                      o_valid,
   output logic    [LANES*HAM_K-1:0] o_info,
   output rx_tag_t                   o_tag,
-  output logic    [            5:0] o_prefec
+  output logic    [   PREFEC_W-1:0] o_prefec
 );
 
   // verilog_format: off
   localparam int LATENCY   = CHASE_EN ? SOFT_LAT : HARD_LAT;
-  localparam int PREFEC_W  = 6;
   // verilog_format: on
 
   logic    [ LATENCY-1:0]                 valid_r;
