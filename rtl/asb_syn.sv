@@ -32,9 +32,9 @@ module asb_syn
   // channel state
   output logic   [NUM_CH-1:0]                                o_evt,
   output logic   [NUM_CH-1:0][     SLOT_W-1:0]               o_arr_blk,
-  output logic   [NUM_CH-1:0][            1:0]               o_sf_cnt,
+  output logic   [NUM_CH-1:0][   SF_CNT_W-1:0]               o_sf_cnt,
   output epoch_t [NUM_CH-1:0]                                o_epoch,
-  output logic   [NUM_CH-1:0][            2:0]               o_nblk,
+  output logic   [NUM_CH-1:0][     NBLK_W-1:0]               o_nblk,
   output logic   [NUM_CH-1:0][EVT_TICKS_W-1:0]               o_evt_ticks,
   output logic   [NUM_CH-1:0][  WIN_SLOTS-1:0][BLK_ROWS-1:0] o_nz,
 
