@@ -26,11 +26,11 @@ module asb_tx_chan
   output logic                   o_room,
 
   // line cycles
-  input  logic [          1:0] i_cal_slot,
-  input  logic                 i_fire,
-  output logic                 o_can_fire,
-  output logic                 o_live,
-  output logic [INFO_BITS-1:0] o_cyc,
+  input  logic [CAL_SLOT_W-1:0] i_cal_slot,
+  input  logic                  i_fire,
+  output logic                  o_can_fire,
+  output logic                  o_live,
+  output logic [ INFO_BITS-1:0] o_cyc,
 
   output logic o_underrun
 );
@@ -71,16 +71,16 @@ module asb_tx_chan
   // ---------------------------------------------------------------------------
   // Framer and scrambler
   // ---------------------------------------------------------------------------
-  logic                           stall;
-  logic                           fr_valid;
-  logic [LANES-1:0]               fr_lane_valid;
-  logic [LANES-1:0][ROW_INFO-1:0] fr_info;
-  logic                           fr_blk_first;
-  logic                           fr_blk_last;
-  logic                           fr_grp_slot;
-  logic [      2:0]               fr_grp_off;
-  logic                           fr_grp_last;
-  rem_t                           fr_term;
+  logic                               stall;
+  logic                               fr_valid;
+  logic [    LANES-1:0]               fr_lane_valid;
+  logic [    LANES-1:0][ROW_INFO-1:0] fr_info;
+  logic                               fr_blk_first;
+  logic                               fr_blk_last;
+  logic                               fr_grp_slot;
+  logic [GRP_OFF_W-1:0]               fr_grp_off;
+  logic                               fr_grp_last;
+  rem_t                               fr_term;
 
   asb_tx_frm #(
     .CH   (CH),
@@ -150,7 +150,7 @@ module asb_tx_chan
   // ---------------------------------------------------------------------------
   // Row group buffer
   // ---------------------------------------------------------------------------
-  logic [1:0] first_slot;
+  logic [CAL_SLOT_W-1:0] first_slot;
 
   assign first_slot = ch_first_slot(i_map, CH_W'(CH));
 

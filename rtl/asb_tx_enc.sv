@@ -17,25 +17,25 @@ module asb_tx_enc
   input logic i_active,
 
   // rows from the framer
-  input logic                           i_valid,
-  input logic [LANES-1:0]               i_lane_valid,
-  input logic [LANES-1:0][ROW_INFO-1:0] i_info,
-  input logic                           i_blk_first,
-  input logic                           i_blk_last,
-  input logic                           i_grp_slot,
-  input logic [      2:0]               i_grp_off,
-  input logic                           i_grp_last,
-  input rem_t                           i_term,
+  input logic                               i_valid,
+  input logic [    LANES-1:0]               i_lane_valid,
+  input logic [    LANES-1:0][ROW_INFO-1:0] i_info,
+  input logic                               i_blk_first,
+  input logic                               i_blk_last,
+  input logic                               i_grp_slot,
+  input logic [GRP_OFF_W-1:0]               i_grp_off,
+  input logic                               i_grp_last,
+  input rem_t                               i_term,
 
   // group buffer
-  input  logic [      1:0]               i_slot_free,
-  output logic                           o_stall,
-  output logic                           o_wr,
-  output logic                           o_wr_slot,
-  output logic [      2:0]               o_wr_off,
-  output logic [LANES-1:0]               o_wr_lane_valid,
-  output logic [LANES-1:0][ROW_BITS-1:0] o_wr_rows,
-  output logic                           o_wr_last
+  input  logic [          1:0]               i_slot_free,
+  output logic                               o_stall,
+  output logic                               o_wr,
+  output logic                               o_wr_slot,
+  output logic [GRP_OFF_W-1:0]               o_wr_off,
+  output logic [    LANES-1:0]               o_wr_lane_valid,
+  output logic [    LANES-1:0][ROW_BITS-1:0] o_wr_rows,
+  output logic                               o_wr_last
 );
 
   localparam int SLICES = ROW_BITS / SLICE_COLS;
@@ -61,17 +61,17 @@ module asb_tx_enc
     end
   end
 
-  logic                           s3_valid_r;
-  logic [LANES-1:0]               s3_lane_valid_r;
-  logic [LANES-1:0][ROW_INFO-1:0] s3_info_r;
-  rem_t [LANES-1:0]               s3_rem_r;
-  rem_t [LANES-1:0]               s3_term_r;
-  logic [      1:0]               s3_chunk_r;
-  logic                           s3_blk_first_r;
-  logic                           s3_blk_last_r;
-  logic                           s3_grp_slot_r;
-  logic [      2:0]               s3_grp_off_r;
-  logic                           s3_grp_last_r;
+  logic                               s3_valid_r;
+  logic [    LANES-1:0]               s3_lane_valid_r;
+  logic [    LANES-1:0][ROW_INFO-1:0] s3_info_r;
+  rem_t [    LANES-1:0]               s3_rem_r;
+  rem_t [    LANES-1:0]               s3_term_r;
+  logic [  CHUNK_W-1:0]               s3_chunk_r;
+  logic                               s3_blk_first_r;
+  logic                               s3_blk_last_r;
+  logic                               s3_grp_slot_r;
+  logic [GRP_OFF_W-1:0]               s3_grp_off_r;
+  logic                               s3_grp_last_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_active) begin
@@ -87,7 +87,7 @@ module asb_tx_enc
       s3_info_r       <= i_info;
       s3_rem_r        <= row_rem;
       s3_term_r       <= term;
-      s3_chunk_r      <= 2'($countones(i_lane_valid));
+      s3_chunk_r      <= CHUNK_W'($countones(i_lane_valid));
       s3_blk_first_r  <= i_blk_first;
       s3_blk_last_r   <= i_blk_last;
       s3_grp_slot_r   <= i_grp_slot;
@@ -176,7 +176,7 @@ module asb_tx_enc
 
   // the remainder slices have no reset, so their chunk is checked here
   a_chunk: assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_active)
-    en |-> (s3_chunk_r != 2'd0));
+    en |-> (s3_chunk_r != '0));
 `endif
 
   if (LANES > 1) begin : g_a_prefix

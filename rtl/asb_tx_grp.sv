@@ -13,21 +13,21 @@ module asb_tx_grp
   input logic i_active,
 
   // encoder writes
-  input  logic                           i_wr,
-  input  logic                           i_wr_slot,
-  input  logic [      2:0]               i_wr_off,
-  input  logic [LANES-1:0]               i_wr_lane_valid,
-  input  logic [LANES-1:0][ROW_BITS-1:0] i_wr_rows,
-  input  logic                           i_wr_last,
-  output logic [      1:0]               o_slot_free,
+  input  logic                               i_wr,
+  input  logic                               i_wr_slot,
+  input  logic [GRP_OFF_W-1:0]               i_wr_off,
+  input  logic [    LANES-1:0]               i_wr_lane_valid,
+  input  logic [    LANES-1:0][ROW_BITS-1:0] i_wr_rows,
+  input  logic                               i_wr_last,
+  output logic [          1:0]               o_slot_free,
 
   // line cycles
-  input  logic [          1:0] i_cal_slot,
-  input  logic [          1:0] i_first_slot,
-  input  logic                 i_fire,
-  output logic                 o_can_fire,
-  output logic                 o_live,
-  output logic [INFO_BITS-1:0] o_cyc
+  input  logic [CAL_SLOT_W-1:0] i_cal_slot,
+  input  logic [CAL_SLOT_W-1:0] i_first_slot,
+  input  logic                  i_fire,
+  output logic                  o_can_fire,
+  output logic                  o_live,
+  output logic [ INFO_BITS-1:0] o_cyc
 );
 
   // The first cycle of a group reads the whole group and keeps the other two

@@ -9,16 +9,16 @@ module asb_tx_rem
   parameter int COLS  = 30,
   parameter int LANES = 3
 ) (
-  input  logic                       i_clk,
-  input  logic                       i_en,
-  input  logic                       i_first,
-  input  logic                       i_last,
-  input  logic [      1:0]           i_chunk,
-  input  logic [LANES-1:0]           i_lane_valid,
-  input  logic [LANES-1:0][COLS-1:0] i_bits,
-  input  rem_t [LANES-1:0]           i_term,
-  input  rem_t [LANES-1:0]           i_next_head,
-  output rem_t [LANES-1:0]           o_head
+  input  logic                         i_clk,
+  input  logic                         i_en,
+  input  logic                         i_first,
+  input  logic                         i_last,
+  input  logic [CHUNK_W-1:0]           i_chunk,
+  input  logic [  LANES-1:0]           i_lane_valid,
+  input  logic [  LANES-1:0][COLS-1:0] i_bits,
+  input  rem_t [  LANES-1:0]           i_term,
+  input  rem_t [  LANES-1:0]           i_next_head,
+  output rem_t [  LANES-1:0]           o_head
 );
 
   // The current block accumulates its column terms here. At the end of a
@@ -43,7 +43,7 @@ module asb_tx_rem
       end
       shifted[c] = prev_ext[c+1];
       for (int k = 2; k <= LANES; k++) begin
-        if (i_chunk == 2'(k)) shifted[c] = prev_ext[c+k];
+        if (i_chunk == CHUNK_W'(k)) shifted[c] = prev_ext[c+k];
       end
     end
   end
