@@ -28,13 +28,13 @@ module asb_top
   output logic                   o_rx_tuser,
 
   // transmit client stream
-  input  logic                        i_tx_tvalid,
-  output logic                        o_tx_tready,
-  input  logic [  LINE_BITS-1:0]      i_tx_tdata,
-  input  logic [LINE_BITS/8-1:0]      i_tx_tkeep,
-  input  logic                        i_tx_tlast,
-  input  logic [       CH_W-1:0]      i_tx_tdest,
-  output logic [     MAX_CH-1:0][3:0] o_tx_space,
+  input  logic                                   i_tx_tvalid,
+  output logic                                   o_tx_tready,
+  input  logic [  LINE_BITS-1:0]                 i_tx_tdata,
+  input  logic [LINE_BITS/8-1:0]                 i_tx_tkeep,
+  input  logic                                   i_tx_tlast,
+  input  logic [       CH_W-1:0]                 i_tx_tdest,
+  output logic [     MAX_CH-1:0][TX_SPACE_W-1:0] o_tx_space,
 
   // transmit symbols
   output logic     o_tx_valid,
@@ -42,34 +42,33 @@ module asb_top
   output sym_bus_t o_tx_sym,
 
   // registers
-  input  logic        i_psel,
-  input  logic        i_penable,
-  input  logic        i_pwrite,
-  input  logic [11:0] i_paddr,
-  input  logic [31:0] i_pwdata,
-  input  logic [ 3:0] i_pstrb,
-  input  logic [ 2:0] i_pprot,
-  output logic [31:0] o_prdata,
-  output logic        o_pready,
-  output logic        o_pslverr,
-  output logic        o_irq
+  input  logic                  i_psel,
+  input  logic                  i_penable,
+  input  logic                  i_pwrite,
+  input  logic [APB_ADDR_W-1:0] i_paddr,
+  input  logic [APB_DATA_W-1:0] i_pwdata,
+  input  logic [APB_STRB_W-1:0] i_pstrb,
+  input  logic [APB_PROT_W-1:0] i_pprot,
+  output logic [APB_DATA_W-1:0] o_prdata,
+  output logic                  o_pready,
+  output logic                  o_pslverr,
+  output logic                  o_irq
 );
 
   localparam int NUM_CH = SCHED_EN ? MAX_CH : 1;
-  localparam int BNK = BANKS;
 
   // ---------------------------------------------------------------------------
   // Configuration and status
   // ---------------------------------------------------------------------------
-  cfg_t                    cfg;
-  map_e                    map_eff;
-  logic  [NUM_CH-1:0]      rx_rst;
-  logic  [NUM_CH-1:0]      tx_rst;
-  stat_t [NUM_CH-1:0]      stat;
-  logic  [NUM_CH-1:0]      locked;
-  logic  [NUM_CH-1:0]      hist_valid;
-  logic  [NUM_CH-1:0][9:0] hist_slots;
-  logic                    map_busy;
+  cfg_t                                 cfg;
+  map_e                                 map_eff;
+  logic  [NUM_CH-1:0]                   rx_rst;
+  logic  [NUM_CH-1:0]                   tx_rst;
+  stat_t [NUM_CH-1:0]                   stat;
+  logic  [NUM_CH-1:0]                   locked;
+  logic  [NUM_CH-1:0]                   hist_valid;
+  logic  [NUM_CH-1:0][HIST_SLOTS_W-1:0] hist_slots;
+  logic                                 map_busy;
 
   assign map_eff = SCHED_EN ? cfg.map : MAP_1X400;
   assign rx_rst  = cfg.rx_rst[NUM_CH-1:0];
@@ -88,7 +87,7 @@ module asb_top
   logic                     ch_valid;
   logic     [INFO_BITS-1:0] ch_info;
   rx_tag_t                  ch_tag;
-  logic     [          5:0] ch_prefec;
+  logic     [ PREFEC_W-1:0] ch_prefec;
 
   asb_demap u_demap (
     .i_clk    (i_clk),
@@ -139,92 +138,92 @@ module asb_top
   // Staircase decoder
   // ---------------------------------------------------------------------------
   // row operations towards the memories
-  logic                                                     arr_tick;
-  ch_t                                                      arr_ch;
-  logic    [       SLOT_W-1:0]                              arr_slot;
-  logic    [MAX_ROWS_TICK-1:0]                              arr_row_valid;
-  logic    [MAX_ROWS_TICK-1:0][    ROW_W-1:0]               arr_row;
-  logic    [MAX_ROWS_TICK-1:0][ ROW_BITS-1:0]               arr_data;
-  logic    [MAX_ROWS_TICK-1:0]                              arr_wr;
-  logic    [MAX_ROWS_TICK-1:0]                              arr_rd;
-  rd_tag_t                                                  arr_tag;
+  logic                                                                    arr_tick;
+  ch_t                                                                     arr_ch;
+  logic    [       SLOT_W-1:0]                                             arr_slot;
+  logic    [MAX_ROWS_TICK-1:0]                                             arr_row_valid;
+  logic    [MAX_ROWS_TICK-1:0][                   ROW_W-1:0]               arr_row;
+  logic    [MAX_ROWS_TICK-1:0][                ROW_BITS-1:0]               arr_data;
+  logic    [MAX_ROWS_TICK-1:0]                                             arr_wr;
+  logic    [MAX_ROWS_TICK-1:0]                                             arr_rd;
+  rd_tag_t                                                                 arr_tag;
 
   // readout towards egress
-  logic                                                     rd_tick;
-  ch_t                                                      rd_ch;
-  logic    [MAX_ROWS_TICK-1:0]                              rd_valid;
-  logic    [MAX_ROWS_TICK-1:0][    ROW_W-1:0]               rd_row;
-  logic    [MAX_ROWS_TICK-1:0][ ROW_BITS-1:0]               rd_data;
-  logic    [MAX_ROWS_TICK-1:0][ ROW_BITS-1:0]               rd_tog;
-  rd_tag_t                                                  rd_tag;
+  logic                                                                    rd_tick;
+  ch_t                                                                     rd_ch;
+  logic    [MAX_ROWS_TICK-1:0]                                             rd_valid;
+  logic    [MAX_ROWS_TICK-1:0][                   ROW_W-1:0]               rd_row;
+  logic    [MAX_ROWS_TICK-1:0][                ROW_BITS-1:0]               rd_data;
+  logic    [MAX_ROWS_TICK-1:0][                ROW_BITS-1:0]               rd_tog;
+  rd_tag_t                                                                 rd_tag;
 
   // channel state
-  logic    [       NUM_CH-1:0]                              cs_evt;
-  logic    [       NUM_CH-1:0][   SLOT_W-1:0]               cs_arr_blk;
-  logic    [       NUM_CH-1:0][          1:0]               cs_sf_cnt;
-  epoch_t  [       NUM_CH-1:0]                              cs_epoch;
-  logic    [       NUM_CH-1:0][          2:0]               cs_nblk;
-  logic    [       NUM_CH-1:0][          7:0]               cs_evt_ticks;
-  logic    [       NUM_CH-1:0][WIN_SLOTS-1:0][BLK_ROWS-1:0] cs_nz;
+  logic    [       NUM_CH-1:0]                                             cs_evt;
+  logic    [       NUM_CH-1:0][                  SLOT_W-1:0]               cs_arr_blk;
+  logic    [       NUM_CH-1:0][                SF_CNT_W-1:0]               cs_sf_cnt;
+  epoch_t  [       NUM_CH-1:0]                                             cs_epoch;
+  logic    [       NUM_CH-1:0][                  NBLK_W-1:0]               cs_nblk;
+  logic    [       NUM_CH-1:0][asb_syn_pkg::EVT_TICKS_W-1:0]               cs_evt_ticks;
+  logic    [       NUM_CH-1:0][               WIN_SLOTS-1:0][BLK_ROWS-1:0] cs_nz;
 
   // issue
-  logic                                                     iss_valid;
-  iss_t                                                     iss;
-  logic    [          BNK-1:0]                              iss_lane_valid;
-  logic    [          BNK-1:0][  CW_HI_W-1:0]               iss_lane_hi;
-  logic    [       NUM_CH-1:0][ BLK_ROWS-1:0]               snap_zero;
+  logic                                                                    iss_valid;
+  iss_t                                                                    iss;
+  logic    [        BANKS-1:0]                                             iss_lane_valid;
+  logic    [        BANKS-1:0][                 CW_HI_W-1:0]               iss_lane_hi;
+  logic    [       NUM_CH-1:0][                BLK_ROWS-1:0]               snap_zero;
 
   // syndrome read, pool input
-  logic                                                     sr_valid;
-  iss_t                                                     sr_iss;
-  logic    [          BNK-1:0]                              sr_lane_valid;
-  logic    [          BNK-1:0][  CW_HI_W-1:0]               sr_lane_hi;
-  logic    [          BNK-1:0][    SYN_W-1:0]               sr_syn;
+  logic                                                                    sr_valid;
+  iss_t                                                                    sr_iss;
+  logic    [        BANKS-1:0]                                             sr_lane_valid;
+  logic    [        BANKS-1:0][                 CW_HI_W-1:0]               sr_lane_hi;
+  logic    [        BANKS-1:0][                   SYN_W-1:0]               sr_syn;
 
   // pool results
-  logic                                                     pr_valid;
-  iss_t                                                     pr_iss;
-  logic    [          BNK-1:0]                              pr_lane_valid;
-  logic    [          BNK-1:0][  CW_HI_W-1:0]               pr_lane_hi;
-  logic    [          BNK-1:0]                              pr_accept;
-  logic    [          BNK-1:0]                              pr_fail;
-  logic    [          BNK-1:0]                              pr_reject;
-  logic    [          BNK-1:0][          1:0]               pr_nerr;
-  logic    [          BNK-1:0][    BCH_T-1:0][   POS_W-1:0] pr_pos;
+  logic                                                                    pr_valid;
+  iss_t                                                                    pr_iss;
+  logic    [        BANKS-1:0]                                             pr_lane_valid;
+  logic    [        BANKS-1:0][                 CW_HI_W-1:0]               pr_lane_hi;
+  logic    [        BANKS-1:0]                                             pr_accept;
+  logic    [        BANKS-1:0]                                             pr_fail;
+  logic    [        BANKS-1:0]                                             pr_reject;
+  logic    [        BANKS-1:0][     asb_bch_pkg::NERR_W-1:0]               pr_nerr;
+  logic    [        BANKS-1:0][                   BCH_T-1:0][   POS_W-1:0] pr_pos;
 
   // store operations
-  logic    [          BNK-1:0]                              clr_valid;
-  ch_t                                                      clr_ch;
-  logic    [       SLOT_W-1:0]                              clr_slot;
-  logic    [          BNK-1:0][  CW_HI_W-1:0]               clr_hi;
-  logic    [       NUM_CH-1:0][      BNK-1:0]               upd_valid;
-  logic    [       NUM_CH-1:0][      BNK-1:0][  SLOT_W-1:0] upd_slot;
-  logic    [       NUM_CH-1:0][      BNK-1:0][ CW_HI_W-1:0] upd_hi;
-  logic    [       NUM_CH-1:0][      BNK-1:0][   SYN_W-1:0] upd_val;
+  logic    [        BANKS-1:0]                                             clr_valid;
+  ch_t                                                                     clr_ch;
+  logic    [       SLOT_W-1:0]                                             clr_slot;
+  logic    [        BANKS-1:0][                 CW_HI_W-1:0]               clr_hi;
+  logic    [       NUM_CH-1:0][                   BANKS-1:0]               upd_valid;
+  logic    [       NUM_CH-1:0][                   BANKS-1:0][  SLOT_W-1:0] upd_slot;
+  logic    [       NUM_CH-1:0][                   BANKS-1:0][ CW_HI_W-1:0] upd_hi;
+  logic    [       NUM_CH-1:0][                   BANKS-1:0][   SYN_W-1:0] upd_val;
 
   // toggle read-modify-write
-  logic    [       NUM_CH-1:0][      BNK-1:0]               tog_valid;
-  logic    [       NUM_CH-1:0][      BNK-1:0]               tog_ready;
-  logic    [       NUM_CH-1:0][      BNK-1:0][  SLOT_W-1:0] tog_slot;
-  logic    [       NUM_CH-1:0][      BNK-1:0][ CW_HI_W-1:0] tog_hi;
-  logic    [       NUM_CH-1:0][      BNK-1:0][ROW_BITS-1:0] tog_mask;
+  logic    [       NUM_CH-1:0][                   BANKS-1:0]               tog_valid;
+  logic    [       NUM_CH-1:0][                   BANKS-1:0]               tog_ready;
+  logic    [       NUM_CH-1:0][                   BANKS-1:0][  SLOT_W-1:0] tog_slot;
+  logic    [       NUM_CH-1:0][                   BANKS-1:0][ CW_HI_W-1:0] tog_hi;
+  logic    [       NUM_CH-1:0][                   BANKS-1:0][ROW_BITS-1:0] tog_mask;
 
   // flip-path state towards the scheduler
-  logic    [       NUM_CH-1:0][WIN_SLOTS-1:0]               fl_busy;
-  logic    [       NUM_CH-1:0][WIN_SLOTS-1:0]               fl_pend;
-  logic    [       NUM_CH-1:0]                              fl_share_ok;
-  logic    [       NUM_CH-1:0]                              fl_stall;
-  logic    [       NUM_CH-1:0][          5:0]               fl_stale;
-  logic    [       NUM_CH-1:0][          5:0]               fl_tail_reject;
-  logic    [       NUM_CH-1:0][          5:0]               fl_dec_fail;
-  logic    [       NUM_CH-1:0][          5:0]               fl_late_reject;
-  logic    [       NUM_CH-1:0]                              fl_idle;
+  logic    [       NUM_CH-1:0][               WIN_SLOTS-1:0]               fl_busy;
+  logic    [       NUM_CH-1:0][               WIN_SLOTS-1:0]               fl_pend;
+  logic    [       NUM_CH-1:0]                                             fl_share_ok;
+  logic    [       NUM_CH-1:0]                                             fl_stall;
+  logic    [       NUM_CH-1:0][                   EVT_W-1:0]               fl_stale;
+  logic    [       NUM_CH-1:0][                   EVT_W-1:0]               fl_tail_reject;
+  logic    [       NUM_CH-1:0][                   EVT_W-1:0]               fl_dec_fail;
+  logic    [       NUM_CH-1:0][                   EVT_W-1:0]               fl_late_reject;
+  logic    [       NUM_CH-1:0]                                             fl_idle;
 
   // scheduler statistics
-  logic    [       NUM_CH-1:0]                              sc_used;
-  logic    [       NUM_CH-1:0]                              sc_lent;
-  logic    [       NUM_CH-1:0]                              sc_borrowed;
-  logic    [       NUM_CH-1:0]                              sc_abandon;
+  logic    [       NUM_CH-1:0]                                             sc_used;
+  logic    [       NUM_CH-1:0]                                             sc_lent;
+  logic    [       NUM_CH-1:0]                                             sc_borrowed;
+  logic    [       NUM_CH-1:0]                                             sc_abandon;
 
   asb_syn #(
     .NUM_CH(NUM_CH)
@@ -328,7 +327,7 @@ module asb_top
   );
 
   asb_bch_pool #(
-    .LANES (BNK),
+    .LANES (BANKS),
     .NUM_CH(NUM_CH)
   ) u_bch_pool (
     .i_clk       (i_clk),
@@ -398,11 +397,11 @@ module asb_top
   // ---------------------------------------------------------------------------
   // Egress
   // ---------------------------------------------------------------------------
-  logic [NUM_CH-1:0][10:0] eg_corrected;
-  logic [NUM_CH-1:0]       eg_uncorr;
-  logic [NUM_CH-1:0]       eg_drop;
-  logic                    eg_map_busy;
-  logic                    eg_tvalid;
+  logic [NUM_CH-1:0][CORR_W-1:0] eg_corrected;
+  logic [NUM_CH-1:0]             eg_uncorr;
+  logic [NUM_CH-1:0]             eg_drop;
+  logic                          eg_map_busy;
+  logic                          eg_tvalid;
 
   asb_egress #(
     .NUM_CH(NUM_CH)
@@ -441,10 +440,10 @@ module asb_top
   // ---------------------------------------------------------------------------
   // Transmit
   // ---------------------------------------------------------------------------
-  logic [NUM_CH-1:0]      tx_underrun;
-  logic [NUM_CH-1:0]      tx_discard;
-  logic [NUM_CH-1:0][3:0] tx_space;
-  logic                   tx_valid;
+  logic [NUM_CH-1:0]                 tx_underrun;
+  logic [NUM_CH-1:0]                 tx_discard;
+  logic [NUM_CH-1:0][TX_SPACE_W-1:0] tx_space;
+  logic                              tx_valid;
 
   asb_tx #(
     .NUM_CH(NUM_CH)
@@ -478,10 +477,29 @@ module asb_top
   // ---------------------------------------------------------------------------
   // Statistics
   // ---------------------------------------------------------------------------
+  // The pre-FEC increment is registered here so that the path from the
+  // decoder's output registers ends in the top, not at the register file port.
+  logic [NUM_CH-1:0][PREFEC_W-1:0] prefec_nxt;
+  logic [NUM_CH-1:0][PREFEC_W-1:0] prefec_r;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      prefec_nxt[c] = (ch_valid && ch_tag.live && (ch_tag.ch == ch_t'(c))) ? ch_prefec : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prefec_r <= '0;
+    end else begin
+      prefec_r <= prefec_nxt;
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
       stat[c]               = '0;
-      stat[c].prefec        = (ch_valid && ch_tag.live && (ch_tag.ch == ch_t'(c))) ? ch_prefec : 6'd0;
+      stat[c].prefec        = prefec_r[c];
       stat[c].corrected     = eg_corrected[c];
       stat[c].uncorr_blk    = eg_uncorr[c];
       stat[c].slot_used     = sc_used[c];
