@@ -304,7 +304,7 @@ endmodule
 
 bind asb_top asb_top_cover #(
   .NUM_CH (NUM_CH),
-  .BNK    (BNK)
+  .BNK    (BANKS)
 ) u_cover (
   .i_clk          (i_clk),
   .i_rst_n        (i_rst_n),
