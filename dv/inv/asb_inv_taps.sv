@@ -80,14 +80,11 @@ module asb_inv_taps
   localparam int LANE_W = 8;
   localparam int NZ_DEPTH = 256;
   localparam int DEPTH = 256;
-  localparam int LANE_DEPTH = 1024;
+  localparam int LANE_DEPTH = 4096;
   localparam int NZ_AW = $clog2(NZ_DEPTH);
   localparam int AW = $clog2(DEPTH);
   localparam int LANE_AW = $clog2(LANE_DEPTH);
-  localparam int SYNC_CYCLES = NZ_DEPTH - 16;
   localparam int ABANDON_CNT = 6;
-  localparam int UPD_LIMIT = LANE_DEPTH - 2 * UPD_LANES;
-  localparam int TOG_LIMIT = LANE_DEPTH - 2 * TOG_LANES;
 
   // ---------------------------------------------------------------------------
   // Records, cycle stamp in the low bits
@@ -173,17 +170,14 @@ module asb_inv_taps
   // ---------------------------------------------------------------------------
   // Wake of the checkers
   // ---------------------------------------------------------------------------
-  // The checkers read the memories in the cycle after a block event, and
-  // drain the buffers before they fill. sync_r is set in those cycles and in
-  // no other. The checkers read it, or sync_nxt where the callback comes
-  // before the registers update, on each clock edge. They do not wait on a
-  // change of it, because a callback on a signal below the top ports made
-  // the simulator's fast program several times slower.
+  // The checkers count edges of the top clock and read nothing here between
+  // their wakes, because the first read below the top ports after a clock
+  // edge costs the simulator's fast program about 11 ms. sync_r marks the
+  // cycle after a block event, in which they must have woken.
   logic   [   NUM_CH-1:0] evt_d1_r;
   logic   [   NUM_CH-1:0] evt_d2_r;
   logic   [   NUM_CH-1:0] evt_d3_r;
   logic   [   NUM_CH-1:0] evt_d4_r;
-  logic                   sync_nxt;
 
   // ---------------------------------------------------------------------------
   // Control word, kept where it changes or carries a pulse
@@ -209,7 +203,7 @@ module asb_inv_taps
     evt_d2_r                   <= evt_d1_r;
     evt_d3_r                   <= evt_d2_r;
     evt_d4_r                   <= evt_d3_r;
-    sync_r                     <= sync_nxt;
+    sync_r                     <= |i_evt;
 
     if (ctl_any) begin
       ctl_buf[ctl_wr_r[AW-1:0]] <= ctl_rec;
@@ -236,16 +230,6 @@ module asb_inv_taps
   // ---------------------------------------------------------------------------
   // Lane records, lowest lane first
   // ---------------------------------------------------------------------------
-  logic [31:0] upd_count;
-  logic [31:0] tog_count;
-
-  always_comb begin
-    upd_count = '0;
-    for (int k = 0; k < UPD_LANES; k++) upd_count += 32'(i_upd_valid[k]);
-    tog_count = '0;
-    for (int k = 0; k < TOG_LANES; k++) tog_count += 32'(tog_acc[k]);
-  end
-
   always_ff @(posedge i_clk) begin
     automatic logic [31:0] next = upd_wr_r;
     for (int k = 0; k < UPD_LANES; k++) begin
@@ -270,30 +254,6 @@ module asb_inv_taps
       end
     end
     tog_wr_r <= next;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Drain before the buffers fill
-  // ---------------------------------------------------------------------------
-  // The checkers read every buffer up to the previous cycle in a wake cycle,
-  // so the counts restart with the records written at the next edge.
-  logic [31:0] since_r;
-  logic [31:0] upd_since_r;
-  logic [31:0] tog_since_r;
-  logic [31:0] since_nxt;
-  logic [31:0] upd_since_nxt;
-  logic [31:0] tog_since_nxt;
-
-  assign since_nxt = sync_r ? 32'd1 : since_r + 1'b1;
-  assign upd_since_nxt = (sync_r ? '0 : upd_since_r) + upd_count;
-  assign tog_since_nxt = (sync_r ? '0 : tog_since_r) + tog_count;
-  assign sync_nxt      = (|i_evt) || (since_nxt >= SYNC_CYCLES) || (upd_since_nxt >= UPD_LIMIT)
-                         || (tog_since_nxt >= TOG_LIMIT);
-
-  always_ff @(posedge i_clk) begin
-    since_r     <= since_nxt;
-    upd_since_r <= upd_since_nxt;
-    tog_since_r <= tog_since_nxt;
   end
 
 endmodule

@@ -10,12 +10,14 @@ and the ABANDON counter. Decisions of the scheduler and the flip path are
 never read, and the first violation fails the test.
 
 Where the build binds the taps of asb_inv_taps.sv, the taps record the ports
-and the ABANDON counters cycle by cycle, and the checkers wake only in the
-cycle after a block event, whose check reads the memories, and before a
-buffer fills. They then replay every recorded cycle in order with the same
-checks, and check the waking cycle from the ports themselves. Reads of
-``chs`` and ``stats`` from a test replay the recorded cycles first. A build
-without the taps is checked from the ports on every cycle.
+and the ABANDON counters cycle by cycle. The checkers count edges of the top
+clock and read nothing below the top ports between their wakes. They wake at
+the earliest cycle after a block event that the tick counts allow, since the
+event's check reads the memories, and often enough that no buffer fills.
+They then replay every recorded cycle in order with the same checks, and
+check the cycle after an event from the ports themselves. Reads of ``chs``
+and ``stats`` from a test replay the recorded cycles first. A build without
+the taps is checked from the ports on every cycle.
 
 Both forms of the update and toggle ports are accepted: one port per bank
 with a channel field, or one port per channel and bank. Neither form fails at
@@ -512,6 +514,10 @@ class Ports:
 STAMP_BITS     = 32
 STAMP_MASK     = (1 << STAMP_BITS) - 1
 LANE_BITS      = 8
+WAKE_LIMIT     = 240            # cycles between wakes, inside the 256 cycles of nonzero flags
+FIRST_TICKS    = 216            # restart to the first block event, at least, with a margin
+LANE_HEADROOM  = 4              # lane buffer kept this many times the busiest rate seen
+RATE_SPAN      = 32             # cycles a rate is taken over, at least
 
 
 class Ring:
@@ -534,17 +540,32 @@ class Ring:
             raise InvariantError(f"taps buffer {name} holds {got} bits per record, the checkers "
                                  f"expect {self.width}")
         self.rd = 0
+        self.read_at = 0
+        self.rate = 0.0
+        self.most = 0
 
-    def start(self):
+    def start(self, cycle):
         self.rd = val(self.wr)
+        self.read_at = cycle
 
-    def read(self):
-        """Records written since the last read, each as (stamp, fields)."""
+    def read(self, cycle):
+        """Records written since the last read, each as (stamp, fields).
+
+        The busiest rate of records a cycle seen between two reads sets how
+        long the checkers may sleep. Reads close together take the rate over
+        RATE_SPAN cycles, so that the burst of one cycle does not shorten
+        every later sleep.
+        """
         wr = val(self.wr)
         count = (wr - self.rd) & STAMP_MASK
         if count > self.depth:
             raise InvariantError(f"taps buffer {self.name} overran: {count} records written "
-                                 f"since the last read, {self.depth} kept")
+                                 f"in the {cycle - self.read_at} cycles since the last read, "
+                                 f"{self.depth} kept")
+        if count:
+            self.rate = max(self.rate, count / max(cycle - self.read_at, RATE_SPAN))
+        self.read_at = cycle
+        self.most = max(self.most, count)
         out = []
         for i in range(self.rd, self.rd + count):
             word = int(self.raw[i % self.depth].get_signal_val_binstr(), 2)
@@ -572,8 +593,6 @@ class Taps:
         self.taps = taps
         self.nch = nch
         self.cycle_r = taps.cycle_r
-        self.sync = taps.sync_r
-        self.sync_next = taps.sync_nxt
         self.nz_raw = [taps.nz_buf[i]._handle for i in taps.nz_buf.range]
         syn, pool, mem = ports.syn, ports.pool, ports.mem
         iss_w = width(pool.o_iss)
@@ -620,27 +639,11 @@ class Taps:
         self.base_stamp = val(self.cycle_r)
         self.base_cycle = cycle
         for ring in self.rings.values():
-            ring.start()
+            ring.start(cycle)
 
     def now(self):
         """The checker's number of the cycle the simulator is in."""
         return self.base_cycle + ((val(self.cycle_r) - self.base_stamp) & STAMP_MASK)
-
-    def due(self, cycle):
-        """Whether the checkers must wake in the read-only phase of a cycle,
-        asked on its clock edge.
-
-        The simulator may call back on the edge before or after the registers
-        take their new values, so the cycle count tells which of the two flags
-        holds the answer.
-        """
-        stamp = val(self.cycle_r)
-        if stamp == (self.base_stamp + cycle - self.base_cycle) & STAMP_MASK:
-            return val(self.sync)
-        if stamp == (self.base_stamp + cycle - 1 - self.base_cycle) & STAMP_MASK:
-            return val(self.sync_next)
-        counted = self.cycle_of(stamp)
-        raise InvariantError(f"the taps count cycle {counted} at the clock edge of cycle {cycle}")
 
     def cycle_of(self, stamp):
         return self.base_cycle + ((stamp - self.base_stamp) & STAMP_MASK)
@@ -654,13 +657,24 @@ class Taps:
         """The oldest cycle whose flags the taps still hold."""
         return now - len(self.nz_raw)
 
-    def read(self):
+    def read(self, now):
         """Every record written since the last read, as (cycle, kind, fields)."""
         out = []
         for kind, ring in self.rings.items():
-            for stamp, rec in ring.read():
+            for stamp, rec in ring.read(now):
                 out.append((self.cycle_of(stamp), kind, rec))
         return out
+
+    def drained_by(self):
+        """The last cycle to read the buffers in, before the busiest rate seen
+        could fill a lane buffer to a quarter of its depth."""
+        last = None
+        for name in ("upd", "tog"):
+            ring = self.rings[name]
+            if ring.rate > 0:
+                span = int(ring.depth / (LANE_HEADROOM * ring.rate))
+                last = ring.read_at + span if last is None else min(last, ring.read_at + span)
+        return last
 
 
 class Replay:
@@ -880,11 +894,12 @@ class Invariants:
         if self.buffered:
             self._lagging = True
             while True:
-                await edge
-                self.edges += 1
-                if self.taps.due(self.edges):
-                    await ro
-                    self._sync()
+                wake = self._next_wake()
+                while self.edges < wake:
+                    await edge
+                    self.edges += 1
+                await ro
+                self._sync()
         while True:
             await edge
             await ro
@@ -919,23 +934,50 @@ class Invariants:
     # -------------------------------------------------------------------------
     # Cycles replayed from the taps
     # -------------------------------------------------------------------------
-    def _sync(self):
-        """Wake of the taps: every recorded cycle, then this one from the ports.
+    def _next_wake(self):
+        """The clock edge of the next wake.
 
-        The taps wake the checkers in the cycle after a block event, whose
-        check reads the memories, and before their buffers fill.
+        Ticks come one a cycle at most, over all channels, and a block event
+        takes 218 ticks from the one before or 219 from a restart. The
+        earliest cycle after the next event therefore follows from the ticks
+        counted so far. A channel without a chain needs a restart first. An
+        event checked from the ports has its memory check due in the next
+        cycle. The wake also comes before the nonzero flags of the oldest cycle to
+        replay are overwritten, and before the busiest lane rate seen could
+        fill a quarter of a lane buffer.
         """
+        ticks = FIRST_TICKS
+        for st in self._chs:
+            if st.chain and st.evt_tick is not None:
+                ticks = min(ticks, BLOCK_TICKS[0] - (st.ticks - st.evt_tick))
+            elif st.chain:
+                ticks = min(ticks, FIRST_TICKS - st.ticks)
+        wake = min(self.done + max(ticks, 1) + 1, self.done + WAKE_LIMIT)
+        for when in self.snap_due.values():
+            wake = min(wake, when)
+        drained = self.taps.drained_by()
+        if drained is not None:
+            wake = min(wake, drained)
+        return max(wake, self.edges + 1)
+
+    def _sync(self):
+        """Wake of the checkers: every recorded cycle, then this one from the
+        ports where it follows a block event."""
+        start = time.thread_time()
         now = self.taps.now()
+        if self.timing is not None:
+            self.timing["_wake"] += time.thread_time() - start
         if now != self.edges:
             raise InvariantError(f"the taps count cycle {now} where the checkers count "
                                  f"{self.edges} clock edges")
         self._lagging = False
         try:
-            if not val(self.taps.sync):
-                self._replay(now - 1, stop_at_sync=True)
-                return
-            self._replay(now - 1, stop_at_sync=False)
-            self._live_cycle(now)
+            self._stats["taps wakes"] += 1
+            self._replay(now - 1, stop_at_due=False)
+            if self._memories_due(now):
+                self._live_cycle(now)
+            self._stats["most records of a lane buffer between wakes"] = max(
+                self.taps.rings[name].most for name in ("upd", "tog"))
         finally:
             self._lagging = True
 
@@ -943,10 +985,10 @@ class Invariants:
         """Every recorded cycle, and the cycle the simulator is in from the
         ports, as the checkers that read the ports every cycle had done by the
         end of a test."""
-        self.catch_up()
+        self._lagging = False
         now = self.taps.now()
+        self._replay(now - 1, stop_at_due=False)
         if self.done == now - 1:
-            self._lagging = False
             self.edges = now
             self._live_cycle(now)
 
@@ -954,15 +996,24 @@ class Invariants:
         """Replay the recorded cycles up to the next wake of the taps."""
         self._lagging = False
         try:
-            self._replay(self.taps.now() - 1, stop_at_sync=True)
+            self._replay(self.taps.now() - 1, stop_at_due=True)
         finally:
             self._lagging = True
 
-    def _replay(self, last, stop_at_sync):
+    def _memories_due(self, cycle):
+        return any(when <= cycle for when in self.snap_due.values())
+
+    def _replay(self, last, stop_at_due):
+        """Recorded cycles up to last, checked as the ports gave them.
+
+        A recorded cycle that follows a block event, by the taps' mark or by a
+        memory check due, is a wake missed and an error, because the memories
+        can no longer be read as they were.
+        """
         if self.done >= last and not self.pending:
             return
         start = time.thread_time()
-        for cycle, kind, rec in self.taps.read():
+        for cycle, kind, rec in self.taps.read(self.taps.now()):
             if cycle > self.done:
                 self.pending[cycle].append((kind, rec))
         if self.timing is not None:
@@ -975,12 +1026,13 @@ class Invariants:
         try:
             for cycle in range(self.done + 1, last + 1):
                 recs = self.pending.pop(cycle, ())
-                if any(kind == "ctl" and rec["sync"] for kind, rec in recs):
-                    if stop_at_sync:
+                marked = any(kind == "ctl" and rec["sync"] for kind, rec in recs)
+                if marked or self._memories_due(cycle):
+                    if stop_at_due:
                         self.pending[cycle] = recs
                         break
-                    raise InvariantError(f"cycle {cycle} woke no check, though the taps marked "
-                                         f"it for one")
+                    raise InvariantError(f"cycle {cycle} follows a block event, and the "
+                                         f"checkers did not wake in it")
                 self.cycle = cycle
                 self.replay = view
                 self.levels = view.load(self.levels, recs)

@@ -25,8 +25,8 @@ for p in (HERE, TOP, ROOT / "dv" / "model", ROOT / "dv"):
 
 import asb_paths  # noqa: E402
 import test_top  # noqa: E402
-from asb_invariants import (BANKS, BCH_N, HELD_RESOLVE, P, Channel, Decode,  # noqa: E402
-                            InvariantError, Invariants, Ports, Program, Record,
+from asb_invariants import (BANKS, BCH_N, FIRST_TICKS, HELD_RESOLVE, P, Channel,  # noqa: E402
+                            Decode, InvariantError, Invariants, Ports, Program, Record, Ring,
                             codeword_syndrome, flip_ops, group_syndromes)
 
 SEED = int(os.environ.get("ASB_SEED", "1"))
@@ -380,6 +380,61 @@ def test_port_form_refused():
     syn = fake_unit("u_syn", "i_upd", 2 * BANKS, ("val", 30), True)
     with pytest.raises(InvariantError):
         Ports._form(SimpleNamespace(nch=4), syn, "i_upd", "i_upd_ch", "update")
+
+
+def sleeping_checker(done=1000, drained=None):
+    """A checker at a wake, two channels, between its replays."""
+    inv = object.__new__(Invariants)
+    inv.chs = [Channel(0), Channel(1)]
+    inv.done = inv.edges = done
+    inv.snap_due = {}
+    inv.pending = defaultdict(list)
+    inv.timing = None
+    inv.taps = SimpleNamespace(drained_by=lambda: drained, read=lambda now: [],
+                               now=lambda: done + 10)
+    return inv
+
+
+def test_next_wake_from_ticks():
+    """The wake falls in the cycle after the earliest event the ticks allow."""
+    inv = sleeping_checker()
+    assert inv._next_wake() == 1000 + FIRST_TICKS + 1
+    st = inv.chs[0]
+    st.chain, st.evt_tick, st.ticks = True, 100, 300
+    assert inv._next_wake() == 1000 + 18 + 1
+    st.ticks = 330
+    assert inv._next_wake() == 1002
+    inv.snap_due = {1: 1001}
+    assert inv._next_wake() == 1001
+    inv = sleeping_checker(drained=1050)
+    assert inv._next_wake() == 1050
+
+
+def test_missed_wake_fails():
+    """A recorded cycle after a block event fails, marked or with its memory check due."""
+    inv = sleeping_checker(done=5)
+    inv.ports = SimpleNamespace(upd_form="channel", tog_form="channel", nz_slots=7, nch=2)
+    inv.snap_due = {0: 6}
+    inv._replay(8, stop_at_due=True)
+    assert inv.done == 5
+    with pytest.raises(InvariantError, match="cycle 6 follows a block event"):
+        inv._replay(8, stop_at_due=False)
+    inv = sleeping_checker(done=5)
+    inv.ports = SimpleNamespace(upd_form="channel", tog_form="channel", nz_slots=7, nch=2)
+    inv.pending[6] = [("ctl", {"sync": 1})]
+    with pytest.raises(InvariantError, match="cycle 6 follows a block event"):
+        inv._replay(8, stop_at_due=False)
+
+
+def test_buffer_overrun_fails():
+    """Records written past a buffer's depth since its last read fail the run."""
+    ring = object.__new__(Ring)
+    ring.name, ring.depth, ring.fields = "tog", 4, []
+    ring.raw = []
+    ring.rd, ring.read_at, ring.rate, ring.most = 10, 100, 0.0, 0
+    ring.wr = 15
+    with pytest.raises(InvariantError, match="overran: 5 records written in the 20 cycles"):
+        ring.read(120)
 
 
 # -----------------------------------------------------------------------------
