@@ -1886,18 +1886,53 @@ The invariant checkers take the unit ports from taps bound into
 ``asb_top`` (``dv/inv/asb_inv_taps.sv``), which keep each cycle's pool
 results and inputs, clears, updates, toggles, readouts, control word,
 ABANDON counters and a history of 256 cycles of the nonzero flags, each
-stamped with its cycle. The checkers wake in the cycle after a block
-event, where the memory check runs, and before a buffer fills, and replay
-every recorded cycle through the same checks. A buffer overrun, a missed
-wake or a cycle count that disagrees raises an invariant error.
-``ASB_INV_EVERY_CYCLE=1`` reads the ports on every cycle instead. The
-taps hold no assertion and no sampled-value function, and a build with
-them and without assertions keeps the fast program.
+stamped with its cycle. The checkers wake from time to time and replay
+every recorded cycle through the same checks. ``ASB_INV_EVERY_CYCLE=1``
+reads the ports on every cycle instead. The taps hold no assertion and no
+sampled-value function, so that a build with them and without assertions
+keeps the fast program.
+
+Between wakes the checkers count rising edges of ``i_clk`` and read no
+signal below the top ports, because in the fast program the first such
+read after a clock edge costs about 11 ms. The memory check of a block
+event must read the memories in the cycle after the event, so a wake is
+placed no later than the earliest cycle in which that can fall. Ticks
+arrive one a cycle at most over all channels, and the checkers already
+require 218 or 219 ticks between two events of a channel. The next event
+of a channel is therefore at least as many cycles away as the ticks it
+still lacks. For the first event after a restart, 216 ticks are assumed,
+three fewer than the design's 219, as a margin. The table below gives the
+rules, and the earliest of them sets each wake.
+
+.. table:: Latest wake of the invariant checkers
+
+   ==========================  ==============================================
+   Rule                        Latest wake
+   ==========================  ==============================================
+   Block event                 Cycle after the earliest next event that the
+                               tick counts allow
+   Memory check due            The cycle in which it is due
+   Nonzero flags               240 cycles after the last cycle checked
+   Update and toggle buffers   Before the busiest rate seen between two
+                               wakes could write a quarter of their 4,096
+                               records
+   ==========================  ==============================================
+
+A wake in the cycle after a block event checks that cycle from the ports,
+memories included, and any other wake only replays the recorded cycles.
+The taps mark the cycle after each event. A replayed cycle that carries
+the mark, or in which a memory check falls due, is a missed wake and
+raises an invariant error. So does a buffer written more than its depth
+since its last read, and no record is ever dropped unnoticed. A cycle
+count that differs between the taps and the checkers is also an error. The summary line
+gives the number of wakes and the most records that one lane buffer held
+at a wake.
 
 The table below gives the CPU time of ``target_zero_drops`` with one block
 per channel, in ms a cycle with the model and line left out, before and
-after the taps (before / after). The first pair ran side by side, and the others ran apart
-at a load average of 4 to 18.
+after the taps, which first replaced the reads of every cycle (before /
+after). The first pair ran side by side, and the others ran apart at a
+load average of 4 to 18.
 
 .. table:: CPU time per cycle with the checker taps
 
@@ -1911,10 +1946,17 @@ at a load average of 4 to 18.
    1x400G, assertions off               17.95 / 17.98    14.00 / 1.77     3.86 / 16.11
    ===================================  ===============  ===============  ===============
 
-Without assertions the whole does not fall, because the checkers still
+Without assertions the whole did not fall then, because the checkers still
 read one flag of the taps on every clock edge, and in the fast program
 that read costs about 11 ms. Before the taps the same cost fell on the
 read of ``wipe`` in asb_syn. A value-change callback on a signal below the
 top ports was slower still (14 to 17 cycles per CPU second in 1x400G
-against 56). Waking the checkers from the tick counts, so that they read
-nothing between block events, has not been tried.
+against 56), which is why the checkers count clock edges instead.
+
+The wake from tick counts replaced that read. Its rule, a missed wake and
+a buffer overrun are covered by unit tests of ``dv/inv`` that need no
+simulator. No top-level build with it had finished when this was written,
+because one build took over an hour on the shared machine at a load average
+of 35 to 39 on 8 cores. Its rates, the runs of ``dv/inv`` with their planted
+faults, ``target_tests:sizing_1x400g`` and the build log of a build without
+assertions have therefore not been run with it.
