@@ -1976,8 +1976,12 @@ against 56), which is why the checkers count clock edges instead.
 
 The wake from tick counts replaced that read. Its rule, a missed wake and
 a buffer overrun are covered by unit tests of ``dv/inv`` that need no
-simulator. No top-level build with it had finished when this was written,
-because one build took over an hour on the shared machine at a load average
-of 35 to 39 on 8 cores. Its rates, the runs of ``dv/inv`` with their planted
-faults, ``target_tests:sizing_1x400g`` and the build log of a build without
-assertions have therefore not been run with it.
+simulator. With it, the 4x100G run of ``target_zero_drops`` with one block
+per channel and without assertions took 33.6 s of CPU for 5,200 cycles, or
+5.40 ms a cycle with the model and line left out (16.33 ms with the taps
+alone), and ran at 169 cycles a second. At most 29 records stood in one lane
+buffer at a wake. The build log of that build holds no step-down report.
+With assertions on, ``target_tests:sizing_1x400g`` passed at 51 to 54 cycles
+a second, and the tests of ``dv/inv`` in ``make test`` passed with both of
+their planted faults caught. The planted faults of the long list have not
+been run with the new wake.
