@@ -174,8 +174,8 @@ module asb_flip_adm_a
   end
 
   // bank service time and oversize wait
-  function automatic logic [K_W-1:0] tog_k(logic [TURN_W-1:0] turns, logic [NKEY_W-1:0] nt, logic [1:0] s);
-    tog_k = (K_W'(turns) << s) + K_W'(TOG_LAT) + K_W'(tog_cost(nt));
+  function automatic logic [K_W-1:0] tog_base(logic [NKEY_W-1:0] nt);
+    tog_base = K_W'(TOG_LAT) + K_W'(tog_cost(nt));
   endfunction
 
   function automatic logic [K_W-1:0] tog_x(logic [NKEY_W-1:0] nt, logic [QCNT_W-1:0] size, logic [1:0] s);
@@ -187,58 +187,139 @@ module asb_flip_adm_a
     syn_x = (K_W'(nu) > K_W'(size)) ? ((K_W'(1) << s) + K_W'(1) + (K_W'(nu) - K_W'(size))) : '0;
   endfunction
 
+  // Deadline terms of the two deadline classes (column and row), shared by
+  // every bank. Each bank picks one class and subtracts its own service
+  // cycles once, so the slacks and the wait offsets are one sum each.
+  localparam int CLS_COL = 1;
+  localparam int CLS_ROW = 0;
+
+  thr_t c_tog;
+  thr_t c_upd;
+  thr_t c_cv;
+  slack_t [1:0] dlt_cls;
+  slack_t [1:0] dlu_cls;
+  slack_t [1:0] dlt_low;  // deadline less the least slack of 3
+  slack_t [1:0] dlu_low;
+  slack_t [1:0] dl_gap;  // update deadline less toggle deadline
+  thr_t [1:0] dlt_tog;
+  thr_t [1:0] dlu_tog;
+  thr_t [1:0] dlt_upd;
+  thr_t [1:0] dlu_upd;
+  thr_t [1:0] dlt_cv;
+  thr_t [1:0] dlu_cv;
+
+  always_comb begin
+    c_tog            = thr_t'(2 * tq_size[chx(a_ch)]) - thr_t'(2 * a_nt_max);
+    c_upd            = thr_t'(sq_size[chx(a_ch)]) - thr_t'(a_nu_max);
+    c_cv             = -thr_t'(cv_size[chx(a_ch)]);
+
+    dlt_cls[CLS_COL] = a_dl_ct;
+    dlt_cls[CLS_ROW] = a_dl_rt;
+    dlu_cls[CLS_COL] = a_dl_cu;
+    dlu_cls[CLS_ROW] = a_dl_ru;
+    for (int i = 0; i < 2; i++) begin
+      dlt_low[i] = dlt_cls[i] - slack_t'(3);
+      dlu_low[i] = dlu_cls[i] - slack_t'(3);
+      dl_gap[i]  = dlu_cls[i] - dlt_cls[i];
+      dlt_tog[i] = thr_t'(dlt_cls[i]) + thr_t'(2 * tq_size[chx(a_ch)]);
+      dlu_tog[i] = thr_t'(dlu_cls[i]) + thr_t'(2 * tq_size[chx(a_ch)]);
+      dlt_upd[i] = thr_t'(dlt_cls[i]) + thr_t'(sq_size[chx(a_ch)]);
+      dlu_upd[i] = thr_t'(dlu_cls[i]) + thr_t'(sq_size[chx(a_ch)]);
+      dlt_cv[i]  = thr_t'(dlt_cls[i]) + c_cv;
+      dlu_cv[i]  = thr_t'(dlu_cls[i]) + c_cv;
+    end
+  end
+
+  // Checks of every bank. The least of the toggle and update slacks is taken
+  // by compares of the service cycles against the deadline terms, which need
+  // no turn count, and the slacks under a wait are formed beside it for both
+  // candidates and picked last. The values equal the least slack plus each
+  // wait offset.
   bank_chk_t [BANKS-1:0] a_chk;
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      slack_t dlt;
-      slack_t dlu;
-      slack_t rt;
-      slack_t rwt;
-      slack_t ru;
-      slack_t rwu;
-      logic [K_W-1:0] xt;
-      logic [K_W-1:0] xu;
-      dlt = (a_ncol[b] != '0) ? a_dl_ct : a_dl_rt;
-      dlu = (a_ncol[b] != '0) ? a_dl_cu : a_dl_ru;
-      xt  = tog_x(a_nt[b], tq_size[chx(a_ch)], a_sh);
-      xu  = syn_x(a_nu[b], sq_size[chx(a_ch)], a_sh);
+      int unsigned           cls;
+      logic                  none;
+      logic                  no_r;
+      logic                  no_w;
+      logic                  pick_t;
+      logic                  pick_wt;
+      logic        [K_W-1:0] ts;
+      logic        [K_W-1:0] kt_n;
+      logic        [K_W-1:0] kwt_n;
+      logic        [K_W-1:0] kwu_n;
+      slack_t                dlt;
+      slack_t                dlu;
+      slack_t                rt;
+      slack_t                rwt;
+      slack_t                ru;
+      slack_t                rwu;
 
-      a_chk[b].tv  = (a_nt[b] != '0);
-      a_chk[b].uv  = (a_nu[b] != '0);
-      a_chk[b].nt  = a_nt[b];
-      a_chk[b].nu  = a_nu[b];
+      cls = (a_ncol[b] != '0) ? CLS_COL : CLS_ROW;
+      dlt = dlt_cls[cls];
+      dlu = dlu_cls[cls];
+      ts = K_W'(a_turns[b]) << a_sh;
+      kt_n = tog_base(a_nt[b]);
+      kwt_n = kt_n + tog_x(a_nt[b], tq_size[chx(a_ch)], a_sh);
+      kwu_n = K_W'(a_nu[b]) + syn_x(a_nu[b], sq_size[chx(a_ch)], a_sh);
+
+      a_chk[b].tv = (i_keys[b].col != '0) || i_keys[b].tog;
+      a_chk[b].uv = (i_keys[b].col != '0) || (i_keys[b].row != '0);
+      a_chk[b].nt = a_nt[b];
+      a_chk[b].nu = a_nu[b];
       a_chk[b].num = a_nu[b] - NKEY_W'(a_chk[b].uv);
-      a_chk[b].t3  = 6'(tog_cost(a_nt[b]));
+      a_chk[b].t3 = 6'(tog_cost(a_nt[b]));
       a_chk[b].t3m = 6'(tog_cost(a_nt[b])) - 6'(a_chk[b].tv);
-      a_chk[b].kt  = tog_k(a_turns[b], a_nt[b], a_sh);
-      a_chk[b].kwt = a_chk[b].kt + xt;
-      a_chk[b].ku  = (K_W'(a_turns[b]) << a_sh) + K_W'(a_nu[b]);
-      a_chk[b].kwu = a_chk[b].ku + xu;
+      a_chk[b].kt = ts + kt_n;
+      a_chk[b].kwt = ts + kwt_n;
+      a_chk[b].ku = ts + K_W'(a_nu[b]);
+      a_chk[b].kwu = ts + kwu_n;
 
-      // The first merge turn is never before cycle 3, so a bound below 3
+      // slacks of the bank
+      rt = dlt - slack_t'(ts) - slack_t'(kt_n);
+      rwt = dlt - slack_t'(ts) - slack_t'(kwt_n);
+      ru = dlu - slack_t'(ts) - slack_t'(a_nu[b]);
+      rwu = dlu - slack_t'(ts) - slack_t'(kwu_n);
+
+      // The first merge turn is never before cycle 3, so a slack below 3
       // cannot be met and is marked as such.
-      rt  = dlt - slack_t'(a_chk[b].kt);
-      rwt = dlt - slack_t'(a_chk[b].kwt);
-      ru  = dlu - slack_t'(a_chk[b].ku);
-      rwu = dlu - slack_t'(a_chk[b].kwu);
-      if (!a_chk[b].tv) begin
-        rt  = SLACK_MAX;
-        rwt = SLACK_MAX;
+      none    = !a_chk[b].tv && !a_chk[b].uv;
+      no_r    = (a_chk[b].tv && (slack_t'(a_chk[b].kt) > dlt_low[cls])) ||
+          (a_chk[b].uv && (slack_t'(a_chk[b].ku) > dlu_low[cls]));
+      no_w    = (a_chk[b].tv && (slack_t'(a_chk[b].kwt) > dlt_low[cls])) ||
+          (a_chk[b].uv && (slack_t'(a_chk[b].kwu) > dlu_low[cls]));
+      pick_t  = !a_chk[b].uv || (a_chk[b].tv && ((slack_t'(a_nu[b]) - slack_t'(kt_n)) < dl_gap[cls]));
+      pick_wt = !a_chk[b].uv || (a_chk[b].tv && ((slack_t'(kwu_n) - slack_t'(kwt_n)) < dl_gap[cls]));
+
+      if (no_r) a_chk[b].r = SLACK_NO;
+      else if (none) a_chk[b].r = SLACK_MAX;
+      else a_chk[b].r = pick_t ? rt : ru;
+
+      if (no_w) begin
+        a_chk[b].rw     = SLACK_NO;
+        a_chk[b].rw_tog = thr_t'(SLACK_NO) + c_tog;
+        a_chk[b].rw_upd = thr_t'(SLACK_NO) + c_upd;
+        a_chk[b].rw_cv  = thr_t'(SLACK_NO) + c_cv;
+      end else if (none) begin
+        a_chk[b].rw     = SLACK_MAX;
+        a_chk[b].rw_tog = thr_t'(SLACK_MAX) + c_tog;
+        a_chk[b].rw_upd = thr_t'(SLACK_MAX) + c_upd;
+        a_chk[b].rw_cv  = thr_t'(SLACK_MAX) + c_cv;
+      end else if (pick_wt) begin
+        a_chk[b].rw     = rwt;
+        a_chk[b].rw_tog = dlt_tog[cls] - thr_t'(2 * a_nt_max) - thr_t'(ts) - thr_t'(kwt_n);
+        a_chk[b].rw_upd = dlt_upd[cls] - thr_t'(a_nu_max) - thr_t'(ts) - thr_t'(kwt_n);
+        a_chk[b].rw_cv  = dlt_cv[cls] - thr_t'(ts) - thr_t'(kwt_n);
+      end else begin
+        a_chk[b].rw     = rwu;
+        a_chk[b].rw_tog = dlu_tog[cls] - thr_t'(2 * a_nt_max) - thr_t'(ts) - thr_t'(kwu_n);
+        a_chk[b].rw_upd = dlu_upd[cls] - thr_t'(a_nu_max) - thr_t'(ts) - thr_t'(kwu_n);
+        a_chk[b].rw_cv  = dlu_cv[cls] - thr_t'(ts) - thr_t'(kwu_n);
       end
-      if (!a_chk[b].uv) begin
-        ru  = SLACK_MAX;
-        rwu = SLACK_MAX;
-      end
+
       a_chk[b].qt = a_chk[b].tv ? (dlt - slack_t'(a_chk[b].t3)) : SLACK_MAX;
       a_chk[b].qu = a_chk[b].uv ? (dlu - slack_t'(a_nu[b])) : SLACK_MAX;
-      a_chk[b].r  = (rt < ru) ? rt : ru;
-      a_chk[b].rw = (rwt < rwu) ? rwt : rwu;
-      if (a_chk[b].r < slack_t'(3)) a_chk[b].r = SLACK_NO;
-      if (a_chk[b].rw < slack_t'(3)) a_chk[b].rw = SLACK_NO;
-      a_chk[b].rw_tog = thr_t'(a_chk[b].rw) + thr_t'(2 * tq_size[chx(a_ch)]) - thr_t'(2 * a_nt_max);
-      a_chk[b].rw_upd = thr_t'(a_chk[b].rw) + thr_t'(sq_size[chx(a_ch)]) - thr_t'(a_nu_max);
-      a_chk[b].rw_cv = thr_t'(a_chk[b].rw) - thr_t'(cv_size[chx(a_ch)]);
       a_chk[b].ft = 7'(tq_size[chx(a_ch)]) - 7'(a_nt[b]);
       a_chk[b].fu = 7'(sq_size[chx(a_ch)]) - 7'(a_nu[b]);
     end
@@ -250,24 +331,24 @@ module asb_flip_adm_a
   logic [K_W-1:0] xt_max;
   logic [K_W-1:0] xu_max;
 
-  assign xt_max = tog_x(a_nt_max, tq_size[chx(a_ch)], a_sh);
-  assign xu_max = syn_x(a_nu_max, sq_size[chx(a_ch)], a_sh);
+  assign xt_max   = tog_x(a_nt_max, tq_size[chx(a_ch)], a_sh);
+  assign xu_max   = syn_x(a_nu_max, sq_size[chx(a_ch)], a_sh);
 
   assign o_passed = a_passed;
   assign o_chk    = a_chk;
   assign o_m_k    = K_W'(a_turns_max) << a_sh;
   assign o_m_x    = (xt_max > xu_max) ? xt_max : xu_max;
-  assign o_g_k    = tog_k(a_turns_max, a_nt_max, a_sh);
+  assign o_g_k    = (K_W'(a_turns_max) << a_sh) + tog_base(a_nt_max);
   assign o_g_x    = xt_max;
   assign o_u_k    = (K_W'(a_turns_max) << a_sh) + K_W'(a_nu_max);
   assign o_u_x    = xu_max;
   assign o_u_n    = a_nu_max;
-  assign o_g_m1   = (TIME_W+1)'(tog_cost(a_nt_max)) - 1'b1;
-  assign o_u_m1   = (TIME_W+1)'(a_nu_max) - 1'b1;
-  assign o_g_c    = ((K_W+1)'(a_turns_max) << a_sh) + (K_W+1)'(TOG_LAT + 1);
-  assign o_g_cw   = ((K_W+1)'(a_turns_max) << a_sh) + (K_W+1)'(TOG_LAT + 1) + (K_W+1)'(xt_max);
-  assign o_u_c    = ((K_W+1)'(a_turns_max) << a_sh) + (K_W+1)'(1);
-  assign o_u_cw   = ((K_W+1)'(a_turns_max) << a_sh) + (K_W+1)'(1) + (K_W+1)'(xu_max);
+  assign o_g_m1   = (TIME_W + 1)'(tog_cost(a_nt_max)) - 1'b1;
+  assign o_u_m1   = (TIME_W + 1)'(a_nu_max) - 1'b1;
+  assign o_g_c    = ((K_W + 1)'(a_turns_max) << a_sh) + (K_W + 1)'(TOG_LAT + 1);
+  assign o_g_cw   = ((K_W + 1)'(a_turns_max) << a_sh) + (K_W + 1)'(TOG_LAT + 1) + (K_W + 1)'(xt_max);
+  assign o_u_c    = ((K_W + 1)'(a_turns_max) << a_sh) + (K_W + 1)'(1);
+  assign o_u_cw   = ((K_W + 1)'(a_turns_max) << a_sh) + (K_W + 1)'(1) + (K_W + 1)'(xu_max);
   assign o_nt_max = a_nt_max;
   assign o_ops_n  = a_ops_n;
 
