@@ -510,6 +510,19 @@ only compares of the state against constants of the record, the AND over
 the banks, taken once for a record that starts at ``M`` and once for one that
 waits, and a select by the waits.
 
+Stage A runs from the registered key bitmaps to the registered bank checks
+in one cycle, and at full size this is the longest path of the admission.
+Its deadlines are formed once for the record in the two classes that a bank
+can take (column and row), each also lowered by 3 and shifted by the three
+wait offsets. A bank picks its class by whether it holds a column key and
+subtracts its merge turns and service cycles from the picked terms in one
+sum for each slack. The smaller of the toggle and update slacks, and whether
+it is below 3, are decided by compares of the service cycles against the
+class deadlines, which do not wait for the turn count. The slacks of a
+waiting record are formed for both candidates and picked last, so no add
+follows the compares. The checks keep the values of their definitions
+above.
+
 The new horizons are the maximum of the bank's own term and the record's
 term. The cycle that passes is taken off the record's counts in stage A and
 off ``F`` before the add, so that nothing follows the maximum. The inputs of
