@@ -755,6 +755,25 @@ the slack subtractions to the registered bank checks. Synthesis reports
 that the clock is out of its reach, so other paths may miss by as much as
 the worst.
 
+These full-size figures were taken before stage A formed its slacks as
+single sums (section 7.4). The full-size run after that change was stopped
+by lack of memory after 2,775 s and has not been repeated, so the unit is
+not yet known to meet 2.5 ns at full size. The own logic of ``asb_flip``
+alone (``make synth-module MODULE=asb_flip`` with the 48 bank instances, the
+selections, the entry formations and the merge as black boxes) gives the
+estimates below.
+
+.. table:: Own logic of ``asb_flip`` alone, synthesis estimate
+
+   ===================  ========  =========================================
+   Stage A              Slack     Latest path
+   ===================  ========  =========================================
+   before the change    +33 ps    ``a_keys_r`` to ``d_chk_r`` (``rw_tog``
+                                  of one bank)
+   single sums          +80 ps    a toggle bank output to ``o_stale``; no
+                                  stage A path is the latest
+   ===================  ========  =========================================
+
 Each module was also synthesized alone at the parameters of the default
 build, with the libraries, cells and constraints of ``make synth-units``
 (``make synth-module MODULE=...`` with ``MODULE_BOXES``, two threads on a
