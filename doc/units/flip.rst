@@ -510,6 +510,19 @@ only compares of the state against constants of the record, the AND over
 the banks, taken once for a record that starts at ``M`` and once for one that
 waits, and a select by the waits.
 
+Stage A runs from the registered key bitmaps to the registered bank checks
+in one cycle, and at full size this is the longest path of the admission.
+Its deadlines are formed once for the record in the two classes that a bank
+can take (column and row), each also lowered by 3 and shifted by the three
+wait offsets. A bank picks its class by whether it holds a column key and
+subtracts its merge turns and service cycles from the picked terms in one
+sum for each slack. The smaller of the toggle and update slacks, and whether
+it is below 3, are decided by compares of the service cycles against the
+class deadlines, which do not wait for the turn count. The slacks of a
+waiting record are formed for both candidates and picked last, so no add
+follows the compares. The checks keep the values of their definitions
+above.
+
 The new horizons are the maximum of the bank's own term and the record's
 term. The cycle that passes is taken off the record's counts in stage A and
 off ``F`` before the add, so that nothing follows the maximum. The inputs of
@@ -741,6 +754,25 @@ A of the admission, from the key bitmaps through the counts, the turns and
 the slack subtractions to the registered bank checks. Synthesis reports
 that the clock is out of its reach, so other paths may miss by as much as
 the worst.
+
+These full-size figures were taken before stage A formed its slacks as
+single sums (section 7.4). The full-size run after that change was stopped
+by lack of memory after 2,775 s and has not been repeated, so the unit is
+not yet known to meet 2.5 ns at full size. The own logic of ``asb_flip``
+alone (``make synth-module MODULE=asb_flip`` with the 48 bank instances, the
+selections, the entry formations and the merge as black boxes) gives the
+estimates below.
+
+.. table:: Own logic of ``asb_flip`` alone, synthesis estimate
+
+   ===================  ========  =========================================
+   Stage A              Slack     Latest path
+   ===================  ========  =========================================
+   before the change    +33 ps    ``a_keys_r`` to ``d_chk_r`` (``rw_tog``
+                                  of one bank)
+   single sums          +80 ps    a toggle bank output to ``o_stale``; no
+                                  stage A path is the latest
+   ===================  ========  =========================================
 
 Each module was also synthesized alone at the parameters of the default
 build, with the libraries, cells and constraints of ``make synth-units``
