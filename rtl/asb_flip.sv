@@ -137,12 +137,12 @@ module asb_flip
 
     // The generation check comes from the block counters at the input and
     // settles late, so the flips are formed without it and gated last.
-    rec         = '0;
-    rec.iss     = i_res_iss;
+    rec = '0;
+    rec.iss = i_res_iss;
     rec.lane_hi = i_res_lane_hi;
-    fv_raw      = '0;
-    tv_raw      = '0;
-    col_raw     = 1'b0;
+    fv_raw = '0;
+    tv_raw = '0;
+    col_raw = 1'b0;
     for (int l = 0; l < BANKS; l++) begin
       for (int k = 0; k < BCH_T; k++) begin
         flip                  = flip_decode(i_res_pos[l][k]);
@@ -401,14 +401,14 @@ module asb_flip
     .o_busy      (merge_busy)
   );
 
-  logic [BANKS-1:0][NUM_CH-1:0]             dec_valid;
-  logic [BANKS-1:0][NUM_CH-1:0][SLOT_W-1:0] dec_slot;
-  logic [BANKS-1:0][NUM_CH-1:0][       1:0] syn_stale;
-  logic [BANKS-1:0][NUM_CH-1:0][       1:0] tog_stale;
-  logic [BANKS-1:0][NUM_CH-1:0]             syn_busy;
-  logic [BANKS-1:0][NUM_CH-1:0]             tog_busy;
-  logic [BANKS-1:0][NUM_CH-1:0]             syn_held;
-  logic [BANKS-1:0][NUM_CH-1:0]             tog_held;
+  logic [BANKS-1:0][NUM_CH-1:0]               dec_valid;
+  logic [BANKS-1:0][NUM_CH-1:0][  SLOT_W-1:0] dec_slot;
+  logic [BANKS-1:0][NUM_CH-1:0][         1:0] syn_stale;
+  logic [BANKS-1:0][NUM_CH-1:0][         1:0] tog_stale;
+  logic [BANKS-1:0][NUM_CH-1:0]               syn_busy;
+  logic [BANKS-1:0][NUM_CH-1:0]               tog_busy;
+  logic [BANKS-1:0][NUM_CH-1:0]               syn_held;
+  logic [BANKS-1:0][NUM_CH-1:0]               tog_held;
 
   // per-bank views of the channel-major ports
   logic [BANKS-1:0][NUM_CH-1:0]               upd_valid;

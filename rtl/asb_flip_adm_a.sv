@@ -284,12 +284,12 @@ module asb_flip_adm_a
 
       // The first merge turn is never before cycle 3, so a slack below 3
       // cannot be met and is marked as such.
-      none    = !a_chk[b].tv && !a_chk[b].uv;
+      none = !a_chk[b].tv && !a_chk[b].uv;
       no_r    = (a_chk[b].tv && (slack_t'(a_chk[b].kt) > dlt_low[cls])) ||
           (a_chk[b].uv && (slack_t'(a_chk[b].ku) > dlu_low[cls]));
       no_w    = (a_chk[b].tv && (slack_t'(a_chk[b].kwt) > dlt_low[cls])) ||
           (a_chk[b].uv && (slack_t'(a_chk[b].kwu) > dlu_low[cls]));
-      pick_t  = !a_chk[b].uv || (a_chk[b].tv && ((slack_t'(a_nu[b]) - slack_t'(kt_n)) < dl_gap[cls]));
+      pick_t = !a_chk[b].uv || (a_chk[b].tv && ((slack_t'(a_nu[b]) - slack_t'(kt_n)) < dl_gap[cls]));
       pick_wt = !a_chk[b].uv || (a_chk[b].tv && ((slack_t'(kwu_n) - slack_t'(kwt_n)) < dl_gap[cls]));
 
       if (no_r) a_chk[b].r = SLACK_NO;

@@ -168,14 +168,14 @@ module asb_flip_adm_d
   logic [NUM_CH-1:0][TIME_W-1:0]             uh_r;
   logic [NUM_CH-1:0][    CV_W:0]             cvq_r;
 
-  logic                       d_live;
-  logic                       may_wait;
-  logic                       accept;
-  logic [BANKS-1:0][TIME_W:0] ht_new;
-  logic [BANKS-1:0][TIME_W:0] hu_new;
-  logic [ TIME_W:0]           mh_new;
-  logic [ TIME_W:0]           gh_new;
-  logic [ TIME_W:0]           uh_new;
+  logic                                      d_live;
+  logic                                      may_wait;
+  logic                                      accept;
+  logic [ BANKS-1:0][  TIME_W:0]             ht_new;
+  logic [ BANKS-1:0][  TIME_W:0]             hu_new;
+  logic [  TIME_W:0]                         mh_new;
+  logic [  TIME_W:0]                         gh_new;
+  logic [  TIME_W:0]                         uh_new;
 
   function automatic logic [TIME_W:0] tmax(logic [TIME_W:0] a, logic [TIME_W:0] b);
     tmax = (a > b) ? a : b;
@@ -338,7 +338,7 @@ module asb_flip_adm_d
       cvq_sel |= {(CV_W + 1) {d_sel_r[c]}} & cvq_r[c];
     end
 
-    d_live = d_valid_r && (d_epoch_r == i_epoch[chx(d_ch_r)]) && !i_flush[chx(d_ch_r)];
+    d_live   = d_valid_r && (d_epoch_r == i_epoch[chx(d_ch_r)]) && !i_flush[chx(d_ch_r)];
 
     // A bank whose share cannot take the record behind what is admitted, or a
     // full column vector share, may hold the merge. The record is then timed
@@ -352,9 +352,9 @@ module asb_flip_adm_d
     // (share - entries) admitted entries have left. Accepts of one engine are
     // at least two cycles apart and updates one, so that moment is the bound
     // on the last accept or landing less those spacings.
-    rel_tog = rel_t'(g) - rel_t'(2 * tq_sel) + rel_t'(2 * d_nt_max_r);
-    rel_upd = rel_t'(u) - rel_t'(sq_sel) + rel_t'(d_u_n_r);
-    rel_cv  = (TIME_W + 1)'(g) + (TIME_W + 1)'(cv_sel);
+    rel_tog  = rel_t'(g) - rel_t'(2 * tq_sel) + rel_t'(2 * d_nt_max_r);
+    rel_upd  = rel_t'(u) - rel_t'(sq_sel) + rel_t'(d_u_n_r);
+    rel_cv   = (TIME_W + 1)'(g) + (TIME_W + 1)'(cv_sel);
 
     // The candidates are compared in the form g < rw - (g's offset), with the
     // offsets taken off in stage A. A candidate below zero needs no compare of

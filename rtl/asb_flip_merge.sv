@@ -99,10 +99,10 @@ module asb_flip_merge
   // ---------------------------------------------------------------------------
   // Each channel has one ring of records in a two-port RAM. The fields that
   // the pending flags need are kept in flops beside it.
-  logic [NUM_CH-1:0][RS_W-1:0] rs_head_r;
-  logic [NUM_CH-1:0][RS_W-1:0] rs_tail_r;
-  logic [NUM_CH-1:0][  RS_W:0] rs_cnt_r;  // a record ending in end_r still counted
-  logic [NUM_CH-1:0][     2:0] rs_ge_r;  // rs_cnt_r at least 1, 2, 3
+  logic   [  NUM_CH-1:0][  RS_W-1:0] rs_head_r;
+  logic   [  NUM_CH-1:0][  RS_W-1:0] rs_tail_r;
+  logic   [  NUM_CH-1:0][    RS_W:0] rs_cnt_r;  // a record ending in end_r still counted
+  logic   [  NUM_CH-1:0][       2:0] rs_ge_r;  // rs_cnt_r at least 1, 2, 3
 
   logic   [RS_DEPTH-1:0]             st_valid_r;
   logic   [RS_DEPTH-1:0][SLOT_W-1:0] st_slot_r;
@@ -111,8 +111,8 @@ module asb_flip_merge
   logic   [RS_DEPTH-1:0]             st_row_r;
   logic   [RS_DEPTH-1:0][ CHX_W-1:0] st_ch_r;
 
-  logic [CHX_W-1:0] arr_ch;
-  logic [ RS_W-1:0] arr_idx;
+  logic   [   CHX_W-1:0]             arr_ch;
+  logic   [    RS_W-1:0]             arr_idx;
 
   assign arr_ch  = CHX_W'(i_rec.iss.ch);
   assign arr_idx = rs_base[chx(arr_ch)] + rs_tail_r[chx(arr_ch)];
@@ -223,42 +223,42 @@ module asb_flip_merge
   // ---------------------------------------------------------------------------
   // Per-channel merge state of the head record
   // ---------------------------------------------------------------------------
-  logic   [NUM_CH-1:0]                  init_r;
-  pkeys_t [NUM_CH-1:0][BUILT_BANKS-1:0] pkey_r;
-  logic   [NUM_CH-1:0][ POOL_LANES-1:0] ptog_r;
-  logic   [NUM_CH-1:0]                  cv_asg_r;
-  logic   [NUM_CH-1:0][       CV_W-1:0] cv_idx_r;
+  logic   [    NUM_CH-1:0]                                  init_r;
+  pkeys_t [    NUM_CH-1:0][BUILT_BANKS-1:0]                 pkey_r;
+  logic   [    NUM_CH-1:0][ POOL_LANES-1:0]                 ptog_r;
+  logic   [    NUM_CH-1:0]                                  cv_asg_r;
+  logic   [    NUM_CH-1:0][       CV_W-1:0]                 cv_idx_r;
 
   // entry formation stage
-  logic                                                 e3_valid_r;
-  logic                                                 e3_cur_r;
-  logic   [     CHX_W-1:0]                              e3_ch_r;
-  logic   [    SLOT_W-1:0]                              e3_slot_r;
-  stamp_t                                               e3_stamp_r;
-  logic   [POOL_LANES-1:0][CW_HI_W-1:0]                 e3_hi_r;
-  logic   [      CV_W-1:0]                              e3_cv_r;
-  logic                                                 e3_last_r;
-  logic                                                 e3_had_cv_r;
-  logic   [     BANKS-1:0]                              e3_tog_r;
-  logic   [     BANKS-1:0][        1:0]                 e3_push_r;
-  logic   [     BANKS-1:0][        1:0][     KEY_W-1:0] e3_key_r;
-  logic   [     BANKS-1:0][        1:0][POOL_LANES-1:0] e3_lm_r;
-  logic   [     BANKS-1:0][  BCH_T-1:0]                 e3_tv_r;
-  logic   [     BANKS-1:0][  BCH_T-1:0][    PAIR_W-1:0] e3_tp_r;
+  logic                                                     e3_valid_r;
+  logic                                                     e3_cur_r;
+  logic   [     CHX_W-1:0]                                  e3_ch_r;
+  logic   [    SLOT_W-1:0]                                  e3_slot_r;
+  stamp_t                                                   e3_stamp_r;
+  logic   [POOL_LANES-1:0][    CW_HI_W-1:0]                 e3_hi_r;
+  logic   [      CV_W-1:0]                                  e3_cv_r;
+  logic                                                     e3_last_r;
+  logic                                                     e3_had_cv_r;
+  logic   [     BANKS-1:0]                                  e3_tog_r;
+  logic   [     BANKS-1:0][            1:0]                 e3_push_r;
+  logic   [     BANKS-1:0][            1:0][     KEY_W-1:0] e3_key_r;
+  logic   [     BANKS-1:0][            1:0][POOL_LANES-1:0] e3_lm_r;
+  logic   [     BANKS-1:0][      BCH_T-1:0]                 e3_tv_r;
+  logic   [     BANKS-1:0][      BCH_T-1:0][    PAIR_W-1:0] e3_tp_r;
 
-  logic                  e3_cv_done;
-  logic                  e3_flush;
-  logic                  e3_cv_live;
-  logic [ CV_W-1:0]      e3_cv;
-  logic [BANKS-1:0][1:0] e3_lanes_wr;
+  logic                                                     e3_cv_done;
+  logic                                                     e3_flush;
+  logic                                                     e3_cv_live;
+  logic   [      CV_W-1:0]                                  e3_cv;
+  logic   [     BANKS-1:0][            1:0]                 e3_lanes_wr;
 
   // column vector rings
-  logic [  NUM_CH-1:0][      CV_W-1:0]              cv_head_r;
-  logic [  NUM_CH-1:0][      CV_W-1:0]              cv_tail_r;
-  logic [  NUM_CH-1:0][        CV_W:0]              cv_cnt_r;
-  logic [CV_DEPTH-1:0]                              cv_done_r;
-  logic [CV_DEPTH-1:0][     BANKS-1:0][CVCNT_W-1:0] cv_bcnt_r;
-  logic [CV_DEPTH-1:0][POOL_LANES-1:0][CW_HI_W-1:0] cv_data_r;
+  logic   [    NUM_CH-1:0][       CV_W-1:0]                 cv_head_r;
+  logic   [    NUM_CH-1:0][       CV_W-1:0]                 cv_tail_r;
+  logic   [    NUM_CH-1:0][         CV_W:0]                 cv_cnt_r;
+  logic   [  CV_DEPTH-1:0]                                  cv_done_r;
+  logic   [  CV_DEPTH-1:0][      BANKS-1:0][   CVCNT_W-1:0] cv_bcnt_r;
+  logic   [  CV_DEPTH-1:0][ POOL_LANES-1:0][   CW_HI_W-1:0] cv_data_r;
 
   assign o_cv = cv_data_r;
 

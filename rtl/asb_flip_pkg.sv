@@ -356,8 +356,8 @@ package asb_flip_pkg;
       below = below | (below << s);
       above = above | (above >> s);
     end
-    lo = lm & ~(below << 1);
-    hi = lm & ~(above >> 1);
+    lo            = lm & ~(below << 1);
+    hi            = lm & ~(above >> 1);
 
     key_form      = '0;
     key_form.wide = ((lm & ~lo & ~hi) != '0);
