@@ -201,6 +201,12 @@ delivery is counted in part. Blocks ``B(0)`` and ``B(1)`` after a restart are
 read out but not delivered (Specification, section Arrival), and their
 toggles are not counted.
 
+UNCORR counts a block with TUSER when its first rows enter the egress
+buffer, which is before its first beat leaves the port. A SNAPSHOT write
+therefore captures every block with TUSER whose last beat left before the
+write, and can also capture one whose packet is in delivery or has not yet
+started to leave.
+
 Histogram bin ``b`` (0 to 15) of a channel counts the block times in which
 the channel used ``16 b`` to ``16 b + 15`` pool cycles, and bin 15 also
 counts every larger figure. Histograms are captured by SNAPSHOT as well. In a build

@@ -563,9 +563,11 @@ the slots read out before ``B(0)`` replaces them. PREFEC is taken over every
 tick of the channel from its first marker, because the line starts at that
 marker and locks at it. An aligned cycle is presented with the input cycle
 that follows it (Specification, Stages), so the last input cycle of the line
-stays in the aligner and is left out of both figures. Whether UNCORR counts a block with TUSER when its
-first beat leaves or its last is not stated, so a partly delivered last
-block may count either way.
+stays in the aligner and is left out of both figures. UNCORR counts a
+block with TUSER when its rows enter the egress buffer (Interface document,
+Registers), so a block in delivery at the snapshot may count either way.
+``uncorr_snapshot`` (2x200G, in the long list) writes SNAPSHOT back to back
+while blocks with TUSER leave and checks each UNCORR against those bounds.
 
 The reset tests expect the outcomes below.
 

@@ -90,9 +90,9 @@ def uncorr_bounds(packets, open_beats, start, end):
     """Lowest and highest UNCORR of a snapshot applied between cycles start and end.
 
     A packet with TUSER counts once its last beat has left before start, and
-    never while its first beat is still to leave after end. A packet in
-    delivery at the snapshot may count either way, because the documents do
-    not say whether its first beat or its last counts it.
+    never while its first beat is still to leave after end. The block is
+    counted when its rows enter the egress buffer, ahead of its first beat,
+    so a packet in delivery at the snapshot may count either way.
     """
     spans = [(p.first_cycle, p.last_cycle) for p in packets if p.tuser]
     if open_beats and open_beats[0].user:
