@@ -422,7 +422,7 @@ GLS_flip_ENV      = ASB_NUM_CH=1
 GLS_flip_TESTS    = test_random_ops test_random_no_late test_epoch_discard test_generation_discard \
                     test_sizing_drain test_sizing_drain_rmw test_sizing_drain_bound test_drain_bound \
                     test_drain_worst test_upd_order
-GLS_flip_IDLE     = i_map=0 i_evt_ticks=0 i_iss_valid=0 i_res_valid=0 i_tog_ready=1
+GLS_flip_IDLE     = i_map=0 i_epoch=0 i_evt_ticks=0 i_iss_valid=0 i_res_valid=0 i_tog_ready=1
 GLS_flip_CONTROLS = o_clr_valid o_upd_valid o_tog_valid o_busy o_pend o_share_ok o_idle o_stall \
                     o_stale o_tail_reject o_late_reject o_dec_fail
 
