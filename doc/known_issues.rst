@@ -88,24 +88,27 @@ The open items of the testbenches and checks are listed below.
    ====  ==========================================================  ============================================================
    ID    Issue                                                       Reason
    ====  ==========================================================  ============================================================
-   K20   ``make test-long`` has not been run whole on this design.   ``make test-long`` holds about 194 top-level runs over the
+   K20   ``make test-long`` has not been run whole on this design.   ``make test-long`` holds about 195 top-level runs over the
          Run alone at its settings on the RTL before its release     four builds. A 300-block 4x100G run is about 262,000 cycles
-         reading (which since changed comments, formatting and       and an isolation run of a 100G map about 490,000, and one
-         names and gave the flip path's registered channel map a     test runs at 27 to 40 cycles a second (K72).
-         reset), these passed: the zero-drop runs of all four maps
-         at 300 blocks a channel (no block dropped, LATE_REJECT 0
-         and ABANDON 0 in every channel), the 1x400G sizing run,
-         fairness in 2x200G and 4x100G, the counter runs of the
-         three multi-channel maps, the isolation runs of
-         1x200G+2x100G and 4x100G at 100 blocks,
-         ``fault_tests:late_reject``, ``saturated_burst`` and
-         ``target_tests:landing/chmap=3``. The 2x200G isolation run
-         at 100 blocks, the runs ``isolation_200g``,
-         ``isolation_beyond`` and ``isolation_tx_reset`` at 100
-         blocks (passed at 12 blocks on an earlier design), and the
-         other tests of the list at 300 blocks (``every_map``,
-         ``latency``, ``corr_counter``, ``tx_line/chmap=3`` and the
-         lists of the other builds) have not been run.
+         reading and the last changes (named widths, whole-word      and an isolation run of a 100G map about 490,000, and a
+         names, the single-sum stage A of the flip admission, a      replayed test runs at about 24 cycles a second on a loaded
+         register on the pre-FEC count in the top), these passed:    machine (K72).
+         the zero-drop runs of all four maps at 300 blocks a
+         channel (no block dropped, LATE_REJECT 0 and ABANDON 0 in
+         every channel), the 1x400G sizing run, fairness in 2x200G
+         and 4x100G, the counter runs of the three multi-channel
+         maps, the isolation runs of 1x200G+2x100G and 4x100G at
+         100 blocks, ``fault_tests:late_reject``,
+         ``saturated_burst`` and ``target_tests:landing/chmap=3``.
+         On the design as released only ``uncorr_snapshot`` and a
+         replayed 2-block 4x100G ``target_zero_drops`` ran from the
+         long list. The 2x200G isolation run at 100 blocks, the
+         runs ``isolation_200g``, ``isolation_beyond`` and
+         ``isolation_tx_reset`` at 100 blocks (passed at 12 blocks
+         on an earlier design), and the other tests of the list at
+         300 blocks (``every_map``, ``latency``, ``corr_counter``,
+         ``tx_line/chmap=3`` and the lists of the other builds)
+         have not been run.
    K26   The last beat of every block is checked against the         Time. The last-beat figures also rest on a launch-to-output
          Specification in every map of the default build and in      offset of 33 cycles that reproduces all 21 first-beat
          1x400G of the reduced builds. The multi-channel maps of     figures but is not a stage figure of the Specification.
@@ -122,21 +125,22 @@ The open items of the testbenches and checks are listed below.
                                                                      which the unreset registers starting apart in each copy can
                                                                      explain; it was not resolved. M31 was proved by an
                                                                      equivalence checker on the changed partition, a run that is
-                                                                     not in the repository.
+                                                                     not in the repository. A rerun on the renamed line
+                                                                     (``equiv_simple`` on the whole one-channel asb_syn_emit)
+                                                                     proved 18,139 of 31,241 cells and was stopped at 30 minutes,
+                                                                     undecided.
    K34   The flip bank proofs hold the flush input low, so the       The bound checkers restart their token counts at a flush.
          flush at an epoch change is checked only in simulation.
-   K38   ``.ci/run`` took 52 minutes (3,138 s) on 8 cores in its     The test step set the time (2,940 s, 157 tests) on a machine
-         last run, against the half-hour aim.                        that also ran two 100-block isolation simulations. The
-                                                                     second lane ran coverage (2,158 s), then the fault runs,
+   K38   ``.ci/run`` took 58 minutes (3,479 s) on 8 cores in its     The test step set the time (3,444 s, 160 tests) on a machine
+         last run, against the half-hour aim.                        that also ran layouts, equivalence checks, full-size
+                                                                     synthesis and gate-level simulations at lower priority. The
+                                                                     second lane ran coverage (2,170 s), then the fault runs,
                                                                      lint, the proofs and elaboration. Moving the long isolation
                                                                      and fairness tests out of the test step would shorten it,
                                                                      and the test list has not been changed.
    K57   The held-program check of the invariant checkers has fired  No scenario ends a program held on a clean group, so a
          only on a state planted in the checker.                     scheduler copy that counts such a program finished was not
                                                                      caught by ``inflight_at_event_inv``.
-   K58   The transmit unit test has no cycle bound on its wait for   A fault of the output queue ran it until the wall clock
-         accepted symbols.                                           stopped it after 18 minutes. Such faults are run against
-                                                                     ``test_tx_out.py``, which catches them in seconds.
    K60   The top-level tests of ``make test`` run in the             Concurrent assertions in a build with the VPI make the
          simulator's slower program, about six times below a build   simulator step down to it. ``make test-long`` runs its
          without assertions under traffic.                           top-level tests without assertions and replays each with
@@ -154,29 +158,30 @@ The open items of the testbenches and checks are listed below.
          ``build_tests:apb_reset`` run the synchronizer model with   that compare two runs cycle by cycle have not been shown to
          random delays. Every other top-level test runs it fixed at  be indifferent to the delays.
          two cycles.
-   K72   The aim of running ``make test-long`` whole in about three  In the simulator's fast program the first read of a signal
-         hours is missed. A replayed test runs at 27 to 33 cycles a  below the top ports after a clock edge costs about 11 ms.
-         second (``target_zero_drops`` one test at a time, load      The invariant checkers read one flag of their bound taps on
-         average 15 to 19), 2.0 to 2.6 times its earlier rate, at    every edge (about 12 of the 16.3 ms a cycle of a 4x100G run
-         27 to 30 ms of CPU a cycle against 21 to 24 before. A       without assertions), and the replay costs 10 to 13 ms a
-         300-block 4x100G run would take about 2.4 hours and its     cycle in its own process. Waking the checkers from tick
-         isolation run about 4.5 hours.                              counts instead of a read on every edge has not been tried.
+   K72   The aim of running ``make test-long`` whole in about three  The invariant checkers wake from tick counts, and the cocotb
+         hours is missed. The replayed 4x100G ``target_zero_drops``  run without assertions takes 5.4 ms of CPU a cycle (16.3 ms
+         with 2 blocks a channel took 372 s and ran at 22 to 24      with a read on every edge) (169 cycles a second alone). The
+         cycles a second (load average about 14), and a 300-block    replay in its own process sets the rate, and it has not been
+         4x100G run would take about three hours.                    profiled since.
    K73   The replay of ``make test-long`` compares the ports of      The invariant checkers and the tests read internal signals
          asb_top only.                                               of the build without assertions. The replay shows that the
                                                                      build with assertions reaches the same port values on every
                                                                      clock edge, not that every internal signal is equal.
-   K74   ``target_zero_drops`` with ``ASB_TOP_BLOCKS=1`` fails in    Not analysed. The test passes at the 12 blocks of ``make
-         2x200G and 1x200G+2x100G. UNCORR reads 2 where one packet   test`` and the 300 of ``make test-long``. An uncorrectable
-         with TUSER was delivered around the snapshot, in the        block also flags its neighbours (K06), which a run of one
-         builds with and without assertions.                         block may end before delivering.
-   K76   The five deliberate faults of the bound checkers (Test      None has been run again on the design as it stands.
-         plan, section 11.4) were run on the design before the last
-         changes of the syndrome banks, the scheduler and the
-         register crossing. S3 was caught by a property that the
-         crossing checker no longer has.
-   K77   ``build_tests:core_reset`` starts its reset at the same     The reset waits on packet progress, so a new seed changes
-         line cycle on every seed (2,503 in no_chase and 2,510 in    the data and the synchronizer delays but not where the reset
-         no_hist at seeds 2 and 3).                                  falls.
+   K76   Two of the five deliberate faults of the bound checkers     The flip-path unit build for S1 did not finish in the time
+         (Test Plan, section 11.4), S1 and S2, have not been run on  available on a loaded machine, and S2 was not started.
+         the present syndrome banks. S3, S4 and S5 were run again
+         and are caught (``a_error_once``, ``a_okay_once`` and
+         ``a_rule``).
+   K77   ``build_tests:core_reset`` starts its reset a seed-drawn 0  The earlier start waited on packet progress only and fell at
+         to 1,529 cycles after its trigger (1,175, 947 and 517       the same line cycle on every seed. The other seeds were left
+         cycles at seeds 1 to 3). ``make test`` runs seed 1 only,    out for time.
+         where it passed in all four builds (382 cycles into the
+         superframe, block 1; 375 without Chase). Seeds 2 and 3
+         have not been run.
+   K78   In the transmit unit test, ``underrun`` and both            They run a fixed number of cycles, so they are bounded, but
+         soft-reset tests fail a stalled line with an empty-capture  check the capture without first testing that it is empty.
+         ``ValueError`` instead of a clear message.                  The other six tests fail such a stall on their cycle
+                                                                     watchdog.
    ====  ==========================================================  ============================================================
 
 4 Implementation
@@ -189,16 +194,17 @@ The open items of synthesis, layout and the formal proofs are listed below.
    ====  ==========================================================  ============================================================
    ID    Issue                                                       Reason
    ====  ==========================================================  ============================================================
-   K41   asb_flip misses 2.5 ns at full size by the synthesis        Two restructures of the merge loop (a registered record end,
-         estimate (-154 ps, from ``a_keys_r`` through the slack      then pending key bitmaps per bank carried from the intake)
-         arithmetic of admission stage A to ``d_chk_r``; the best    took it off the failing list, and the epoch input now
-         run gave -90 ps). The merge loop meets with 410 ps or       reaches only the flush. The stage A path is the next to
-         more. Synthesized alone, the merge module misses register   split. Reading the joined netlist back passed 9.3 GB while
-         to register only through nets left unbuffered (the record   still parsing, so the join refuses to time a netlist above 4
-         memory address and enable, and ``e3_slot_r`` and            million cells.
-         ``e3_hi_r`` with about 340 loads). ``make synth`` joins
-         every unit after a check of their ports, but the joined
-         netlist of 9.2 million cells is not timed as a whole.
+   K41   asb_flip misses 2.5 ns at full size by the synthesis        Two restructures of the merge loop and one of stage A took
+         estimate (-230 ps, from the epoch input ``i_epoch``         those paths off the failing list. The epoch compare feeds
+         through the flush of the toggle banks to ``used_r`` of      the flush of all 48 banks in the cycle of the change;
+         bank 37, across the border of the bank module, which is     registering it needs the epoch change one cycle earlier from
+         built once and given a guessed share of the period). The    the syndrome unit, which has not been done. Reading the
+         best earlier figure was -90 ps, and the admission stage A   joined netlist back passed 9.3 GB while still parsing, so
+         path (-154 ps before) is no longer the worst since its      the join refuses to time a netlist above 4 million cells.
+         slack sums were rewritten with the same values. ``make
+         synth`` joins every unit after a check of their ports, but
+         the joined netlist of 9.2 million cells is not timed as a
+         whole, so the target stops with an error.
    K42   ``make gls-unit`` passes on the netlists of asb_chase (2    The netlists simulate at 0.5 to 5 cycles a second. The
          lanes), asb_bch_pool (4 lanes), asb_sched and asb_demap     left-out flip tests put every flip into absent banks or read
          with their whole unit tests, on asb_csr without its tests   assertions. The transmit interleaver test was stopped by the
@@ -224,8 +230,8 @@ The open items of synthesis, layout and the formal proofs are listed below.
    K50   An APB access cannot complete while the core clock is       It waits with PREADY low until the clock runs or the APB
          stopped.                                                    reset is asserted (Specification, section Resets).
    K56   Read back without buffers, the full-size netlists time      The paths run through nets of high fanout that only layout
-         below 2.5 ns at the slow corner in asb_flip (-11,834 ps),   buffers: in asb_syn the issue slot and channel decode from
-         asb_syn (-4,920.5 ps; -796.0 ps from registers),            ``i_iss`` (266 and 264 loads, kept unregistered because the
+         below 2.5 ns at the slow corner in asb_flip (-10,149.9      buffers: in asb_syn the issue slot and channel decode from
+         ps), asb_syn (-4,920.5 ps; -796.0 ps from registers),       ``i_iss`` (266 and 264 loads, kept unregistered because the
          asb_egress (-368.8 ps), asb_tx (-353.6 ps), asb_bch_pool    read must reach the pool in the next cycle), in asb_flip the
          (-171.3 ps) and asb_sched (-147.9 ps). The layouts of       registered channel map. The full sizes of these units have
          these units meet timing at their layout sizes.              not been laid out.
@@ -237,16 +243,4 @@ The open items of synthesis, layout and the formal proofs are listed below.
          and ``csr:core_reset`` (818 s at a load average of about    machine can fail ``make formal`` by time-out.
          65) run close to or past the 600 s that ``make formal``
          gives a task.
-   K71   The top's own logic is estimated 25 ps over 2.5 ns, from    The pre-FEC count of each channel is selected in the top
-         ``o_tag`` of asb_chase to ``i_stat`` of asb_csr, with the   between two registers, and both ends are charged their
-         units as black boxes.                                       units' port budgets. The joined path has not been timed
-                                                                     (K41).
-   K75   Style gaps are left in the RTL. Several port widths are     Naming the port widths needs constants in the shared package
-         bare numbers (the ``stat_t`` fields, ``o_corrected``,       and a pass over every unit, and renames in asb_syn_emit move
-         ``o_tx_space``, ``i_hist_slots`` and ports of asb_sched,    the lines that fault rows M31, M59 and M61 name. The files
-         asb_sched_prog, asb_syn, asb_bch_lane, asb_bch_pool,        were formatted with Verible at a column limit of 120 with
-         asb_chase and asb_frm_rx). Some abbreviated names remain    indented ports and parameters, and their assertion sections
-         (in asb_syn_emit, asb_tx_frm, asb_tx_ingress and ``BNK``    and some constant tables keep a hand layout.
-         in asb_top). asb_syn_bank has no assertions of its own,
-         and no make target formats the RTL.
    ====  ==========================================================  ============================================================

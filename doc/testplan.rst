@@ -1985,5 +1985,5 @@ alone), and ran at 169 cycles a second. At most 29 records stood in one lane
 buffer at a wake. The build log of that build holds no step-down report.
 With assertions on, ``target_tests:sizing_1x400g`` passed at 51 to 54 cycles
 a second, and the tests of ``dv/inv`` in ``make test`` passed with both of
-their planted faults caught. The planted faults of the long list have not
-been run with the new wake.
+their planted faults caught. The ten planted faults of the long list
+(``ASB_LONG=1``) were all caught with the new wake.

@@ -137,6 +137,9 @@ The make targets are listed below.
 | `gls-unit`    | each unit's netlist at its layout size in its own unit test, from X   |
 | `gls-top`     | the joined netlist of `synth` through reset, from X                   |
 | `mutants-draw`| draws the fault rows of the units that have fewer than five           |
+| `format`      | formats `rtl/*.sv` in place with Verible at the repository's options  |
+| `format-check`| lists the `rtl/` files that the formatter would change, and fails if  |
+|               | there is one (not part of `ci`)                                       |
 | `clean`       | removes `build/`                                                      |
 
 The variables below set the size of a run.
@@ -184,12 +187,14 @@ serves layout and equivalence only.
 Each figure below was measured by the make target named with it, on seed 1.
 The figures of `make test` come from runs of 12 blocks per channel. Those
 marked "run alone" are tests of `make test-long` run one at a time with its
-settings, on the RTL before its release reading, which since changed
-comments, formatting and names and gave the flip path's registered channel
-map a reset. `make test-long` has not been run whole on this design. Rows
-marked "earlier design" were measured on the design before the last changes
-of the flip path, the scheduler, the syndrome unit and the register
-crossing. The results are given in the table below.
+settings, on the RTL before its release reading and its last changes, which
+changed comments, formatting and names, named the port widths, gave the
+flip path's registered channel map a reset, registered the pre-FEC count in
+the top and rewrote the slack sums of the flip admission with the same
+values. `make test-long` has not been run whole on this design. Rows marked
+"earlier design" were measured on the design before the last changes of the
+flip path, the scheduler, the syndrome unit and the register crossing. The
+results are given in the table below.
 
 | Target of the requirements              | Result                                                                 | Make target   |
 |-----------------------------------------|------------------------------------------------------------------------|---------------|
@@ -257,14 +262,11 @@ crossing. The results are given in the table below.
 ### 7.2 Synthesis
 
 Synthesis at the slow corner gave the figures below for each unit at full
-size (`make synth`, which synthesizes every unit and joins the netlists at
-the top). The slack is that of the netlist read back without the buffers
-that layout adds, and the estimate is the synthesis tool's own, which
-allows for them. The bank and entry modules of asb_flip and the bank of
-asb_syn are each built once and used in all 48 places. The rows of
-asb_flip, asb_sched and asb_syn come from `make synth-units` on the design
-as landed, and the other rows and the total from one run of `make synth`
-before the last changes of those three units.
+size, from one run of `make synth` on the release. The slack is that of
+the netlist read back without the buffers that layout adds, and the
+estimate is the synthesis tool's own, which allows for them. The bank and
+entry modules of asb_flip and the bank of asb_syn are each built once and
+used in all 48 places.
 
 | Unit         | Cells     | Area, um2 | Flops     | Macros                                       | Slack, ps  | Estimate, ps |
 |--------------|-----------|-----------|-----------|----------------------------------------------|------------|--------------|
@@ -279,30 +281,35 @@ before the last changes of those three units.
 | asb_egress   | 127,408   | 25,934    | 39,670    | 21 fakeregfile_64x64, 4,816 um2              | -368.8     | +210         |
 | asb_tx       | 1,107,758 | 163,528   | 238,682   |                                              | -353.6     | +29          |
 | asb_csr      | 31,540    | 4,694     | 8,433     |                                              | +54.6      | +130         |
-| asb_flip     | 2,026,629 | 279,443   | 192,815   | 49 fakeregfile_64x64, 11,237 um2             | -11,834    | -154         |
-| top logic    | 57        | 5         | 0         |                                              |            | -25          |
-| Total        | 9,219,793 | 2,756,939 | 1,241,131 | 941 macros, 1,507,752 um2                    | not timed  |              |
+| asb_flip     | 2,044,146 | 281,278   | 192,868   | 49 fakeregfile_64x64, 11,237 um2             | -10,149.9  | -230         |
+| top logic    | 94        | 11        | 24        |                                              |            | +415         |
+| Total        | 9,173,598 | 2,757,930 | 1,255,954 | 958 macros, 1,511,650 um2                    | not timed  |              |
 
-The total is that of the `make synth` run. The syndrome store (489,600
-bits) takes 142,767 um2 of asb_syn's flop area (27%), and 96% with its bank
-logic. The transmit column remainders (122,400 bits) take 35,692 um2 of
-asb_tx (21.8%), and about 55% with their XOR logic. The estimates meet
-2.5 ns in every unit except asb_flip (section 8). The negative read-back
-slacks run through nets of high fanout that layout buffers (K56).
+The syndrome store (489,600 bits) takes 142,767 um2 of asb_syn's flop area
+(27%), and 96% with its bank logic. The transmit column remainders (122,400
+bits) take 35,692 um2 of asb_tx (21.8%), and about 55% with their XOR
+logic. The estimates meet 2.5 ns in every unit except asb_flip, whose
+estimate misses by 230 ps from the epoch input to the flush of the toggle
+banks (section 8). The negative read-back slacks run through nets of high
+fanout that layout buffers (K56). `make synth` joins the netlists after a
+check of their ports and then stops with an error, because it does not
+time a joined netlist above 4 million cells (K41).
 
 ### 7.3 Layout
 
 The layout figures below are worst slacks in ps at the slow (WC) and fast
 (BC) corners, each unit at its size of section 6 from the same
 configuration and constraints, with every net routed and no router DRC
-violation (`make pnr`, `make equiv`).
+violation (`make pnr`, `make equiv`). Every unit was laid out in this
+release's runs, and each routed netlist was proved equivalent to the
+released RTL.
 
 | Unit                    | Cells   | WC setup / hold | BC setup / hold | Hold buffers | Equivalence |
 |-------------------------|---------|-----------------|-----------------|--------------|-------------|
-| asb_frm_rx              | 219,028 | +744.6 / +26.5  | +1247.5 / +17.2 | 418          | equivalent  |
+| asb_frm_rx              | 221,166 | +637.3 / +23.5  | +1194.4 / +18.6 | 1,379        | equivalent  |
 | asb_chase               | 58,631  | +856.4 / +29.0  | +1314.9 / +18.9 | 21           | equivalent  |
 | asb_egress              | 142,483 | +832.6 / +27.3  | +1312.2 / +5.4  | 1,466        | equivalent  |
-| asb_tx                  | 255,039 | +609.2 / +51.0  | +805.5 / +22.7  | 92           | equivalent  |
+| asb_tx                  | 255,018 | +607.7 / +47.6  | +812.4 / +21.2  | 164          | equivalent  |
 | asb_tx_rem              | 12,781  | +1284.0 / +67.3 | +1521.1 / +33.5 | 0            | equivalent  |
 | asb_csr                 | 33,260  | +719.8 / +53.2  | +1323.5 / +25.6 | 0            | equivalent  |
 | asb_demap               | 164,397 | +536.7 / +26.6  | +1530.9 / +34.3 | 136          | equivalent  |
@@ -310,10 +317,11 @@ violation (`make pnr`, `make equiv`).
 | asb_syn                 | 147,076 | +775.3 / +22.4  | +1363.8 / +22.2 | 1,183        | equivalent  |
 | asb_blk_mem             | 40,413  | +851.0 / +21.7  | +1314.8 / +19.1 | 1,008        | equivalent  |
 | asb_sched               | 111,980 | +97.7 / +64.3   | +917.2 / +34.9  | 0            | equivalent  |
-| asb_flip                | 209,460 | +216.1 / +49.1  | +602.1 / +17.7  | 398          | equivalent  |
+| asb_flip                | 213,676 | +218.0 / +47.1  | +606.6 / +25.0  | 2,748        | equivalent  |
 
 Each equivalence takes an x of the RTL as don't care where the RTL has one
-(K45).
+(K45). The layouts ran two threads each, from 136 s (asb_tx_rem) to 5,126 s
+(asb_demap), several at once beside other work.
 
 ### 7.4 Gate-level simulation
 
@@ -333,16 +341,20 @@ The checks of `make ci` gave the figures below.
 
 | Check                                   | Result                                                                 | Make target     |
 |-----------------------------------------|------------------------------------------------------------------------|-----------------|
+| Unit, model, invariant and top-level    | 160 passed, 11 skipped                                                 | `make test`     |
+| tests                                   |                                                                        |                 |
 | Fault injection, 69 one-line faults     | 64 killed by their tests, 3 proved equivalent, 2 waived                | `make mutants`  |
 | Formal proofs                           | 5 proved unbounded or by induction, 3 bounded at depth 48 (K47)        | `make formal`   |
 | Line and branch coverage of the unit    | 99.2% of lines and 98.3% of branches, every unit at 95.8% or more of   | `make coverage` |
 | testbenches                             | both                                                                   |                 |
+| Lint and elaboration                    | no warning or finding in any of the four builds                        | `make lint`,    |
+|                                         |                                                                        | `make elab`     |
 
-`.ci/run` took 52 minutes (3,138 s) on a clean clone on 8 cores that also
-ran two 100-block isolation simulations. The test step set the time
-(2,940 s, 157 tests passed and 11 skipped). The other steps ran beside it
-in the second lane: coverage 2,158 s, mutants 590 s, lint 291 s, formal
-153 s and elab 30 s.
+`.ci/run` took 58 minutes (3,479 s) on a clean clone on 8 cores that also
+ran layouts, equivalence checks, full-size synthesis and gate-level runs at
+lower priority. The test step set the time (3,444 s). The other steps ran
+beside it in the second lane: coverage 2,170 s, mutants 603 s, lint 463 s,
+formal 230 s and elab 35 s.
 
 `make coverage-top` ran for the single-channel build only, on an earlier
 design (K29). Merged with the unit runs, every unit reached at least 97.8%
@@ -358,12 +370,11 @@ full. Each has its line and reason in the Known Issues document, which
 lists every open item of the block.
 
 - The half-hour aim of `.ci/run` is missed (section 7.5, K38).
-- asb_flip misses 2.5 ns at full size by the synthesis estimate, by 154 ps
-  in admission stage A (K41).
-- The top logic is estimated 25 ps over 2.5 ns, with the units as black
-  boxes (K71).
+- asb_flip misses 2.5 ns at full size by the synthesis estimate, by 230 ps
+  from the epoch input to the flush of its toggle banks (K41).
 - The joined netlist is not timed as a whole, because reading it back
-  passed 9.3 GB while still parsing (K41).
+  passed 9.3 GB while still parsing, and `make synth` stops with an error
+  after the join (K41).
 - The joined netlist is not simulated, because it would need about 73 GB
   (K42). Several units ran subsets of their tests at gate level (section
   7.4).
