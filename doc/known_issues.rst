@@ -205,16 +205,16 @@ The open items of synthesis, layout and the formal proofs are listed below.
          synth`` joins every unit after a check of their ports, but
          the joined netlist of 9.2 million cells is not timed as a
          whole, so the target stops with an error.
-   K42   ``make gls-unit`` passes on the netlists of asb_chase (2    The netlists simulate at 0.5 to 5 cycles a second. The
+   K42   ``make gls-unit`` passes on the netlists of asb_chase (2    The netlists simulate at 0.5 to 6 cycles a second. The
          lanes), asb_bch_pool (4 lanes), asb_sched and asb_demap     left-out flip tests put every flip into absent banks or read
          with their whole unit tests, on asb_csr without its tests   assertions. The transmit interleaver test was stopped by the
-         that read internal signals, on asb_egress (7 of 11 tests),  machine's memory. The joined netlist of 9.2 million cells
-         asb_tx (1 channel, 2 of 6 tests), asb_frm_rx (both sizes,   would need about 73 GB in the simulator.
-         2 of 9 unit tests and a short lock test), asb_syn (a short
-         arrival and readout test at 4 banks, which sees the
-         uncorrectable flag only clear) and asb_flip (10 of 14
-         one-channel tests at 4 banks, on the design before its
-         pending-key merge). ``make gls-top`` is not run.
+         that read internal signals, and with subsets on asb_egress  machine's memory. The joined netlist of 9.2 million cells
+         (7 of 11 tests), asb_tx (1 channel, 1 of 6 tests),          would need about 73 GB in the simulator.
+         asb_frm_rx (both sizes, 2 of 9 unit tests and a short lock
+         test), asb_syn (a short arrival and readout test at 4
+         banks, which sees the uncorrectable flag only clear) and
+         asb_flip (10 of 14 one-channel tests at 4 banks). ``make
+         gls-top`` is not run.
    K44   Hold through the A input of XOR2 and XNOR2 (x1, x2) is not  The fast-corner library has no A to Y arc for these cells
          checked at the fast corner.                                 (STA-1122).
    K45   The equivalence check compares registers free, in mode      Synthesis merges constant and duplicate registers, and a

@@ -326,14 +326,14 @@ Each equivalence takes an x of the RTL as don't care where the RTL has one
 ### 7.4 Gate-level simulation
 
 The gate-level runs of `make gls-unit` start from X and check that every
-control output is known after reset. They passed with the whole unit tests
-on the netlists of asb_chase (2 lanes), asb_bch_pool (4 lanes), asb_sched
-and asb_demap, on asb_csr without its tests that read internal signals, and
-with subsets on the others: asb_egress (7 of 11 tests), asb_tx (1 channel,
-2 of 6 tests), asb_frm_rx (both sizes, 2 of 9 unit tests and a short lock
-test, 1,342 s), asb_syn (1 channel, 4 banks, a short arrival and readout
-test, 721 s) and asb_flip (1 channel, 4 banks, 10 of 14 one-channel tests,
-431 s, on the design before its pending-key merge).
+control output is known after reset. On the release every unit of the list
+passed. The whole unit tests ran on the netlists of asb_chase (2 lanes),
+asb_bch_pool (4 lanes), asb_sched and asb_demap, and asb_csr ran without
+its tests that read internal signals. The others ran subsets: asb_egress
+(7 of 11 tests, 1,839 s), asb_tx (1 channel, the 1x400G map test, 959 s),
+asb_frm_rx (both sizes, 2 of 9 unit tests and a short lock test, 893 s),
+asb_syn (1 channel, 4 banks, a short arrival and readout test, 271 s) and
+asb_flip (1 channel, 4 banks, 10 of 14 one-channel tests, 198 s).
 
 ### 7.5 Checks of make ci
 
