@@ -175,12 +175,12 @@ module asb_csr_fv
   always_ff @(posedge i_pclk) begin
     if (!i_presetn || setup) begin
       sent_r <= 1'b0;
-    end else if (u_dut.u_apb.start) begin
+    end else if (u_dut.u_crossing.u_apb.start) begin
       req_base_r <= applied_r;
       if (!sent_r) acc_base_r <= applied_r;
       sent_r <= 1'b1;
     end
-    ok_r <= i_presetn && u_dut.u_apb.done_ok;
+    ok_r <= i_presetn && u_dut.u_crossing.u_apb.done_ok;
   end
 
   // ---------------------------------------------------------------------------
@@ -227,7 +227,7 @@ module asb_csr_fv
     if (!i_rst_n || !i_presetn || !access) wait_r <= '0;
     else if (wait_r != '1)                 wait_r <= wait_r + 1'b1;
 
-    if (!i_rst_n || !i_presetn || u_dut.u_apb.ready) hung_r <= '0;
+    if (!i_rst_n || !i_presetn || u_dut.u_crossing.u_apb.ready) hung_r <= '0;
     else if (hung_r != '1)                          hung_r <= hung_r + 1'b1;
 
     if (!access) held_wait_r <= '0;
@@ -247,12 +247,12 @@ module asb_csr_fv
   always_comb begin
     if (start) begin
       assume (!psel_r && !penable_r && !setup_mark_r && !core_mark_seen_r);
-      assume ((u_dut.u_apb.state_r == 2'd0) && !u_dut.u_apb.pready_r && (u_dut.u_apb.grace_r == '0));
-      assume (!u_dut.u_apb.link_rst_r && u_dut.u_apb.link_up_r);
-      assume ((u_dut.u_apb.o_tag == u_dut.u_apb.o_req) && (u_dut.core_ack_r == u_dut.u_apb.o_req));
-      assume ((u_dut.cs_r == 1'b0) && !u_dut.link_echo_r && !u_dut.core_busy_r);
-      assume (u_dut.u_apb.u_sync.history_r == {3{u_dut.core_ack_r, 2'b00}});
-      assume (u_dut.u_sync.history_r == {3{u_dut.u_apb.o_req, 1'b0}});
+      assume ((u_dut.u_crossing.u_apb.state_r == 2'd0) && !u_dut.u_crossing.u_apb.pready_r && (u_dut.u_crossing.u_apb.grace_r == '0));
+      assume (!u_dut.u_crossing.u_apb.link_rst_r && u_dut.u_crossing.u_apb.link_up_r);
+      assume ((u_dut.u_crossing.u_apb.o_tag == u_dut.u_crossing.u_apb.o_req) && (u_dut.u_crossing.core_ack_r == u_dut.u_crossing.u_apb.o_req));
+      assume ((u_dut.u_crossing.cs_r == 1'b0) && !u_dut.u_crossing.link_echo_r && !u_dut.u_crossing.core_busy_r);
+      assume (u_dut.u_crossing.u_apb.u_sync.history_r == {3{u_dut.u_crossing.core_ack_r, 2'b00}});
+      assume (u_dut.u_crossing.u_sync.history_r == {3{u_dut.u_crossing.u_apb.o_req, 1'b0}});
     end
   end
 

@@ -9,6 +9,8 @@ lib/asb_ram_sp.sv
 lib/asb_ram_1r1w.sv
 lib/asb_sync.sv
 lib/asb_clk_gate.sv
+lib/asb_csr_apb.sv
+lib/asb_csr_crossing.sv
 asb_bch_lane.sv
 asb_bch_pool.sv
 asb_blk_mem.sv
@@ -18,7 +20,6 @@ asb_chase_hard.sv
 asb_chase_lane.sv
 asb_chase_lrp.sv
 asb_csr.sv
-asb_csr_apb.sv
 asb_csr_cnt.sv
 asb_csr_hist.sv
 asb_demap.sv

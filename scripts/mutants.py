@@ -53,7 +53,7 @@ UNITS = {
     "flip_merge": (["rtl/asb_flip_merge.sv", "rtl/asb_flip_sel.sv", "rtl/asb_flip_form.sv"], "dv/unit/flip"),
     "sched": (["rtl/asb_sched*.sv"], "dv/unit/sched"),
     "egress": (["rtl/asb_egress*.sv"], "dv/unit/egress"),
-    "csr": (["rtl/asb_csr*.sv"], "dv/unit/csr"),
+    "csr": (["rtl/asb_csr*.sv", "rtl/lib/asb_csr_*.sv"], "dv/unit/csr"),
     "tx": (["rtl/asb_tx*.sv"], "dv/unit/tx"),
 }
 

@@ -11,8 +11,11 @@ asb_csr
 
 ``asb_csr`` holds the register file, the statistics counters, the decode slot
 histograms and the interrupt logic in the core clock domain. Only the APB4
-slave, ``asb_csr_apb``, runs on ``i_pclk``. Each access crosses to the core by
-a two-phase request and acknowledge handshake through ``asb_sync``, is
+slave, ``asb_csr_apb``, runs on ``i_pclk``. The slave and the core side of
+the crossing form the library module ``asb_csr_crossing``, which Assabet-PAS
+uses as well, and which hands each access to the register file as one
+``o_exec`` cycle with the captured address and data. Each access crosses
+to the core by a two-phase request and acknowledge handshake through ``asb_sync``, is
 applied in one core cycle, and completes on the APB when the acknowledge
 returns with an answer word that says whether it was applied. The core
 side of the crossing keeps running through a core reset, and an APB reset
@@ -23,14 +26,16 @@ modules of the following table.
 
 .. table:: Submodules
 
-   ==================  ===========  ==========================================
-   Module              Clock        Content
-   ==================  ===========  ==========================================
-   ``asb_csr_apb``     ``i_pclk``   APB4 slave, request side of the crossing
-   ``asb_csr``         ``i_clk``    core side, registers, interrupts, decode
-   ``asb_csr_cnt``     ``i_clk``    counters and shadows of one channel
-   ``asb_csr_hist``    ``i_clk``    histogram and shadows of one channel
-   ==================  ===========  ==========================================
+   ======================  ===========  ==========================================
+   Module                  Clock        Content
+   ======================  ===========  ==========================================
+   ``asb_csr_apb``         ``i_pclk``   APB4 slave, request side of the crossing
+   ``asb_csr_crossing``    both         the slave and the core side of the
+                                        crossing
+   ``asb_csr``             ``i_clk``    registers, interrupts, decode
+   ``asb_csr_cnt``         ``i_clk``    counters and shadows of one channel
+   ``asb_csr_hist``        ``i_clk``    histogram and shadows of one channel
+   ======================  ===========  ==========================================
 
 2 Ports
 =======

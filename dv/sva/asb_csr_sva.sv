@@ -131,8 +131,8 @@ bind asb_csr asb_csr_sva u_sva (
   .i_penable   (i_penable),
   .o_pready    (o_pready),
   .o_pslverr   (o_pslverr),
-  .apb_start   (u_apb.start),
-  .apb_done_ok (u_apb.done_ok),
-  .apb_ready   (u_apb.ready),
+  .apb_start   (u_crossing.u_apb.start),
+  .apb_done_ok (u_crossing.u_apb.done_ok),
+  .apb_ready   (u_crossing.u_apb.ready),
   .exec        (exec)
 );

@@ -1,6 +1,7 @@
 ../../../rtl/asb_pkg.sv
 ../../../rtl/lib/asb_sync.sv
-../../../rtl/asb_csr_apb.sv
+../../../rtl/lib/asb_csr_apb.sv
+../../../rtl/lib/asb_csr_crossing.sv
 ../../../rtl/asb_csr_cnt.sv
 ../../../rtl/asb_csr_hist.sv
 ../../../rtl/asb_csr.sv

@@ -85,21 +85,21 @@ module tb_csr_x
   int   errors    = 0;
 
   always @(posedge clk) begin
-    if (core_out && $isunknown({cfg, irq, u_dut.core_ack_r, u_dut.core_busy_r,
-                                u_dut.link_echo_r, u_dut.cs_r, u_dut.exec})) begin
+    if (core_out && $isunknown({cfg, irq, u_dut.u_crossing.core_ack_r, u_dut.u_crossing.core_busy_r,
+                                u_dut.u_crossing.link_echo_r, u_dut.u_crossing.cs_r, u_dut.exec})) begin
       $error("core side unknown at %0t: cfg %h irq %b ack %b link %b%b", $time, cfg, irq,
-             u_dut.core_ack_r, u_dut.core_busy_r, u_dut.link_echo_r);
+             u_dut.u_crossing.core_ack_r, u_dut.u_crossing.core_busy_r, u_dut.u_crossing.link_echo_r);
       errors++;
     end
     core_out <= rst_n;
   end
 
   always @(posedge pclk) begin
-    if (apb_out && $isunknown({pready, pslverr, prdata, u_dut.u_apb.o_req, u_dut.u_apb.o_link_rst,
-                               u_dut.u_apb.link_up_r,
-                               u_dut.u_apb.state_r})) begin
+    if (apb_out && $isunknown({pready, pslverr, prdata, u_dut.u_crossing.u_apb.o_req, u_dut.u_crossing.u_apb.o_link_rst,
+                               u_dut.u_crossing.u_apb.link_up_r,
+                               u_dut.u_crossing.u_apb.state_r})) begin
       $error("APB side unknown at %0t: pready %b pslverr %b prdata %h req %b", $time, pready,
-             pslverr, prdata, u_dut.u_apb.o_req);
+             pslverr, prdata, u_dut.u_crossing.u_apb.o_req);
       errors++;
     end
     apb_out <= presetn;

@@ -962,8 +962,8 @@ def csr_sources():
 
     model = Path(__file__).resolve().parents[2] / "sim" / "asb_sync.sv"
     sources = [asb_paths.rtl_dir() / "asb_pkg.sv", model]
-    sources += [asb_paths.rtl_dir() / f for f in ("asb_csr_apb.sv", "asb_csr_cnt.sv",
-                                                  "asb_csr_hist.sv", "asb_csr.sv")]
+    sources += [asb_paths.rtl_dir() / "lib" / f for f in ("asb_csr_apb.sv", "asb_csr_crossing.sv")]
+    sources += [asb_paths.rtl_dir() / f for f in ("asb_csr_cnt.sv", "asb_csr_hist.sv", "asb_csr.sv")]
     return sources + asb_paths.bind_sources("asb_csr")
 
 

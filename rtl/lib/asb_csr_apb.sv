@@ -2,11 +2,12 @@
 // asb_csr_apb.sv : APB4 slave and request side of the core crossing
 // =============================================================================
 
-module asb_csr_apb
-  import asb_pkg::*;
-#(
-  parameter int GRACE  = 32,  // APB cycles to wait for the crossing
-  parameter int SETTLE = 14   // APB cycles before the echo is believed
+module asb_csr_apb #(
+  parameter int APB_ADDR_W = 12,
+  parameter int APB_DATA_W = 32,
+  parameter int APB_STRB_W = APB_DATA_W / 8,
+  parameter int GRACE      = 32,              // APB cycles to wait for the crossing
+  parameter int SETTLE     = 14               // APB cycles before the echo is believed
 ) (
   input logic i_pclk,
   input logic i_presetn,
@@ -207,7 +208,7 @@ module asb_csr_apb
       o_write <= i_pwrite;
       o_addr  <= i_paddr;
       o_wdata <= i_pwdata;
-      o_strb  <= i_pwrite ? i_pstrb : 4'd0;
+      o_strb  <= i_pwrite ? i_pstrb : '0;
     end
   end
 
