@@ -1,6 +1,8 @@
 // Sources of asb_pas_top, paths relative to this list
 asb_pas_binom_pkg.sv
 asb_pas_pkg.sv
+../lib/asb_csr_apb.sv
+../lib/asb_csr_crossing.sv
 ../lib/asb_ram_1r1w.sv
 ../lib/asb_sync.sv
 asb_pas_match.sv
