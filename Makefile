@@ -66,10 +66,10 @@ $(VENV)/.stamp: dv/requirements.txt
 # -----------------------------------------------------------------------------
 LINT_RUNS := $(addprefix lint-,$(BUILDS))
 
-.PHONY: $(LINT_RUNS)
+.PHONY: $(LINT_RUNS) lint-pas
 
 lint:
-	@$(MAKE) --no-print-directory --output-sync=target -j $(JOBS) $(LINT_RUNS)
+	@$(MAKE) --no-print-directory --output-sync=target -j $(JOBS) $(LINT_RUNS) lint-pas
 
 $(LINT_RUNS): lint-%:
 	@echo "lint $*: verilator"
@@ -77,6 +77,22 @@ $(LINT_RUNS): lint-%:
 	  -F rtl/asb_sim_models.f -F rtl/asb_$*.f
 	@echo "lint $*: slang"
 	@slang --quiet --top $(TOP) -F rtl/asb_sim_models.f -F rtl/asb_$*.f
+
+# Assabet-PAS at its default size and at its layout size, and its generated
+# table against its generator
+PAS_TOP         := asb_pas_top
+PAS_LINT_SIZES  := default layout
+PAS_SIZE_default :=
+PAS_SIZE_layout  := -GN=16 -GGROUP_BITS=80
+
+lint-pas:
+	@echo "lint pas: generated tables"
+	@$(PYTHON) scripts/pas_tables.py --check
+	@$(foreach z,$(PAS_LINT_SIZES),echo "lint pas $(z): verilator"; \
+	  verilator --lint-only -Wall --top-module $(PAS_TOP) $(PAS_SIZE_$(z)) rtl/lint/waivers_pas.vlt \
+	    -F rtl/asb_sim_models.f -F rtl/pas/asb_pas.f || exit 1; \
+	  echo "lint pas $(z): slang"; \
+	  slang --quiet --top $(PAS_TOP) $(PAS_SIZE_$(z)) -F rtl/asb_sim_models.f -F rtl/pas/asb_pas.f || exit 1;)
 
 # -----------------------------------------------------------------------------
 # Tests: unit, model and top level
@@ -110,7 +126,7 @@ mutants-draw: venv
 # Formatting of the RTL, kept out of ci
 # -----------------------------------------------------------------------------
 VERIBLE_FORMAT ?= verible-verilog-format
-FORMAT_FILES   := $(wildcard rtl/*.sv)
+FORMAT_FILES   := $(wildcard rtl/*.sv rtl/lib/*.sv rtl/pas/asb_pas_[!b]*.sv)
 FORMAT_OPTS    := --column_limit=120 --port_declarations_indentation=indent --named_port_indentation=indent \
                   --named_parameter_indentation=indent --formal_parameters_indentation=indent \
                   --compact_indexing_and_selections=false
