@@ -82,7 +82,7 @@ data until that edge.
 ===========
 
 Registers are 32 bits wide at word addresses. Reserved bits read as zero
-and ignore writes. Byte strobes apply to RW fields. A write to an RO
+and ignore writes. Byte strobes apply to RW and W1C fields. A write to an RO
 register has no effect and ends without error, and a read of a WO register
 returns zero. An access to an address not listed ends with PSLVERR, reads
 zero and has no effect. The registers are listed below.
@@ -105,8 +105,8 @@ zero and has no effect. The registers are listed below.
    0x01C     SNAPSHOT        WO    write 1 to bit 0, byte 0 strobed, to capture every
                                    counter
    0x020     TX_CTRL         RW    [0] ENABLE, reset 0, [1] SOFT_RESET, reset 0
-   0x024     TX_CFG          RW    [0] BYPASS, reset 0, [14:8] W, reset 32, [27:16]
-                                   FRAME_GROUPS, reset 1
+   0x024     TX_CFG          RW    [0] BYPASS, reset 0, [14:8] W, reset ``N / 4`` (32),
+                                   [27:16] FRAME_GROUPS, reset 1
    0x028     TX_K            RO    [7:0] ``k`` of TX_CFG, ``N`` in bypass
    0x030     RX_CTRL         RW    as TX_CTRL, for the receive path
    0x034     RX_CFG          RW    as TX_CFG, for the receive path
@@ -140,7 +140,8 @@ no such bit is set.
    ====  ==============  ==========================================================
 
 Counters count from core reset and wrap at 32 bits. Each read returns the
-value captured by the last SNAPSHOT write. The counters are listed below.
+value captured by the last SNAPSHOT write, and 0 before the first SNAPSHOT
+after a core reset. The counters are listed below.
 
 .. table:: Counters
 

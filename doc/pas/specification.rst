@@ -106,7 +106,8 @@ and frames of the two modes never change order.
 
 The number of input bits per block and its loss against the binary entropy
 ``H(w / N)``, in bits per amplitude bit, are given below for ``N = 128``.
-The loss lies between 0.011 and 0.038 bit, and is 0.030 bit on average over the weights.
+The loss lies between 0.011 and 0.038 bit, and is 0.030 bit on average
+over the weights.
 
 .. include:: k_table.rst
 
@@ -176,8 +177,11 @@ written in mid-frame takes effect at the next frame of that path, so a
 frame never mixes two settings. The first beat of a frame is the first beat
 accepted after the end of the previous frame, or after a reset.
 
-A path whose ENABLE bit is clear starts no frame. A frame already started
-runs to its end, including the drain of a long packet.
+A path whose ENABLE bit is clear starts no frame, so its input TREADY is
+low between frames. A frame already started runs to its end, including the
+drain of a long packet. ENABLE is clear after a core reset, so a beat
+presented in the first cycle after the reset is taken once ENABLE is
+written.
 
 4.3 Length errors
 -----------------
@@ -270,8 +274,10 @@ not resumed, so its source must start a new packet.
 ========================
 
 The latencies of both paths are constant and are the same in bypass. They
-are given below in core cycles, where a handshake at clock edge ``t`` and a
-beat first presented at edge ``t + d`` are ``d`` cycles apart.
+are given below in core cycles. A latency ``d`` counts the clock edges from
+the handshake edge ``t`` of the input beat to the first edge ``t + d`` at
+which the output beat is sampled with TVALID high, so a beat loaded into an
+output register at the handshake edge has ``d = 1``.
 
 .. table:: Path latencies
 
@@ -285,6 +291,7 @@ beat first presented at edge ``t + d`` are ``d`` cycles apart.
    ==========  =========  ==============================================================
 
 On receive, a TLAST beat that follows a full beat of the same group leaves
-one cycle after it. While TREADY is held high, each later group of a
+one cycle after it, and every other beat, the first beat of the next frame
+included, keeps the constant latency. While TREADY is held high, each later group of a
 transmit frame leaves one cycle after the group before it, as long as the
 input keeps up.

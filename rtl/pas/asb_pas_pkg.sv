@@ -100,7 +100,7 @@ package asb_pas_pkg;
     logic               bypass;
     logic [W_W-1:0]     weight;
     logic [FRAME_W-1:0] frame_groups;
-    logic [K_W-1:0]     k;  // N in bypass
+    logic [K_W-1:0]     k;             // N in bypass
   } pas_cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -122,10 +122,10 @@ package asb_pas_pkg;
   // Events, one pulse or count per cycle, to the counters
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic group;      // group issued to the matcher
-    logic frame;      // last group of a frame issued
-    logic len_error;  // packet of wrong length, once per packet
-    logic reset_done; // soft reset has cleared the path
+    logic group;       // group issued to the matcher
+    logic frame;       // last group of a frame issued
+    logic len_error;   // packet of wrong length, once per packet
+    logic reset_done;  // soft reset has cleared the path
   } pas_tx_evt_t;
 
   typedef struct packed {
@@ -133,7 +133,7 @@ package asb_pas_pkg;
     logic frame;
     logic len_error;
     logic reset_done;
-    logic flagged;    // beat with TUSER set, counts L blocks
+    logic flagged;  // beat with TUSER set, counts L blocks
   } pas_rx_in_evt_t;
 
   /* verilator lint_on UNUSEDPARAM */
