@@ -372,6 +372,7 @@ module asb_pas_csr
   // Read data and error
   // ---------------------------------------------------------------------------
   logic [APB_DATA_W-1:0] global_rdata;
+  logic [APB_DATA_W-1:0] counter_rdata;
 
   always_comb begin
     global_rdata = '0;
@@ -394,9 +395,16 @@ module asb_pas_csr
   end
 
   always_comb begin
+    counter_rdata = '0;
+    for (int c = 0; c < COUNTERS; c++) begin
+      if (counter_index == 4'(c)) counter_rdata = shadow_r[c];
+    end
+  end
+
+  always_comb begin
     rdata = '0;
     if (hit_global) rdata = global_rdata;
-    else if (hit_counter) rdata = shadow_r[counter_index];
+    else if (hit_counter) rdata = counter_rdata;
   end
 
   assign access_err = !mapped || (wr_tx_cfg && tx_cfg_bad) || (wr_rx_cfg && rx_cfg_bad);
