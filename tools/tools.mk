@@ -38,7 +38,12 @@ elab: tools-check
 	    --ours rtl/sim/fakeregfile_64x64.sv \
 	    -F rtl/asb_$$b.f > $(BUILD_DIR)/elab/$$b.log 2>&1 || { cat $(BUILD_DIR)/elab/$$b.log; exit 1; }; \
 	  tail -n 3 $(BUILD_DIR)/elab/$$b.log; \
-	done
+	done; \
+	echo "elab pas"; \
+	$(GATESYN) lint --top asb_pas_top --rules chip --no-latches --check-all --threads $(THREADS) \
+	  --ours rtl/sim/fakeregfile_64x64.sv \
+	  -F rtl/pas/asb_pas.f > $(BUILD_DIR)/elab/pas.log 2>&1 || { cat $(BUILD_DIR)/elab/pas.log; exit 1; }; \
+	tail -n 3 $(BUILD_DIR)/elab/pas.log
 
 # -----------------------------------------------------------------------------
 # Full-size synthesis at the slow corner, unit by unit, joined at the top
