@@ -290,8 +290,19 @@ output register at the handshake edge has ``d = 1``.
                           beat holds bits of, to that client beat
    ==========  =========  ==============================================================
 
-On receive, a TLAST beat that follows a full beat of the same group leaves
-one cycle after it, and every other beat, the first beat of the next frame
-included, keeps the constant latency. While TREADY is held high, each later group of a
-transmit frame leaves one cycle after the group before it, as long as the
-input keeps up.
+While TREADY is held high, each later group of a transmit frame leaves one
+cycle after the group before it, as long as the input keeps up.
+
+A receive client beat leaves at the receive latency, or one cycle after the
+client beat before it where that is later. The second case arises only
+after a trailing TLAST beat, which follows a full beat of the same group: a
+frame whose first beat is due in the same cycle (a bypass frame that follows
+at once) leaves one cycle late, and so do the beats behind it until the
+input pauses or a shaped group leaves a free cycle. The input never stops
+for it.
+
+Inside a path, the matcher gives its block ``2 N`` cycles after its index
+and the dematcher its bits ``2 N + 1`` cycles after its block, on the same
+count. The transmit intake drives index bits ``k`` to ``N - 1`` of every
+shaped lane to zero, and the dematcher drives the same bits of its output
+to zero.

@@ -91,6 +91,7 @@ module asb_pas_csr
   localparam int INT_RX_RANGE = 11;
   localparam int INT_RX_FLAGGED = 12;
   localparam int INT_W = 13;
+  localparam logic [INT_W-1:0] INT_MASK = 13'h1F03;  // defined event bits
 
   // CFG fields
   localparam int CFG_BYPASS = 0;
@@ -329,7 +330,7 @@ module asb_pas_csr
       // an event in the cycle of its clear keeps the bit set
       int_raw_r <= (int_raw_r & ~int_clear) | int_event;
       if (wr_int_enable) begin
-        int_enable_r <= (int_enable_r & ~wmask[INT_W-1:0]) | (access_wdata[INT_W-1:0] & wmask[INT_W-1:0]);
+        int_enable_r <= (int_enable_r & ~wmask[INT_W-1:0]) | (access_wdata[INT_W-1:0] & wmask[INT_W-1:0] & INT_MASK);
       end
       o_irq <= |(int_raw_r & int_enable_r);
     end
@@ -414,6 +415,12 @@ module asb_pas_csr
   // ---------------------------------------------------------------------------
   // verilog_format: off
 `ifndef SYNTHESIS
+  // reserved interrupt bits stay clear
+  property p_int_reserved;
+    @(posedge i_clk) disable iff (!i_rst_n) ((int_raw_r | int_enable_r) & ~INT_MASK) == '0;
+  endproperty
+  a_int_reserved: assert property (p_int_reserved);
+
   // the paths never see a weight or frame length that the check refuses
   property p_tx_cfg_legal;
     @(posedge i_clk) disable iff (!i_rst_n) !cfg_bad(tx_cfg_r.weight, tx_cfg_r.frame_groups);
