@@ -337,6 +337,24 @@ module asb_pas_csr
   end
 
   // ---------------------------------------------------------------------------
+  // Path status
+  // ---------------------------------------------------------------------------
+  // The cleared flags are decoded from the paths' state, so they are
+  // registered here before the read data.
+  logic tx_cleared_r;
+  logic rx_cleared_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tx_cleared_r <= 1'b0;
+      rx_cleared_r <= 1'b0;
+    end else begin
+      tx_cleared_r <= i_tx_cleared;
+      rx_cleared_r <= i_rx_cleared;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Counters and snapshots
   // ---------------------------------------------------------------------------
   // An event in the cycle of a snapshot counts towards the next snapshot.
@@ -381,7 +399,7 @@ module asb_pas_csr
       REG_ID:         global_rdata = ID_VALUE;
       REG_VERSION:    global_rdata = VERSION_VALUE;
       REG_BUILD:      global_rdata = BUILD_VALUE;
-      REG_STATUS:     global_rdata = {30'd0, i_rx_cleared, i_tx_cleared};
+      REG_STATUS:     global_rdata = {30'd0, rx_cleared_r, tx_cleared_r};
       REG_INT_RAW:    global_rdata = 32'(int_raw_r);
       REG_INT_ENABLE: global_rdata = 32'(int_enable_r);
       REG_INT_STATUS: global_rdata = 32'(int_raw_r & int_enable_r);
