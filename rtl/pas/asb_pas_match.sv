@@ -13,16 +13,174 @@ module asb_pas_match
   input logic i_rst_n,
 
   // indices, one group a cycle
-  input logic                       i_valid,
-  input logic                       i_bypass,
-  input logic [W_W-1:0]             i_weight,
-  input logic [LANES-1:0][   N-1:0] i_index,
-  input logic [TAG_W-1:0]           i_tag,
+  input logic                    i_valid,
+  input logic                    i_bypass,
+  input logic [  W_W-1:0]        i_weight,
+  input logic [LANES-1:0][N-1:0] i_index,
+  input logic [TAG_W-1:0]        i_tag,
 
   // blocks, match_latency(N) cycles later
-  output logic                       o_valid,
-  output logic [LANES-1:0][   N-1:0] o_block,
-  output logic [TAG_W-1:0]           o_tag
+  output logic                    o_valid,
+  output logic [LANES-1:0][N-1:0] o_block,
+  output logic [TAG_W-1:0]        o_tag
 );
+
+  // ---------------------------------------------------------------------------
+  // Stage contents
+  // ---------------------------------------------------------------------------
+  // Below position p a lane's word holds the index still to be unranked, and
+  // above it the block bits already decided, so the word is N bits wide at
+  // every stage. A bypass word passes through unchanged.
+  typedef struct packed {
+    logic                      bypass;
+    logic [TAG_W-1:0]          tag;
+    logic [LANES-1:0][W_W-1:0] weight;  // remaining weight of each lane
+    logic [LANES-1:0][N-1:0]   word;
+  } stage_t;
+
+  logic   [N-1:0] valid_a_r;
+  logic   [N-1:0] valid_b_r;
+  stage_t [  N:0] link;  // link[p] leaves position p, link[N] is the input
+
+  // C(p, j) for the weights a lane can hold, zero past N / 2
+  function automatic logic [N-1:0] coef_of(int p, logic [W_W-1:0] weight);
+    if (int'(weight) > N / 2) return '0;
+    return N'(binom(p, int'(weight)));
+  endfunction
+
+  assign link[N] = '{bypass: i_bypass, tag: i_tag, weight: {LANES{i_weight}}, word: i_index};
+
+  // ---------------------------------------------------------------------------
+  // Valid
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_a_r <= '0;
+      valid_b_r <= '0;
+    end else begin
+      valid_a_r <= {i_valid, valid_b_r[N-1:1]};
+      valid_b_r <= valid_a_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Positions, N - 1 down to 0
+  // ---------------------------------------------------------------------------
+  for (genvar p = N - 1; p >= 0; p--) begin : g_pos
+    localparam int COEF_W = p + 1;
+
+    stage_t                         stage_a_r;
+    stage_t                         stage_b_r;
+    stage_t                         stage_b_nxt;
+    logic   [LANES-1:0][COEF_W-1:0] coef_nxt;
+    logic   [LANES-1:0][COEF_W-1:0] coef_r;
+    logic   [LANES-1:0][  COEF_W:0] diff;
+    logic   [LANES-1:0]             take;
+    logic   [LANES-1:0][COEF_W-1:0] low;
+
+    // Stage A: coefficient read
+    // In bypass the coefficient is 2^p, so the compare takes bit p of the word
+    // and the subtract clears it.
+    always_comb begin
+      for (int l = 0; l < LANES; l++) begin
+        if (link[p+1].bypass) begin
+          coef_nxt[l] = COEF_W'(1) << p;
+        end else begin
+          coef_nxt[l] = COEF_W'(coef_of(p, link[p+1].weight[l]));
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      stage_a_r <= link[p+1];
+      coef_r    <= coef_nxt;
+    end
+
+    // Stage B: compare and subtract
+    always_comb begin
+      stage_b_nxt = stage_a_r;
+      for (int l = 0; l < LANES; l++) begin
+        diff[l]                  = {1'b0, stage_a_r.word[l][p:0]} - {1'b0, coef_r[l]};
+        take[l]                  = !diff[l][COEF_W];
+        low[l]                   = take[l] ? diff[l][COEF_W-1:0] : stage_a_r.word[l][p:0];
+        low[l][p]                = take[l];
+        stage_b_nxt.word[l][p:0] = low[l];
+        stage_b_nxt.weight[l]    = stage_a_r.weight[l] - W_W'(take[l]);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      stage_b_r <= stage_b_nxt;
+    end
+
+    assign link[p] = stage_b_r;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign o_valid = valid_b_r[0];
+  assign o_block = link[0].word;
+  assign o_tag   = link[0].tag;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  a_valid_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid));
+
+`ifndef SYNTHESIS
+  // The weight and whether each index lies below C(N, w) ride beside the
+  // pipeline, so that every shaped block of a legal index is checked.
+  typedef struct packed {
+    logic [W_W-1:0]   weight;
+    logic [LANES-1:0] legal;
+  } shadow_t;
+
+  localparam int LEGAL_W = N + RANK_W;
+
+  logic    [match_latency(N)-1:0] shadow_valid_r;
+  shadow_t                        shadow_in;
+  shadow_t [match_latency(N)-1:0] shadow_r;
+
+  always_comb begin
+    shadow_in.weight = i_weight;
+    for (int l = 0; l < LANES; l++) begin
+      shadow_in.legal[l] = (i_weight >= W_W'(1)) && (int'(i_weight) <= N / 2)
+          && (LEGAL_W'(i_index[l]) < LEGAL_W'(binom_full(N, int'(i_weight))));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_valid_r <= '0;
+    end else begin
+      shadow_valid_r <= {shadow_valid_r[match_latency(N)-2:0], i_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    shadow_r <= {shadow_r[match_latency(N)-2:0], shadow_in};
+  end
+
+  a_valid_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == shadow_valid_r[match_latency(N)-1]);
+
+  for (genvar l = 0; l < LANES; l++) begin : g_check
+    a_block_weight :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !link[0].bypass && shadow_r[match_latency(
+        N
+    )-1].legal[l] |-> ($countones(
+        o_block[l]
+    ) == int'(shadow_r[match_latency(
+        N
+    )-1].weight)));
+
+    a_weight_spent :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !link[0].bypass && shadow_r[match_latency(
+        N
+    )-1].legal[l] |-> (link[0].weight[l] == '0));
+  end
+`endif
 
 endmodule
