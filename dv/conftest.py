@@ -60,6 +60,8 @@ def pytest_collection_modifyitems(config, items):
         parts = Path(str(item.fspath)).resolve().relative_to(Path(DV)).parts
         if parts[0] == "unit":
             item.add_marker(pytest.mark.xdist_group(name=f"unit-{parts[1]}"))
+        elif parts[:2] == ("pas", "unit"):
+            item.add_marker(pytest.mark.xdist_group(name=f"pas-unit-{Path(parts[2]).stem}"))
         elif parts[0] == "inv" and getattr(item, "originalname", "") != "test_fault_caught":
             item.add_marker(pytest.mark.xdist_group(name="inv-clean"))
         elif "galois_bch" in getattr(item, "fixturenames", ()):
@@ -99,12 +101,15 @@ RUN_SECONDS = (
     ("*test_flip.py::test_flip[@]*",    180),
     ("*test_inv.py::test_epoch_*",      150),
     ("*test_inv.py::test_inflight_*",   115),
+    ("*test_pas_dematch.py::*[[]n16[]]", 90),
     ("*test_syn.py::test_syn_ch1*",      85),
     ("*test_budget.py::test_unlimited*", 80),
     ("*test_tx.py::test_tx_1ch*",        65),
     ("*test_inv.py::test_fault_*",       60),
     ("*test_chase_ber.py::*",            45),
     ("*test_egress.py::*",               40),
+    ("*test_pas_dematch.py::*",          25),
+    ("*test_pas_match.py::*",            20),
     ("*test_chase.py::test_chase[[]*",   20),
     ("*test_codes.py::*",                15),
     ("*test_flip.py::*",                 15),
