@@ -51,10 +51,12 @@ module asb_pas_dematch
   logic   [N-1:0] valid_b_r;
   stage_t [  N:0] link;  // link[p] enters position p, link[N] the checks
 
-  // C(p, count + 1), zero where the block already holds more than N / 2 ones
+  // C(p, count + 1), zero where the block already holds N / 2 ones or more
   function automatic logic [N-1:0] coef_of(int p, logic [COUNT_W-1:0] count);
-    if (int'(count) >= N / 2) return '0;
-    return N'(binom(p, int'(count) + 1));
+    coef_of = '0;
+    for (int j = 0; j < N / 2; j++) begin
+      if (int'(count) == j) coef_of = N'(binom(p, j + 1));
+    end
   endfunction
 
   assign link[0] = '{bypass: i_bypass, weight: i_weight, k: i_k, tag: i_tag, count: '0, word: i_block};

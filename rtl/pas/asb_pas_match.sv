@@ -44,8 +44,10 @@ module asb_pas_match
 
   // C(p, j) for the weights a lane can hold, zero past N / 2
   function automatic logic [N-1:0] coef_of(int p, logic [W_W-1:0] weight);
-    if (int'(weight) > N / 2) return '0;
-    return N'(binom(p, int'(weight)));
+    coef_of = '0;
+    for (int j = 0; j <= N / 2; j++) begin
+      if (int'(weight) == j) coef_of = N'(binom(p, j));
+    end
   endfunction
 
   assign link[N] = '{bypass: i_bypass, tag: i_tag, weight: {LANES{i_weight}}, word: i_index};
