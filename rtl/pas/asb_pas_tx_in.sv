@@ -69,13 +69,22 @@ module asb_pas_tx_in
   // ---------------------------------------------------------------------------
   // Handshake
   // ---------------------------------------------------------------------------
-  logic in_packet_r;
-  logic s0_free;
-  logic take;
+  typedef struct packed {
+    logic                  first;
+    logic                  last;
+    logic [BEAT_W-1:0]     bits;
+    frame_cfg_t            cfg;    // taken at the first beat only
+    logic [GROUP_BITS-1:0] data;
+  } beat_t;
+
+  logic  in_packet_r;
+  logic  skid_valid_r;
+  logic  take;
+  beat_t in_beat;
 
   // TREADY is gated by the reset input itself, so that no beat is taken at
   // an edge that resets the logic behind the port.
-  assign o_tready = i_rst_n && run && !i_cfg.soft_reset && s0_free && (in_packet_r || i_cfg.enable);
+  assign o_tready = i_rst_n && run && !i_cfg.soft_reset && !skid_valid_r && (in_packet_r || i_cfg.enable);
   assign take     = i_tvalid && o_tready;
 
   always_ff @(posedge i_clk) begin
@@ -99,45 +108,43 @@ module asb_pas_tx_in
     if (!i_tlast) keep_count = KEEP_W'(BYTES);
   end
 
-  // ---------------------------------------------------------------------------
-  // Stage 0: input register
-  // ---------------------------------------------------------------------------
-  logic                        s0_valid_r;
-  logic                        s0_first_r;
-  logic                        s0_last_r;
-  logic       [GROUP_BITS-1:0] s0_data_r;
-  logic       [    BEAT_W-1:0] s0_bits_r;
-  frame_cfg_t                  s0_cfg_r;
-  logic                        s0_move;
+  assign in_beat = '{
+          first: !in_packet_r,
+          last: i_tlast,
+          bits: BEAT_W'({keep_count, 3'b000}),
+          cfg: '{
+              bypass: i_cfg.bypass,
+              weight: i_cfg.weight,
+              frame_groups: i_cfg.frame_groups,
+              k: i_cfg.k,
+              group_bits: BEAT_W'(LANES) * BEAT_W'(i_cfg.k)
+          },
+          data: i_tdata & keep_mask
+      };
 
-  assign s0_free = !s0_valid_r || s0_move;
+  // ---------------------------------------------------------------------------
+  // Stage 0: input register and skid
+  // ---------------------------------------------------------------------------
+  beat_t s0_r;
+  beat_t skid_r;
+  logic  s0_valid_r;
+  logic  s0_move;
 
+  // The skid register keeps TREADY a register output. A beat taken while
+  // stage 0 stalls waits there, and TREADY falls for the next cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !run) begin
-      s0_valid_r <= 1'b0;
-    end else if (take) begin
-      s0_valid_r <= 1'b1;
-    end else if (s0_move) begin
-      s0_valid_r <= 1'b0;
+      s0_valid_r   <= 1'b0;
+      skid_valid_r <= 1'b0;
+    end else begin
+      s0_valid_r   <= skid_valid_r || take || (s0_valid_r && !s0_move);
+      skid_valid_r <= s0_valid_r && !s0_move && (skid_valid_r || take);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (take) begin
-      s0_first_r <= !in_packet_r;
-      s0_last_r  <= i_tlast;
-      s0_data_r  <= i_tdata & keep_mask;
-      s0_bits_r  <= BEAT_W'({keep_count, 3'b000});
-    end
-    if (take && !in_packet_r) begin
-      s0_cfg_r <= '{
-          bypass: i_cfg.bypass,
-          weight: i_cfg.weight,
-          frame_groups: i_cfg.frame_groups,
-          k: i_cfg.k,
-          group_bits: BEAT_W'(LANES) * BEAT_W'(i_cfg.k)
-      };
-    end
+    if (!s0_valid_r || s0_move) s0_r <= skid_valid_r ? skid_r : in_beat;
+    if (take && s0_valid_r && !s0_move) skid_r <= in_beat;
   end
 
   // ---------------------------------------------------------------------------
@@ -154,22 +161,22 @@ module asb_pas_tx_in
   logic                           s1_move;
   logic                           s1_valid_r;
 
-  assign frame_bits = FRAME_BITS_W'(s0_cfg_r.frame_groups) * FRAME_BITS_W'(s0_cfg_r.group_bits);
-  assign remain     = $signed({1'b0, s0_first_r ? frame_bits : bits_left_r}) - $signed(REMAIN_W'(s0_bits_r));
+  assign frame_bits = FRAME_BITS_W'(s0_r.cfg.frame_groups) * FRAME_BITS_W'(s0_r.cfg.group_bits);
+  assign remain     = $signed({1'b0, s0_r.first ? frame_bits : bits_left_r}) - $signed(REMAIN_W'(s0_r.bits));
 
-  // a beat that reaches the last frame bit ends the frame's input; the
-  // packet length is right only if it ends within the byte of that bit
-  assign s0_drop    = !s0_first_r && drain_r;
+  // A beat that reaches the last bit of the frame ends its input. The length
+  // is right only if the packet also ends in the byte of that bit.
+  assign s0_drop    = !s0_r.first && drain_r;
   assign s0_ends    = (remain <= 0);
-  assign s0_short   = s0_last_r && !s0_ends;
-  assign s0_long    = s0_ends && (!s0_last_r || remain <= -8);
+  assign s0_short   = s0_r.last && !s0_ends;
+  assign s0_long    = s0_ends && (!s0_r.last || remain <= -8);
   assign s0_move    = s0_valid_r && run && (s0_drop || !s1_valid_r || s1_move);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !run) begin
       drain_r <= 1'b0;
     end else if (s0_move) begin
-      drain_r <= (s0_drop || s0_ends) && !s0_last_r;
+      drain_r <= (s0_drop || s0_ends) && !s0_r.last;
     end
   end
 
@@ -202,12 +209,12 @@ module asb_pas_tx_in
 
   always_ff @(posedge i_clk) begin
     if (s0_move && !s0_drop) begin
-      s1_first_r <= s0_first_r;
-      s1_done_r  <= s0_ends || s0_last_r;
+      s1_first_r <= s0_r.first;
+      s1_done_r  <= s0_ends || s0_r.last;
       s1_error_r <= s0_short || s0_long;
-      s1_data_r  <= s0_data_r;
-      s1_bits_r  <= s0_bits_r;
-      s1_cfg_r   <= s0_cfg_r;
+      s1_data_r  <= s0_r.data;
+      s1_bits_r  <= s0_r.bits;
+      s1_cfg_r   <= s0_r.cfg;
     end
   end
 
