@@ -50,7 +50,7 @@ module asb_pas_tx_out
   logic                 rd_issue;
   logic                 rd_inflight_r;
 
-  assign wr_entry = '{tag: i_tag, data: i_block};
+  assign wr_entry = '{tag: '{last: i_tag.last, frame_error: i_tag.last && i_tag.frame_error}, data: i_block};
 
   asb_ram_1r1w #(
     .DEPTH(FIFO_DEPTH),
@@ -86,13 +86,14 @@ module asb_pas_tx_out
   // ---------------------------------------------------------------------------
   // Output head and skid registers
   // ---------------------------------------------------------------------------
-  entry_t       head_r;
-  entry_t       skid_r;
-  logic         head_valid_r;
-  logic         skid_valid_r;
-  logic         pop;
-  logic         head_keep;
-  logic   [1:0] held;
+  logic        [GROUP_BITS-1:0] head_data_r;
+  pas_tx_tag_t                  head_tag_r;  // clear while no beat is shown
+  entry_t                       skid_r;
+  logic                         head_valid_r;
+  logic                         skid_valid_r;
+  logic                         pop;
+  logic                         head_keep;
+  logic        [           1:0] held;
 
   assign pop       = head_valid_r && i_tready;
   assign head_keep = head_valid_r && !pop;
@@ -112,14 +113,22 @@ module asb_pas_tx_out
   end
 
   always_ff @(posedge i_clk) begin
-    if (!head_keep) head_r <= skid_valid_r ? skid_r : rd_entry;
+    if (!head_keep) head_data_r <= skid_valid_r ? skid_r.data : rd_entry.data;
     if (head_keep != skid_valid_r) skid_r <= rd_entry;
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_tag_r <= '0;
+    end else if (!head_keep) begin
+      head_tag_r <= skid_valid_r ? skid_r.tag : (rd_inflight_r ? rd_entry.tag : '0);
+    end
+  end
+
   assign o_tvalid = i_rst_n && head_valid_r;
-  assign o_tdata  = head_r.data;
-  assign o_tlast  = head_r.tag.last;
-  assign o_tuser  = head_r.tag.last && head_r.tag.frame_error;
+  assign o_tdata  = head_data_r;
+  assign o_tlast  = head_tag_r.last;
+  assign o_tuser  = head_tag_r.frame_error;
 
   // ---------------------------------------------------------------------------
   // Credit return
