@@ -333,25 +333,31 @@ module asb_pas_tx_in
   // ---------------------------------------------------------------------------
   // Soft reset
   // ---------------------------------------------------------------------------
-  logic all_back;
+  reset_state_e reset_state_nxt;
+  logic         all_back;
 
   assign all_back = (credits_r == CREDIT_W'(FIFO_DEPTH));
+
+  always_comb begin
+    reset_state_nxt = reset_state_r;
+    unique case (reset_state_r)
+      SR_RUN:     if (i_cfg.soft_reset) reset_state_nxt = SR_FILL;
+      SR_FILL:    if (!active_r) reset_state_nxt = SR_WAIT;
+      SR_WAIT:    if (all_back) reset_state_nxt = SR_CLEARED;
+      SR_CLEARED: if (!i_cfg.soft_reset) reset_state_nxt = SR_RUN;
+      default:    reset_state_nxt = SR_RUN;
+    endcase
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       reset_state_r <= SR_RUN;
+      o_cleared     <= 1'b0;
     end else begin
-      unique case (reset_state_r)
-        SR_RUN:     if (i_cfg.soft_reset) reset_state_r <= SR_FILL;
-        SR_FILL:    if (!active_r) reset_state_r <= SR_WAIT;
-        SR_WAIT:    if (all_back) reset_state_r <= SR_CLEARED;
-        SR_CLEARED: if (!i_cfg.soft_reset) reset_state_r <= SR_RUN;
-        default:    reset_state_r <= SR_RUN;
-      endcase
+      reset_state_r <= reset_state_nxt;
+      o_cleared     <= (reset_state_nxt == SR_CLEARED);
     end
   end
-
-  assign o_cleared = (reset_state_r == SR_CLEARED);
 
   // ---------------------------------------------------------------------------
   // Index cut and output register
