@@ -362,13 +362,20 @@ module asb_pas_rx_out
   // Client stream and idle
   // ---------------------------------------------------------------------------
   assign o_tvalid = valid_r && i_rst_n;
-  assign o_tdata = data_r[0];
-  assign o_tkeep = slot_r[0].keep;
-  assign o_tlast = slot_r[0].last;
-  assign o_tuser = {slot_r[0].error, slot_r[0].flagged};
+  assign o_tdata  = data_r[0];
+  assign o_tkeep  = slot_r[0].keep;
+  assign o_tlast  = slot_r[0].last;
+  assign o_tuser  = {slot_r[0].error, slot_r[0].flagged};
 
-  assign o_idle   = !in_valid_r && !wr_valid_r && (stored_r == '0) && !rd_inflight_r && !head_valid_r
-                    && !skid_valid_r && (full_r == 2'd0) && (part_r == '0);
+  // The idle flag lags the state by one cycle. This is safe because a group
+  // read from the FIFO is held in the head registers before its credit is
+  // counted by the intake, and the intake waits for every credit.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_idle <= 1'b0;
+    else
+      o_idle <= !in_valid_r && !wr_valid_r && (stored_r == '0) && !rd_inflight_r && !head_valid_r && !skid_valid_r
+                && (full_r == 2'd0) && (part_r == '0);
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions
