@@ -167,7 +167,7 @@ module asb_pas_rx_in
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r  <= ST_RUN;
-      ready_r  <= 1'b0;
+      ready_r  <= 1'b1;
       open_r   <= 1'b0;
       drain_r  <= 1'b0;
       count_r  <= '0;
