@@ -257,83 +257,87 @@ module asb_pas_rx_out
     group_bad = (|head_r.bad) || head_r.frame_error;
   end
 
+  // Both outcomes of the output handshake are prepared from registers, and
+  // TREADY only selects between them, to keep the input port off the long
+  // paths of the gearbox.
   logic                              emit;
-  logic  [      1:0]                 base;  // complete slots after the emission
-  logic  [      1:0][GROUP_BITS-1:0] data_nxt;
-  slot_t [      1:0]                 slot_nxt;
-  logic  [      1:0]                 full_nxt;
-  pos_t                              part_nxt;
-  logic                              frame_bad_nxt;
-  logic                              occupied_low;
-  logic                              occupied_high;
+  logic  [      1:0][GROUP_BITS-1:0] data_next  [2];
+  slot_t [      1:0]                 slot_next  [2];
+  logic  [      1:0]                 full_next  [2];
+  pos_t                              part_next  [2];
+  logic                              bad_next   [2];
   logic  [BYTES-1:0]                 tail_keep;
   logic                              tail_error;
 
   // An emission leaves at most one complete slot, and a complete slot has
   // no partial bits behind it, so every group fits after an emission.
   assign emit = valid_r && i_tready;
-  assign pop  = head_valid_r && (emit || fit_stay);
+  assign pop = head_valid_r && (emit || fit_stay);
+
+  assign tail_keep = keep_of(spill ? end_pos - pos_t'(GROUP_BITS) : end_pos);
+  assign tail_error = frame_bad_r || group_bad;
 
   always_comb begin
-    base          = emit ? full_r - 2'd1 : full_r;
-    occupied_low  = (base != 2'd0) || (part_r != '0);
-    occupied_high = (base == 2'd2) || ((base == 2'd1) && (part_r != '0));
+    for (int e = 0; e < 2; e++) begin
+      logic [1:0] base;  // complete slots after the emission
+      logic       take;
+      logic       occupied_low;
+      logic       occupied_high;
 
-    // emission
-    data_nxt[0]   = emit ? data_r[1] : data_r[0];
-    data_nxt[1]   = emit ? '0 : data_r[1];
-    slot_nxt[0]   = emit ? slot_r[1] : slot_r[0];
-    slot_nxt[1]   = emit ? SLOT_EMPTY : slot_r[1];
+      base            = (e == 1) ? full_r - 2'd1 : full_r;
+      take            = head_valid_r && ((e == 1) || fit_stay);
+      occupied_low    = (base != 2'd0) || (part_r != '0);
+      occupied_high   = (base == 2'd2) || ((base == 2'd1) && (part_r != '0));
 
-    // slots that hold no bits may hold stale data after reset
-    if (!occupied_low) data_nxt[0] = '0;
-    if (!occupied_high) data_nxt[1] = '0;
+      // emission
+      data_next[e][0] = (e == 1) ? data_r[1] : data_r[0];
+      data_next[e][1] = (e == 1) ? '0 : data_r[1];
+      slot_next[e][0] = (e == 1) ? slot_r[1] : slot_r[0];
+      slot_next[e][1] = (e == 1) ? SLOT_EMPTY : slot_r[1];
 
-    full_nxt      = base;
-    part_nxt      = part_r;
-    frame_bad_nxt = frame_bad_r;
+      // slots that hold no bits may hold stale data after reset
+      if (!occupied_low) data_next[e][0] = '0;
+      if (!occupied_high) data_next[e][1] = '0;
 
-    tail_keep     = keep_of(spill ? end_pos - pos_t'(GROUP_BITS) : end_pos);
-    tail_error    = frame_bad_r || group_bad;
+      full_next[e] = base;
+      part_next[e] = part_r;
+      bad_next[e]  = frame_bad_r;
 
-    if (pop) begin
-      if (base == 2'd0) begin
-        data_nxt[0] |= shifted[GROUP_BITS-1:0];
-        data_nxt[1] |= shifted[2*GROUP_BITS-1:GROUP_BITS];
-        slot_nxt[0].flagged |= bad_low;
-        slot_nxt[1].flagged |= bad_high;
-      end else begin
-        data_nxt[1] |= shifted[GROUP_BITS-1:0];
-        slot_nxt[1].flagged |= bad_low;
-      end
-
-      if (head_r.last) begin
-        if (spill) begin
-          slot_nxt[1].last  = 1'b1;
-          slot_nxt[1].keep  = tail_keep;
-          slot_nxt[1].error = tail_error;
-          full_nxt          = 2'd2;
-        end else if (base == 2'd0) begin
-          slot_nxt[0].last  = 1'b1;
-          slot_nxt[0].keep  = tail_keep;
-          slot_nxt[0].error = tail_error;
-          full_nxt          = 2'd1;
+      // placement of the head group
+      if (take) begin
+        if (base == 2'd0) begin
+          data_next[e][0] |= shifted[GROUP_BITS-1:0];
+          data_next[e][1] |= shifted[2*GROUP_BITS-1:GROUP_BITS];
+          slot_next[e][0].flagged |= bad_low;
+          slot_next[e][1].flagged |= bad_high;
         end else begin
-          slot_nxt[1].last  = 1'b1;
-          slot_nxt[1].keep  = tail_keep;
-          slot_nxt[1].error = tail_error;
-          full_nxt          = 2'd2;
+          data_next[e][1] |= shifted[GROUP_BITS-1:0];
+          slot_next[e][1].flagged |= bad_low;
         end
-        part_nxt      = '0;
-        frame_bad_nxt = 1'b0;
-      end else begin
-        if (end_pos >= pos_t'(GROUP_BITS)) begin
-          full_nxt = base + 2'd1;
-          part_nxt = end_pos - pos_t'(GROUP_BITS);
+
+        if (head_r.last) begin
+          if (spill || (base != 2'd0)) begin
+            slot_next[e][1].last  = 1'b1;
+            slot_next[e][1].keep  = tail_keep;
+            slot_next[e][1].error = tail_error;
+            full_next[e]          = 2'd2;
+          end else begin
+            slot_next[e][0].last  = 1'b1;
+            slot_next[e][0].keep  = tail_keep;
+            slot_next[e][0].error = tail_error;
+            full_next[e]          = 2'd1;
+          end
+          part_next[e] = '0;
+          bad_next[e]  = 1'b0;
         end else begin
-          part_nxt = end_pos;
+          if (end_pos >= pos_t'(GROUP_BITS)) begin
+            full_next[e] = base + 2'd1;
+            part_next[e] = end_pos - pos_t'(GROUP_BITS);
+          end else begin
+            part_next[e] = end_pos;
+          end
+          bad_next[e] = frame_bad_r || group_bad;
         end
-        frame_bad_nxt = frame_bad_r || group_bad;
       end
     end
   end
@@ -346,16 +350,16 @@ module asb_pas_rx_out
       frame_bad_r <= 1'b0;
       valid_r     <= 1'b0;
     end else begin
-      slot_r      <= slot_nxt;
-      full_r      <= full_nxt;
-      part_r      <= part_nxt;
-      frame_bad_r <= frame_bad_nxt;
-      valid_r     <= (full_nxt != 2'd0);
+      slot_r      <= slot_next[emit];
+      full_r      <= full_next[emit];
+      part_r      <= part_next[emit];
+      frame_bad_r <= bad_next[emit];
+      valid_r     <= (full_next[emit] != 2'd0);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    data_r <= data_nxt;
+    data_r <= data_next[emit];
   end
 
   // ---------------------------------------------------------------------------
