@@ -87,7 +87,7 @@ test: venv
 
 test-long: venv
 	ASB_TOP_BLOCKS=$(LONG_BLOCKS) ASB_LONG=1 $(VPY) -m pytest -q -p no:cacheprovider \
-	  -n $(LONG_JOBS) --dist loadgroup dv/top dv/inv dv/model/tests
+	  -n $(LONG_JOBS) --dist loadgroup dv/top dv/inv dv/model/tests dv/pas/top
 
 # -----------------------------------------------------------------------------
 # Fault injection: drawn one-line faults, each on its own copy of rtl/

@@ -1,0 +1,765 @@
+# =============================================================================
+# pas_tests.py : top-level tests of asb_pas_top
+# =============================================================================
+
+import os
+from math import comb
+
+import cocotb
+from cocotb.triggers import Event
+
+import pas_model as model
+from pas_code import k_of, rank, unrank
+from pas_env import (BUILD, BUILD_VALUE, CFG_RESET, COUNTERS, CTRL_ENABLE, CTRL_SOFT_RESET,
+                     EVENT_MASK, FIFO_DEPTH, ID, ID_VALUE, INT_ENABLE, INT_RAW, INT_STATUS, LANES,
+                     N, RX_CFG, RX_CTRL, RX_K, SNAPSHOT, STATUS, TX_CFG, TX_CTRL, TX_K, VERSION,
+                     VERSION_VALUE, Bench, Expected, Packet, cfg_value, event_bits)
+
+LONG = bool(os.environ.get("ASB_LONG"))
+SHAPED = list(range(1, N // 2 + 1))
+
+
+def config(w=32, m=1, bypass=False):
+    return model.PasConfig(n=N, group_bits=N * LANES, w=w, m=m, bypass=bypass)
+
+
+def label(cfg, number=None):
+    mode = "bypass" if cfg.bypass else f"w {cfg.w}"
+    head = f"frame {number} " if number is not None else ""
+    return f"{head}({mode}, m {cfg.m})"
+
+
+def every_mode():
+    return [config(w=w) for w in SHAPED] + [config(bypass=True)]
+
+
+async def started(bench, enable=True):
+    await bench.start()
+    if enable:
+        await bench.write(TX_CTRL, CTRL_ENABLE)
+        await bench.write(RX_CTRL, CTRL_ENABLE)
+    return bench
+
+
+# -----------------------------------------------------------------------------
+# Frame plans
+# -----------------------------------------------------------------------------
+# Each frame is held at its input until its settings are written, and each
+# write waits for the first beat of the frame before, so that every setting
+# lands while the previous frame runs.
+class Plan:
+    def __init__(self, bench, loop=True):
+        self.bench = bench
+        self.loop = loop
+        self.paths = {"tx": [], "rx": []}       # (config, gate) per frame
+        self.mid_frame = {"tx": 0, "rx": 0}
+        self.writes = {"tx": 0, "rx": 0}
+        bench.loop = loop
+
+    def add(self, cfg, nbytes=None, data=None):
+        """A client packet into the transmit path, looped into the receive path."""
+        number = len(self.paths["tx"])
+        tx_gate = Event()
+        rx_gate = Event() if self.loop else None
+        packet, frame = self.bench.tx_packet(cfg, data=data, nbytes=nbytes, label=label(cfg, number),
+                                             gate=tx_gate, loop_gate=rx_gate)
+        self.paths["tx"].append((cfg, tx_gate, packet))
+        if self.loop:
+            looped = [model.LineBeat(b.tdata, b.tlast, 0) for b in frame.beats]
+            self.bench.expect_rx(cfg, looped, label(cfg, len(self.paths["rx"])))
+            self.paths["rx"].append((cfg, rx_gate, None))
+        return frame
+
+    def add_rx(self, cfg, beats):
+        """Amplitude beats into the receive path alone."""
+        number = len(self.paths["rx"])
+        gate = Event()
+        packet, frame = self.bench.rx_packet(cfg, beats, label=label(cfg, number), gate=gate)
+        self.paths["rx"].append((cfg, gate, packet))
+        return frame
+
+    async def _writer(self, path):
+        bench = self.bench
+        source = bench.tx_client if path == "tx" else bench.rx_line
+        base = TX_CFG if path == "tx" else RX_CFG
+        written = None
+        for number, (cfg, gate, _) in enumerate(self.paths[path]):
+            if number > 0:
+                await source.started(self.first[path] + number - 1)
+            value = cfg_value(cfg.w, cfg.m, cfg.bypass)
+            if value != written:
+                await bench.write(base, value)
+                written = value
+                self.writes[path] += 1
+                if number > 0 and not self.closed(path, number - 1):
+                    self.mid_frame[path] += 1
+            gate.set()
+
+    def closed(self, path, number):
+        source = self.bench.tx_client if path == "tx" else self.bench.rx_line
+        return source.done_count > self.done[path] + number
+
+    async def run(self, drain=True):
+        sources = {"tx": self.bench.tx_client, "rx": self.bench.rx_line}
+        self.first = {p: len(s.frame_starts) for p, s in sources.items()}
+        self.done = {p: s.done_count for p, s in sources.items()}
+        tasks = [cocotb.start_soon(self._writer(path)) for path in ("tx", "rx") if self.paths[path]]
+        for task in tasks:
+            await task
+        if drain:
+            await self.bench.drain()
+            if self.loop:
+                self.bench.check_round_trip()
+
+
+# -----------------------------------------------------------------------------
+# Registers
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def registers(dut):
+    bench = await started(Bench(dut, limit=60_000), enable=False)
+    k32 = k_of(N, 32)
+
+    # reset values
+    want = {ID: ID_VALUE, VERSION: VERSION_VALUE, BUILD: BUILD_VALUE, STATUS: 0, INT_RAW: 0,
+            INT_ENABLE: 0, INT_STATUS: 0, SNAPSHOT: 0, TX_CTRL: 0, TX_CFG: CFG_RESET, TX_K: k32,
+            RX_CTRL: 0, RX_CFG: CFG_RESET, RX_K: k32}
+    want.update({addr: 0 for addr in COUNTERS.values()})
+    for addr, value in want.items():
+        got = await bench.read(addr)
+        assert got == value, f"reset value of {addr:#05x}: read {got:#x}, expected {value:#x}"
+
+    # read-only registers ignore writes
+    for addr in (ID, VERSION, BUILD, STATUS, INT_STATUS, TX_K, RX_K, COUNTERS["TX_FRAMES"]):
+        before = await bench.read(addr)
+        await bench.write(addr, ~before & 0xFFFFFFFF)
+        got = await bench.read(addr)
+        assert got == before, f"write to RO {addr:#05x} changed it from {before:#x} to {got:#x}"
+
+    # reserved bits and byte strobes
+    for base in (TX_CFG, RX_CFG):
+        await bench.write(base, cfg_value(5, 7) | 0xF00080FE)
+        got = await bench.read(base)
+        assert got == cfg_value(5, 7), f"{base:#05x} reserved bits: read {got:#x}"
+        await bench.write(base, cfg_value(9, 0xABC, True), strb=0b0010)
+        got = await bench.read(base)
+        assert got == cfg_value(9, 7), f"{base:#05x} strobe of byte 1: read {got:#x}"
+        # W of 0 in an unstrobed byte is not part of the written value
+        await bench.write(base, cfg_value(0, 0x123) | 1, strb=0b1101)
+        got = await bench.read(base)
+        assert got == cfg_value(9, 0x123, True), f"{base:#05x} strobes 0b1101: read {got:#x}"
+    for base in (TX_CTRL, RX_CTRL):
+        await bench.write(base, 0xFFFFFFFC | CTRL_ENABLE)
+        got = await bench.read(base)
+        assert got == CTRL_ENABLE, f"{base:#05x} reserved bits: read {got:#x}"
+        await bench.write(base, 0)
+
+    # W outside 1 to N / 2 and FRAME_GROUPS 0 are refused
+    for base in (TX_CFG, RX_CFG):
+        await bench.write(base, cfg_value(12, 40))
+        refused = [cfg_value(0, 40), cfg_value(N // 2 + 1, 40), cfg_value(127, 40), cfg_value(12, 0),
+                   cfg_value(0, 40, True), cfg_value(N // 2 + 1, 40, True), cfg_value(12, 0, True)]
+        for value in refused:
+            await bench.write(base, value, err=True)
+            got = await bench.read(base)
+            assert got == cfg_value(12, 40), f"refused write {value:#x} to {base:#05x} changed it to {got:#x}"
+        await bench.write(base, cfg_value(0, 40) & ~0xFF00 | (0x80 << 8), strb=0b0010, err=True)
+        assert await bench.read(base) == cfg_value(12, 40)
+        await bench.write(base, 0, strb=0b0100, err=True)
+        assert await bench.read(base) == cfg_value(12, 40)
+        k_want = k_of(N, 12)
+        k_got = await bench.read(base + 4)
+        assert k_got == k_want, f"K after refused writes: read {k_got}, expected {k_want}"
+
+    # unmapped addresses
+    for addr in (0x02C, 0x03C, 0x040, 0x0FC, 0x10C, 0x128, 0x200, 0xFFC, 0x7F0):
+        got = await bench.read(addr, err=True)
+        assert got == 0, f"unmapped {addr:#05x} read {got:#x}"
+        await bench.write(addr, 0xFFFFFFFF, err=True)
+    for base, value in ((TX_CFG, cfg_value(12, 40)), (RX_CFG, cfg_value(12, 40)), (INT_ENABLE, 0),
+                        (TX_CTRL, 0), (RX_CTRL, 0)):
+        got = await bench.read(base)
+        assert got == value, f"{base:#05x} after unmapped writes: {got:#x}"
+
+    # an event: a short transmit packet
+    cfg = config(w=3, m=2)
+    await bench.configure("tx", cfg)
+    bench.tx_packet(cfg, nbytes=5, label="short")
+    await bench.drain()
+    raw = await bench.read(INT_RAW)
+    assert raw == event_bits("TX_LEN_ERR"), f"INT_RAW {raw:#x} after a short packet"
+    assert await bench.read(INT_STATUS) == 0
+    assert bench.irq == 0, "o_irq high with INT_ENABLE clear"
+
+    # INT_ENABLE, INT_STATUS and o_irq
+    await bench.write(INT_ENABLE, 0xFFFFFFFF)
+    got = await bench.read(INT_ENABLE)
+    assert got == EVENT_MASK, f"INT_ENABLE reads {got:#x}, event bits {EVENT_MASK:#x}"
+    assert await bench.read(INT_STATUS) == event_bits("TX_LEN_ERR")
+    await bench.cycles(3)
+    assert bench.irq == 1, "o_irq low with an enabled event"
+    await bench.write(INT_ENABLE, event_bits("RX_LEN_ERR"))
+    await bench.cycles(3)
+    assert bench.irq == 0, "o_irq high once its event was disabled"
+    await bench.write(INT_ENABLE, event_bits("TX_LEN_ERR"))
+    await bench.cycles(3)
+    assert bench.irq == 1
+
+    # W1C: zeros and other bits change nothing, a one clears
+    await bench.write(INT_RAW, ~event_bits("TX_LEN_ERR") & 0xFFFFFFFF)
+    assert await bench.read(INT_RAW) == event_bits("TX_LEN_ERR")
+    await bench.write(INT_RAW, event_bits("TX_LEN_ERR"), strb=0b0010)
+    assert await bench.read(INT_RAW) == event_bits("TX_LEN_ERR"), "W1C applied to an unstrobed byte"
+    await bench.write(INT_RAW, event_bits("TX_LEN_ERR"))
+    assert await bench.read(INT_RAW) == 0
+    assert await bench.read(INT_STATUS) == 0
+    await bench.cycles(3)
+    assert bench.irq == 0, "o_irq high after W1C"
+    rises = [c for c, level in bench.irq_trace if level]
+    assert len(rises) == 2, f"o_irq rose {len(rises)} times, expected 2"
+
+    # SNAPSHOT captures every counter, and reads return the capture
+    counts = await bench.counters()
+    assert counts["TX_FRAMES"] == 1 and counts["TX_GROUPS"] == 2 and counts["TX_LEN_ERR"] == 1, counts
+    bench.tx_packet(cfg, label="whole")
+    await bench.drain()
+    assert await bench.read(COUNTERS["TX_FRAMES"]) == 1, "counter read changed without SNAPSHOT"
+    await bench.write(SNAPSHOT, 0)
+    assert await bench.read(COUNTERS["TX_FRAMES"]) == 1, "SNAPSHOT with bit 0 clear captured"
+    await bench.write(SNAPSHOT, 1, strb=0b0010)
+    assert await bench.read(COUNTERS["TX_FRAMES"]) == 1, "SNAPSHOT without byte 0 captured"
+    await bench.check_counters("after two frames")
+
+
+@cocotb.test()
+async def k_every_weight(dut):
+    bench = await started(Bench(dut, limit=80_000), enable=False)
+    for base in (TX_CFG, RX_CFG):
+        for w in SHAPED:
+            await bench.write(base, cfg_value(w, 3))
+            got = await bench.read(base + 4)
+            assert got == k_of(N, w), f"{base + 4:#05x} at w {w}: read {got}, expected {k_of(N, w)}"
+        await bench.write(base, cfg_value(17, 3, True))
+        got = await bench.read(base + 4)
+        assert got == N, f"{base + 4:#05x} in bypass: read {got}, expected {N}"
+
+
+# -----------------------------------------------------------------------------
+# Round trip
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def round_trip_every_weight(dut):
+    """One or two frames at every weight and in bypass, transmit looped into receive."""
+    bench = await started(Bench(dut, limit=120_000))
+    plan = Plan(bench)
+    for number, cfg in enumerate(every_mode()):
+        plan.add(model.PasConfig(w=cfg.w, m=1 + number % 2, bypass=cfg.bypass))
+    await plan.run()
+    await bench.check_counters("after every weight")
+
+
+@cocotb.test()
+async def round_trip_long(dut):
+    """Frames of random length at every weight and in bypass, with random gaps and TREADY."""
+    bench = await started(Bench(dut, limit=3_000_000))
+    bench.tx_client.gap = 0.2
+    bench.rx_client.ready_chance = 0.8
+    plan = Plan(bench)
+    for repeat in range(3):
+        for cfg in every_mode():
+            plan.add(model.PasConfig(w=cfg.w, m=bench.rng.randint(1, 60), bypass=cfg.bypass))
+    await plan.run()
+    await bench.check_counters("after the long round trip")
+
+
+# -----------------------------------------------------------------------------
+# Settings changed in mid-frame
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def config_mid_frame(dut):
+    """Back-to-back frames whose settings are written while the frame before runs."""
+    bench = await started(Bench(dut, limit=150_000))
+    plan = Plan(bench)
+    sequence = [config(w=10, m=70), config(bypass=True, m=64), config(w=64, m=90), config(w=1, m=120),
+                config(bypass=True, w=5, m=80), config(w=33, m=66), config(w=33, m=100),
+                config(w=2, m=75), config(bypass=True, m=61), config(w=47, m=64)]
+    for cfg in sequence:
+        plan.add(cfg)
+    await plan.run()
+    for path in ("tx", "rx"):
+        assert plan.mid_frame[path] == plan.writes[path] - 1, \
+            f"{path}: {plan.mid_frame[path]} of {plan.writes[path] - 1} writes landed in mid-frame"
+
+    # ENABLE cleared in mid-frame: the frame completes and no further frame starts
+    cfg = config(w=20, m=200)
+    await bench.write(TX_CFG, cfg_value(cfg.w, cfg.m))
+    await bench.write(RX_CFG, cfg_value(cfg.w, cfg.m))
+    first, frame = bench.tx_packet(cfg, label="disabled in mid-frame")
+    bench.expect_rx(cfg, [model.LineBeat(b.tdata, b.tlast, 0) for b in frame.beats])
+    second, frame = bench.tx_packet(cfg, label="after enable")
+    bench.expect_rx(cfg, [model.LineBeat(b.tdata, b.tlast, 0) for b in frame.beats])
+    await bench.tx_client.started(len(bench.tx_client.frame_starts))
+    await bench.write(TX_CTRL, 0)
+    assert len(first.accepted) < len(first.beats), "frame ended before ENABLE was cleared"
+    await bench.cycles(cfg.m + 600)
+    assert len(first.accepted) == len(first.beats), "frame stopped when ENABLE was cleared"
+    assert not second.accepted, "a frame started with ENABLE clear"
+    assert len(bench.tx_line.frames) == len(sequence) + 1, "frame with ENABLE cleared did not leave"
+    await bench.write(TX_CTRL, CTRL_ENABLE)
+    await bench.drain()
+    bench.check_round_trip()
+    await bench.check_counters("after the settings changes")
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random settings, gaps and TREADY on every stream, looped."""
+    bench = await started(Bench(dut, limit=150_000))
+    bench.tx_client.gap = 0.3
+    bench.tx_line.ready_chance = 0.7
+    bench.rx_client.ready_chance = 0.6
+    plan = Plan(bench)
+    for _ in range(40):
+        bypass = bench.rng.random() < 0.2
+        plan.add(config(w=bench.rng.randint(1, N // 2), m=bench.rng.choice([1, 2, 3, 7, 20, 45]),
+                        bypass=bypass))
+    await plan.run()
+    await bench.check_counters("after random traffic")
+
+
+# -----------------------------------------------------------------------------
+# Backpressure
+# -----------------------------------------------------------------------------
+async def backpressure(dut, w=None, bypass=False):
+    bench = await started(Bench(dut, limit=250_000))
+    large = FIFO_DEPTH + 80
+    sizes = [1, 2, large]
+
+    def cfg_of(m):
+        return config(w=w or 32, m=m, bypass=bypass)
+
+    # random TREADY on both outputs
+    bench.tx_line.ready_chance = 0.5
+    bench.rx_client.ready_chance = 0.5
+    plan = Plan(bench)
+    for m in sizes + [1, 1, 2, 2]:
+        plan.add(cfg_of(m))
+    await plan.run()
+
+    # TREADY held low past the FIFO depth on each output in turn
+    for sink in (bench.tx_line, bench.rx_client):
+        bench.tx_line.ready_chance = bench.rx_client.ready_chance = 1.0
+        for m in sizes:
+            plan = Plan(bench)
+            for _ in range(3 if m < large else 1):
+                plan.add(cfg_of(m))
+            sink.hold_low = 2 * FIFO_DEPTH + 50 if m == large else FIFO_DEPTH + 50
+            await plan.run()
+    await bench.check_counters("after backpressure")
+
+
+@cocotb.test()
+async def backpressure_w1(dut):
+    await backpressure(dut, w=1)
+
+
+@cocotb.test()
+async def backpressure_w64(dut):
+    await backpressure(dut, w=64)
+
+
+@cocotb.test()
+async def backpressure_bypass(dut):
+    await backpressure(dut, bypass=True)
+
+
+# -----------------------------------------------------------------------------
+# Length errors and block errors
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def tx_length_errors(dut):
+    """Short and long client packets, each counted, flagged and closed with m beats."""
+    bench = await started(Bench(dut, limit=100_000))
+    await bench.write(INT_ENABLE, event_bits("TX_LEN_ERR"))
+    plan = Plan(bench)
+    cases = []
+    for cfg in (config(w=7, m=3), config(w=64, m=5), config(bypass=True, m=4), config(w=1, m=9)):
+        full = cfg.frame_bytes
+        cases += [(cfg, None), (cfg, 1), (cfg, full - 1), (cfg, max(1, full - 80)), (cfg, None),
+                  (cfg, full + 1), (cfg, full + 80), (cfg, full + 200), (cfg, None)]
+    errors = 0
+    for cfg, nbytes in cases:
+        plan.add(cfg, nbytes=nbytes)
+        errors += nbytes is not None and nbytes != cfg.frame_bytes
+    await plan.run()
+    counts = await bench.check_counters("after length errors")
+    assert counts["TX_LEN_ERR"] == errors, f"TX_LEN_ERR {counts['TX_LEN_ERR']}, {errors} bad packets sent"
+    raw = await bench.read(INT_RAW)
+    assert raw == event_bits("TX_LEN_ERR"), f"INT_RAW {raw:#x}"
+    assert bench.irq == 1, "o_irq low with TX_LEN_ERR enabled and raised"
+    users = [f.seen[-1].tuser for f in bench.tx_line.frames]
+    assert sum(users) == errors, f"TUSER on {sum(users)} TLAST beats, {errors} bad packets"
+
+
+def bad_weight_block(bench, cfg):
+    """A block whose weight differs from w."""
+    choice = bench.rng.randrange(4)
+    if choice == 0:
+        return 0
+    if choice == 1:
+        return (1 << N) - 1
+    weight = cfg.w + (1 if choice == 2 else -1)
+    positions = bench.rng.sample(range(N), weight)
+    return sum(1 << p for p in positions)
+
+
+def out_of_range_block(bench, cfg):
+    """A block of weight w whose rank is at least 2^k, None where C(N, w) is 2^k."""
+    if comb(N, cfg.w) == 1 << cfg.k:
+        return None
+    value = bench.rng.randrange(1 << cfg.k, comb(N, cfg.w))
+    block = unrank(value, N, cfg.w)
+    assert rank(block, N, cfg.w) == value
+    return block
+
+
+@cocotb.test()
+async def rx_block_errors(dut):
+    """Weight errors, out-of-range ranks and flagged beats, in shaped mode and bypass."""
+    bench = await started(Bench(dut, limit=100_000))
+    await bench.write(INT_ENABLE, event_bits("RX_INVALID", "RX_RANGE", "RX_FLAGGED"))
+    plan = Plan(bench, loop=False)
+    for cfg in (config(w=3, m=6), config(w=64, m=4), config(w=32, m=5), config(w=1, m=7),
+                config(bypass=True, m=5)):
+        for kind in ("clean", "invalid", "range", "flagged", "mixed"):
+            beats = bench.random_line_beats(cfg, cfg.m)
+            for position, beat in enumerate(beats):
+                blocks = model.unpack_blocks(cfg, beat.tdata)
+                for lane in range(LANES):
+                    pick = kind if kind != "mixed" else bench.rng.choice(["clean", "invalid", "range"])
+                    if bench.rng.random() < 0.4 and not cfg.bypass:
+                        if pick == "invalid":
+                            blocks[lane] = bad_weight_block(bench, cfg)
+                        elif pick == "range":
+                            blocks[lane] = out_of_range_block(bench, cfg) or blocks[lane]
+                beat.tdata = model.pack_blocks(cfg, blocks)
+                if kind in ("flagged", "mixed") and bench.rng.random() < 0.5:
+                    beat.tuser = 1
+            if cfg.bypass:
+                beats = [model.LineBeat(bench.rng.getrandbits(N * LANES), b.tlast, b.tuser) for b in beats]
+            plan.add_rx(cfg, beats)
+    await plan.run()
+    counts = await bench.check_counters("after block errors")
+    assert counts["RX_INVALID"] and counts["RX_RANGE"] and counts["RX_FLAGGED"], counts
+    raw = await bench.read(INT_RAW)
+    want = event_bits("RX_INVALID", "RX_RANGE", "RX_FLAGGED")
+    assert raw == want, f"INT_RAW {raw:#x}, expected {want:#x}"
+    assert bench.irq == 1
+
+
+@cocotb.test()
+async def rx_length_errors(dut):
+    """Short and long amplitude packets; dropped beats are not flagged."""
+    bench = await started(Bench(dut, limit=100_000))
+    plan = Plan(bench, loop=False)
+    errors = 0
+    for cfg in (config(w=9, m=6), config(w=60, m=1), config(bypass=True, m=3), config(w=2, m=12)):
+        for beats_sent in (cfg.m, max(1, cfg.m - 1), 1, cfg.m + 1, cfg.m + 4, cfg.m):
+            beats = bench.random_line_beats(cfg, beats_sent)
+            if beats_sent > cfg.m:
+                beats[-1].tuser = 1
+            plan.add_rx(cfg, beats)
+            errors += beats_sent != cfg.m
+    await plan.run()
+    counts = await bench.check_counters("after length errors")
+    assert counts["RX_LEN_ERR"] == errors, f"RX_LEN_ERR {counts['RX_LEN_ERR']}, {errors} bad packets sent"
+    raw = await bench.read(INT_RAW)
+    assert raw == event_bits("RX_LEN_ERR"), f"INT_RAW {raw:#x}: a dropped beat raised RX_FLAGGED"
+
+
+# -----------------------------------------------------------------------------
+# Soft reset
+# -----------------------------------------------------------------------------
+def issued_groups(path, cfg, beats, seen):
+    """Groups issued before the soft reset, the one count whose model frame matches."""
+    found = []
+    for issued in range(1, cfg.m + 1):
+        if path == "tx":
+            frame = model.tx_frame(cfg, beats, complete=False, issued=issued)
+            same = [(b.tdata, b.tlast, b.tuser) for b in frame.beats] \
+                == [(s.tdata, s.tlast, s.tuser) for s in seen]
+        else:
+            if issued > min(len(beats), cfg.m):
+                break
+            frame = model.rx_frame(cfg, beats, complete=False, issued=issued)
+            same = [(b.tdata, b.tkeep, b.tlast, b.tuser) for b in frame.beats] \
+                == [(s.tdata, s.tkeep, s.tlast, s.tuser) for s in seen]
+        if same:
+            found.append((issued, frame))
+    return found
+
+
+async def soft_reset(dut, path):
+    bench = await started(Bench(dut, limit=100_000))
+    tx = path == "tx"
+    source = bench.tx_client if tx else bench.rx_line
+    sink = bench.tx_line if tx else bench.rx_client
+    ctrl = TX_CTRL if tx else RX_CTRL
+    status_bit = 0x1 if tx else 0x2
+    done_event = "TX_RESET_DONE" if tx else "RX_RESET_DONE"
+    await bench.write(INT_ENABLE, event_bits(done_event))
+    plan = Plan(bench, loop=False)
+
+    # a clean frame first
+    before = config(w=20, m=3)
+    plan.add(before) if tx else plan.add_rx(before, bench.random_line_beats(before, before.m))
+    await plan.run()
+
+    # the frame to cut: its input stops after a few beats and its output stalls
+    cfg = config(w=20 if tx else 50, m=60 if tx else 40)
+    await bench.write(ctrl + 4, cfg_value(cfg.w, cfg.m))
+    if tx:
+        data = bench.rng.getrandbits(8 * cfg.frame_bytes).to_bytes(cfg.frame_bytes, "little")
+        beats = model.packet_beats(data)
+    else:
+        beats = bench.random_line_beats(cfg, cfg.m)
+    packet = Packet(beats, label="cut")
+    source.stop_at = len(source.accepted) + (10 if tx else 12)
+    source.push(packet)
+    sink.expect(Expected(None, "cut", cfg))
+    base = sink.beats
+    await bench.wait_for(lambda: sink.beats >= base + 3, 5_000, f"{path} output of the frame to cut")
+    sink.hold_low = 10 ** 9
+    await bench.cycles(40)
+    assert sink.pending_since is not None, f"{path}: no beat stalled at the output"
+    assert source.hold and not source.valid
+    accepted = len(packet.accepted)
+    assert 0 < accepted < len(beats)
+
+    # soft reset, with the first beat of the next packet presented at once
+    await bench.write(ctrl, CTRL_ENABLE | CTRL_SOFT_RESET)
+    set_at = bench.cycle
+    bench.watch_tready = True
+    source.cut()
+    after = config(bypass=True, m=4) if tx else config(w=7, m=3)
+    if tx:
+        bench.tx_packet(after, label="after the soft reset")
+    else:
+        bench.rx_packet(after, bench.random_line_beats(after, after.m), label="after the soft reset")
+    source.hold = False
+    await bench.cycles(20)
+    sink.hold_low = 0
+    await bench.wait_status(status_bit, status_bit)
+    raw = await bench.read(INT_RAW)
+    assert raw == event_bits(done_event), f"INT_RAW {raw:#x} after the soft reset"
+    assert bench.irq == 1, "o_irq low after RESET_DONE"
+    assert len(sink.frames) == 2, f"{path}: the cut frame did not close"
+    await bench.cycles(30)
+    await bench.write(ctrl + 4, cfg_value(after.w, after.m, after.bypass))
+    await bench.write(ctrl, CTRL_ENABLE)
+    cleared_at = bench.cycle
+    ready = bench.tx_tready_high if tx else bench.rx_tready_high
+    early = [c for c in ready if set_at <= c <= cleared_at]
+    assert not early, f"{path}: input TREADY high at cycles {early[:5]} with SOFT_RESET set"
+    await bench.wait_status(status_bit, 0)
+    await bench.drain()
+
+    # the cut frame against the model, for the number of groups issued
+    seen = sink.frames[1].seen
+    found = issued_groups(path, cfg, beats[:accepted], seen)
+    assert found, f"{path}: the cut frame ({len(seen)} beats) matches the model for no count of groups issued"
+    issued, frame = found[0]
+    bench.log.info(f"{path} soft reset: {accepted} beats accepted, {issued} groups issued before the fill")
+    bench.expected_counts.update(frame.counters)
+    await bench.check_counters(f"after the {path} soft reset")
+
+
+@cocotb.test()
+async def tx_soft_reset(dut):
+    await soft_reset(dut, "tx")
+
+
+@cocotb.test()
+async def rx_soft_reset(dut):
+    await soft_reset(dut, "rx")
+
+
+# -----------------------------------------------------------------------------
+# Core and APB resets
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def core_reset(dut):
+    """Core reset alone in mid-traffic, for several cycles and for one."""
+    bench = await started(Bench(dut, limit=100_000))
+    for length in (6, 1):
+        cfg = config(w=40, m=30)
+        await bench.configure("tx", cfg)
+        await bench.configure("rx", cfg)
+        await bench.write(INT_ENABLE, event_bits("TX_LEN_ERR"))
+        for _ in range(4):
+            bench.tx_packet(cfg)
+            bench.rx_packet(cfg, bench.random_line_beats(cfg, cfg.m))
+        await bench.cycles(bench.rng.randint(150, 300))
+        assert bench.tx_line.frames or bench.tx_line.frame, "no traffic before the reset"
+
+        # an APB write meets the reset, new packets start in the first cycle after it
+        fresh = config()
+        bench.on_reset_end.append(lambda: bench.expected_counts.clear())
+        bench.on_reset_end.append(lambda: bench.tx_packet(fresh, label="first after reset"))
+        bench.on_reset_end.append(
+            lambda: bench.rx_packet(fresh, bench.random_line_beats(fresh, fresh.m), label="first after reset"))
+        # the long reset meets an APB write and lasts until the write ends
+        met_error = None
+        if length > 1:
+            access = cocotb.start_soon(bench.apb_raw(INT_ENABLE, event_bits("RX_LEN_ERR"), write=True))
+            await bench.pclk_cycles(2)
+            await bench.core_reset(length, until=access.done)
+            _, met_error = await access
+        else:
+            await bench.core_reset(length)
+        first_cycle = bench.cycle
+        assert bench.tx_client.valid and bench.rx_line.valid, "no beat presented in the first cycle after the reset"
+        _, error = await bench.apb_raw(TX_CTRL, CTRL_ENABLE, write=True, setup_now=True)
+        assert not error, "access set up after the core reset ended with PSLVERR"
+        for sink in (bench.tx_line, bench.rx_client):
+            assert sink.ready, f"{sink.name}: TREADY low in the first cycle after the reset"
+        await bench.write(RX_CTRL, CTRL_ENABLE)
+        await bench.drain()
+        assert bench.tx_client.frame_starts[-1] > first_cycle
+
+        # registers back at reset, the access that met the reset applied at most once
+        for addr, value in ((TX_CFG, CFG_RESET), (RX_CFG, CFG_RESET), (STATUS, 0), (INT_RAW, 0)):
+            got = await bench.read(addr)
+            assert got == value, f"{addr:#05x} after the core reset: {got:#x}, expected {value:#x}"
+        enabled = await bench.read(INT_ENABLE)
+        allowed = {0, event_bits("RX_LEN_ERR")} if met_error == 0 else {0}
+        assert enabled in allowed, f"INT_ENABLE {enabled:#x} after a write that met the reset " \
+                                   f"({'PSLVERR' if met_error else 'OKAY'})"
+        await bench.check_counters(f"after a core reset of {length} cycles")
+
+
+@cocotb.test()
+async def apb_reset(dut):
+    """APB reset alone at each phase of an access, with traffic running."""
+    bench = await started(Bench(dut, limit=150_000))
+    cfg = config(w=25, m=20)
+    await bench.configure("tx", cfg)
+    await bench.configure("rx", cfg)
+    bench.loop = True
+    for _ in range(80):
+        _, frame = bench.tx_packet(cfg)
+        bench.expect_rx(cfg, [model.LineBeat(b.tdata, b.tlast, 0) for b in frame.beats])
+
+    current = 0
+    for phase in range(5):
+        value = bench.rng.getrandbits(13) & 0x1F03
+        access = cocotb.start_soon(bench.apb_raw(INT_ENABLE, value, write=True))
+        await bench.pclk_cycles(phase)
+        await bench.apb_reset(1 + phase % 3, abandon=[access])
+        data, error = await bench.apb_raw(INT_ENABLE, setup_now=True)
+        assert not error, f"phase {phase}: access set up after the APB reset ended with PSLVERR"
+        assert data in (current, value), \
+            f"phase {phase}: INT_ENABLE {data:#x}, either {current:#x} or the abandoned {value:#x}"
+        current = data
+        got = await bench.read(TX_CFG)
+        assert got == cfg_value(cfg.w, cfg.m), f"TX_CFG {got:#x} after an APB reset"
+        await bench.cycles(bench.rng.randint(20, 200))
+    assert bench.tx_line.frames, "no traffic while the APB was reset"
+    await bench.drain()
+    bench.check_round_trip()
+    await bench.check_counters("after APB resets")
+
+
+# -----------------------------------------------------------------------------
+# Throughput and latency
+# -----------------------------------------------------------------------------
+def rx_latencies(frame, inputs, cfg):
+    """Cycles from the input beat of the last group each client beat holds bits of.
+
+    A TLAST beat that follows a full beat of the same group leaves one cycle
+    after that beat, and is returned apart.
+    """
+    group_bits = cfg.group_client_bits
+    total = group_bits * len(inputs)
+    steady, trailing = [], []
+    previous_group = None
+    for position, seen in enumerate(frame.seen):
+        end = min(total, 640 * (position + 1)) - 1
+        group = end // group_bits
+        if group == previous_group and seen.tlast:
+            trailing.append(seen.shown - frame.seen[position - 1].shown)
+        else:
+            steady.append(seen.shown - inputs[group])
+        previous_group = group
+    return steady, trailing
+
+
+async def throughput_latency_run(dut, name, modes, frames_each):
+    bench = await started(Bench(dut, limit=400_000 if LONG else 150_000))
+    report = []
+
+    # latency, each frame on an idle path
+    tx_latency, rx_latency, rx_trailing = {}, {}, set()
+    for cfg in modes:
+        cfg = model.PasConfig(w=cfg.w, m=4, bypass=cfg.bypass)
+        plan = Plan(bench)
+        plan.add(cfg)
+        starts = len(bench.rx_line.frame_starts)
+        await plan.run()
+        tx_frame = bench.tx_line.frames[-1]
+        tx_latency[label(cfg)] = tx_frame.seen[0].shown - bench.tx_client.frame_starts[-1]
+        inputs = bench.rx_line.accepted[-len(tx_frame.seen):]
+        assert len(bench.rx_line.frame_starts) == starts + 1
+        steady, trailing = rx_latencies(bench.rx_client.frames[-1], inputs, cfg)
+        rx_latency[label(cfg)] = sorted(set(steady))
+        rx_trailing.update(trailing)
+    tx_values = set(tx_latency.values())
+    rx_values = {v for values in rx_latency.values() for v in values}
+    report.append(f"transmit latency {sorted(tx_values)} cycles, receive latency {sorted(rx_values)} cycles")
+    bench.log.info(report[-1])
+    assert len(tx_values) == 1, f"transmit latency differs between settings: {tx_latency}"
+    assert len(rx_values) == 1, f"receive latency differs between settings or beats: {rx_latency}"
+    assert rx_trailing <= {1}, f"receive TLAST beat after a full beat of its group came {rx_trailing} cycles later"
+
+    # throughput: back-to-back frames, every setting, TREADY held
+    plan = Plan(bench)
+    for cfg in modes:
+        for _ in range(frames_each):
+            # at least 60 input beats, so that the next setting is written in time
+            m = max(60, -(-60 * 640 // (LANES * cfg.k)))
+            plan.add(model.PasConfig(w=cfg.w, m=m, bypass=cfg.bypass))
+    first_frame = len(bench.tx_line.frames)
+    first_rx = len(bench.rx_client.frames)
+    first_loop = len(bench.loop_packets)
+    await plan.run()
+    late = [p.waited for _, _, p in plan.paths["tx"][1:]] + [p.waited for p in bench.loop_packets[first_loop + 1:]]
+    assert not any(late), f"testbench: settings written too late for back-to-back frames, waits {late}"
+    out = [s.cycle for f in bench.tx_line.frames[first_frame:] for s in f.seen]
+    gaps = [(a, b) for a, b in zip(out, out[1:]) if b != a + 1]
+    assert not gaps, f"transmit output bubbles between cycles {gaps[:5]} ({len(gaps)} in all)"
+    starts = bench.rx_line.accepted[-len(out):]
+    gaps = [(a, b) for a, b in zip(starts, starts[1:]) if b != a + 1]
+    assert not gaps, f"receive input stalled between cycles {gaps[:5]} ({len(gaps)} in all)"
+    position = 0
+    steady_all = set()
+    for frame in bench.rx_client.frames[first_rx:]:
+        count = frame.config.m
+        steady, trailing = rx_latencies(frame, starts[position:position + count], frame.config)
+        position += count
+        steady_all.update(steady)
+        assert set(trailing) <= {1}, f"{frame.label}: receive TLAST beat {trailing} cycles after the full beat"
+    assert steady_all == rx_values, f"receive latency back-to-back {sorted(steady_all)}, idle {sorted(rx_values)}"
+    report.append(f"{len(out)} groups in {out[-1] - out[0] + 1} cycles over {len(plan.paths['tx'])} frames")
+    bench.log.info(report[-1])
+    bench.record(name, "; ".join(report))
+
+
+@cocotb.test()
+async def throughput_latency(dut):
+    modes = [config(w=w) for w in (1, 2, 3, 31, 32, 45, 63, 64)] + [config(bypass=True)]
+    await throughput_latency_run(dut, "throughput_latency", modes, 1)
+
+
+@cocotb.test()
+async def throughput_latency_long(dut):
+    await throughput_latency_run(dut, "throughput_latency_long", every_mode(), 3)
