@@ -22,6 +22,7 @@ import asb_paths  # noqa: E402
 
 BUILD = asb_paths.build_dir("pas_top")
 CHECKER = ROOT / "dv" / "pas" / "sva" / "asb_pas_top_sva.sv"
+SCOPE = HERE / "pas_top_scope.vlt"
 SEED = int(os.environ.get("ASB_SEED", "1"))
 RAND_RESET = os.environ.get("ASB_RAND_RESET", "2")
 
@@ -126,7 +127,7 @@ def setup():
     srcs = sources()
     cover = asb_paths.coverage_args()
     waivers = asb_paths.rtl_dir() / "lint" / "waivers_pas.vlt"
-    args = [str(waivers), "--assert", "--x-assign", "unique", "--x-initial", "unique", "-O2",
+    args = [str(waivers), str(SCOPE), "--assert", "--x-assign", "unique", "--x-initial", "unique", "-O2",
             "-Wno-fatal", "-Wno-lint", "-Wno-style", "--threads", "1",
             "-j", str(min(4, os.cpu_count() or 2))] + cover
     build_dir = BUILD / ("cover" if cover else "shared")
@@ -140,7 +141,7 @@ def setup():
         log_file=str(build_dir / "build.log"),
     )
     tool = ("PortsOnly", shutil.which("verilator"), simulator_version())
-    stamp = asb_paths.build_stamp((tool, sorted(options.items())), srcs + [CHECKER, waivers])
+    stamp = asb_paths.build_stamp((tool, sorted(options.items())), srcs + [CHECKER, waivers, SCOPE])
     return runner(), build_dir, options, stamp
 
 
