@@ -151,6 +151,8 @@ class Source:
         self.waiters = {}               # packet number -> Event set at its first beat
         self.hold = False               # present nothing new
         self.stop_at = None             # hold once this many beats were accepted
+        self.stall_run = 0              # cycles the presented beat has waited
+        self.longest_stall = 0
 
     def push(self, packet):
         self.packets.append(packet)
@@ -192,6 +194,11 @@ class Source:
     def step(self, cycle, tready):
         """Handshake at this edge, then the beat for the next one."""
         done = None
+        if self.valid and not tready:
+            self.stall_run += 1
+            self.longest_stall = max(self.longest_stall, self.stall_run)
+        else:
+            self.stall_run = 0
         if self.valid and tready:
             if TRACE:
                 beat = self.current.beats[self.index]
@@ -240,6 +247,7 @@ class Sink:
         self.ready = True
         self.ready_chance = 1.0
         self.hold_low = 0               # cycles left with TREADY low
+        self.hold_at = None             # (beats, cycles): hold once that many beats were taken
         self.expected = collections.deque()
         self.frame = []
         self.frames = []                # (Expected, beats) closed so far
@@ -282,6 +290,9 @@ class Sink:
         return seen
 
     def take(self, seen):
+        if self.hold_at is not None and self.beats + 1 >= self.hold_at[0]:
+            self.hold_low = self.hold_at[1]
+            self.hold_at = None
         if TRACE:
             self.bench.log.info(f"{self.name} beat at {seen.cycle}: last {int(seen.tlast)} user {seen.tuser} "
                                 f"keep {seen.tkeep:#x}")

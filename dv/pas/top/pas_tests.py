@@ -84,9 +84,9 @@ class Plan:
         base = TX_CFG if path == "tx" else RX_CFG
         written = None
         for number, (cfg, gate, _) in enumerate(self.paths[path]):
-            if number > 0:
-                await source.started(self.first[path] + number - 1)
             value = cfg_value(cfg.w, cfg.m, cfg.bypass)
+            if value != written and number > 0:
+                await source.started(self.first[path] + number - 1)
             if value != written:
                 await bench.write(base, value)
                 written = value
@@ -332,7 +332,9 @@ async def random_traffic(dut):
 # -----------------------------------------------------------------------------
 async def backpressure(dut, w=None, bypass=False):
     bench = await started(Bench(dut, limit=250_000))
-    large = FIFO_DEPTH + 80
+    depth = (await bench.read(BUILD)) >> 16 & 0xFFF
+    assert depth == FIFO_DEPTH, f"BUILD gives a FIFO depth of {depth}"
+    large = depth + 80
     sizes = [1, 2, large]
 
     def cfg_of(m):
@@ -346,15 +348,21 @@ async def backpressure(dut, w=None, bypass=False):
         plan.add(cfg_of(m))
     await plan.run()
 
-    # TREADY held low past the FIFO depth on each output in turn
+    # TREADY held low for twice the FIFO depth on each output in turn, from
+    # its first beat, with enough groups queued to fill the FIFO
+    bench.tx_line.ready_chance = bench.rx_client.ready_chance = 1.0
     for sink in (bench.tx_line, bench.rx_client):
-        bench.tx_line.ready_chance = bench.rx_client.ready_chance = 1.0
         for m in sizes:
             plan = Plan(bench)
-            for _ in range(3 if m < large else 1):
+            for _ in range(-(-2 * depth // m) if m < large else 1):
                 plan.add(cfg_of(m))
-            sink.hold_low = 2 * FIFO_DEPTH + 50 if m == large else FIFO_DEPTH + 50
+            sink.hold_at = (sink.beats + 1, 2 * depth)
+            source = bench.tx_client if sink is bench.tx_line else bench.rx_line
+            source.longest_stall = 0
             await plan.run()
+            assert sink.hold_at is None and sink.hold_low == 0
+            assert source.longest_stall > depth // 2, \
+                f"m {m}: {source.name} waited at most {source.longest_stall} cycles while {sink.name} was held"
     await bench.check_counters("after backpressure")
 
 
@@ -556,10 +564,10 @@ async def soft_reset(dut, path):
     assert len(sink.frames) == 2, f"{path}: the cut frame did not close"
     await bench.cycles(30)
     await bench.write(ctrl + 4, cfg_value(after.w, after.m, after.bypass))
+    clear_from = bench.cycle
     await bench.write(ctrl, CTRL_ENABLE)
-    cleared_at = bench.cycle
     ready = bench.tx_tready_high if tx else bench.rx_tready_high
-    early = [c for c in ready if set_at <= c <= cleared_at]
+    early = [c for c in ready if set_at <= c <= clear_from]
     assert not early, f"{path}: input TREADY high at cycles {early[:5]} with SOFT_RESET set"
     await bench.wait_status(status_bit, 0)
     await bench.drain()
@@ -673,25 +681,31 @@ async def apb_reset(dut):
 # -----------------------------------------------------------------------------
 # Throughput and latency
 # -----------------------------------------------------------------------------
-def rx_latencies(frame, inputs, cfg):
-    """Cycles from the input beat of the last group each client beat holds bits of.
+def rx_timing(frames, inputs, latency, previous=None):
+    """Beats of receive frames that leave at other cycles than expected.
 
-    A TLAST beat that follows a full beat of the same group leaves one cycle
-    after that beat, and is returned apart.
+    A client beat leaves latency cycles after the input beat of the last
+    group it holds bits of, or one cycle after the beat before it where that
+    one is later, as a TLAST beat after a full beat of the same group is.
+    inputs are the handshake edges of the frames' input beats, in order.
     """
-    group_bits = cfg.group_client_bits
-    total = group_bits * len(inputs)
-    steady, trailing = [], []
-    previous_group = None
-    for position, seen in enumerate(frame.seen):
-        end = min(total, 640 * (position + 1)) - 1
-        group = end // group_bits
-        if group == previous_group and seen.tlast:
-            trailing.append(seen.shown - frame.seen[position - 1].shown)
-        else:
-            steady.append(seen.shown - inputs[group])
-        previous_group = group
-    return steady, trailing
+    late = []
+    position = 0
+    for frame in frames:
+        cfg = frame.config
+        group_bits = cfg.group_client_bits
+        count = cfg.m
+        edges = inputs[position:position + count]
+        position += count
+        for number, seen in enumerate(frame.seen):
+            group = (min(group_bits * count, 640 * (number + 1)) - 1) // group_bits
+            due = edges[group] + latency
+            if previous is not None:
+                due = max(due, previous + 1)
+            if seen.shown != due:
+                late.append((frame.label, number, seen.shown, due))
+            previous = seen.shown
+    return late
 
 
 async def throughput_latency_run(dut, name, modes, frames_each):
@@ -699,27 +713,27 @@ async def throughput_latency_run(dut, name, modes, frames_each):
     report = []
 
     # latency, each frame on an idle path
-    tx_latency, rx_latency, rx_trailing = {}, {}, set()
+    tx_latency, rx_latency = {}, {}
     for cfg in modes:
         cfg = model.PasConfig(w=cfg.w, m=4, bypass=cfg.bypass)
         plan = Plan(bench)
         plan.add(cfg)
-        starts = len(bench.rx_line.frame_starts)
         await plan.run()
         tx_frame = bench.tx_line.frames[-1]
+        rx_frame = bench.rx_client.frames[-1]
         tx_latency[label(cfg)] = tx_frame.seen[0].shown - bench.tx_client.frame_starts[-1]
-        inputs = bench.rx_line.accepted[-len(tx_frame.seen):]
-        assert len(bench.rx_line.frame_starts) == starts + 1
-        steady, trailing = rx_latencies(bench.rx_client.frames[-1], inputs, cfg)
-        rx_latency[label(cfg)] = sorted(set(steady))
-        rx_trailing.update(trailing)
+        inputs = bench.rx_line.accepted[-cfg.m:]
+        latency = rx_frame.seen[0].shown - inputs[(min(cfg.group_client_bits * cfg.m, 640) - 1)
+                                                  // cfg.group_client_bits]
+        rx_latency[label(cfg)] = latency
+        late = rx_timing([rx_frame], inputs, latency)
+        assert not late, f"{label(cfg)}: receive beats (frame, beat, cycle, due) {late[:4]}"
     tx_values = set(tx_latency.values())
-    rx_values = {v for values in rx_latency.values() for v in values}
+    rx_values = set(rx_latency.values())
     report.append(f"transmit latency {sorted(tx_values)} cycles, receive latency {sorted(rx_values)} cycles")
     bench.log.info(report[-1])
     assert len(tx_values) == 1, f"transmit latency differs between settings: {tx_latency}"
-    assert len(rx_values) == 1, f"receive latency differs between settings or beats: {rx_latency}"
-    assert rx_trailing <= {1}, f"receive TLAST beat after a full beat of its group came {rx_trailing} cycles later"
+    assert len(rx_values) == 1, f"receive latency differs between settings: {rx_latency}"
 
     # throughput: back-to-back frames, every setting, TREADY held
     plan = Plan(bench)
@@ -740,15 +754,9 @@ async def throughput_latency_run(dut, name, modes, frames_each):
     starts = bench.rx_line.accepted[-len(out):]
     gaps = [(a, b) for a, b in zip(starts, starts[1:]) if b != a + 1]
     assert not gaps, f"receive input stalled between cycles {gaps[:5]} ({len(gaps)} in all)"
-    position = 0
-    steady_all = set()
-    for frame in bench.rx_client.frames[first_rx:]:
-        count = frame.config.m
-        steady, trailing = rx_latencies(frame, starts[position:position + count], frame.config)
-        position += count
-        steady_all.update(steady)
-        assert set(trailing) <= {1}, f"{frame.label}: receive TLAST beat {trailing} cycles after the full beat"
-    assert steady_all == rx_values, f"receive latency back-to-back {sorted(steady_all)}, idle {sorted(rx_values)}"
+    late = rx_timing(bench.rx_client.frames[first_rx:], starts, rx_values.pop())
+    assert not late, f"receive beats off the constant latency (frame, beat, cycle, due): {late[:4]}, " \
+                     f"{len(late)} in all"
     report.append(f"{len(out)} groups in {out[-1] - out[0] + 1} cycles over {len(plan.paths['tx'])} frames")
     bench.log.info(report[-1])
     bench.record(name, "; ".join(report))
