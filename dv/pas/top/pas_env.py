@@ -590,6 +590,16 @@ class Bench:
             if self.cycle - start > limit:
                 self.fail(f"{what}: not seen within {limit} cycles")
 
+    async def wait_raw(self, bits, limit=5_000):
+        """INT_RAW once the given bits are set, failing after limit cycles."""
+        start = self.cycle
+        while True:
+            raw = await self.read(INT_RAW)
+            if raw & bits == bits:
+                return raw
+            if self.cycle - start > limit:
+                self.fail(f"INT_RAW {raw:#x}, waited {limit} cycles for bits {bits:#x}")
+
     async def wait_status(self, mask, value, limit=20_000):
         start = self.cycle
         while True:

@@ -508,6 +508,8 @@ def issued_groups(path, cfg, beats, seen):
 
 
 async def soft_reset(dut, path):
+    """Soft reset on a stalled beat in mid-frame, cleared after the path is
+    cleared and, in the second round, before it is."""
     bench = await started(Bench(dut, limit=100_000))
     tx = path == "tx"
     source = bench.tx_client if tx else bench.rx_line
@@ -515,71 +517,81 @@ async def soft_reset(dut, path):
     ctrl = TX_CTRL if tx else RX_CTRL
     status_bit = 0x1 if tx else 0x2
     done_event = "TX_RESET_DONE" if tx else "RX_RESET_DONE"
+    ready = bench.tx_tready_high if tx else bench.rx_tready_high
     await bench.write(INT_ENABLE, event_bits(done_event))
-    plan = Plan(bench, loop=False)
+    bench.watch_tready = True
 
     # a clean frame first
+    plan = Plan(bench, loop=False)
     before = config(w=20, m=3)
     plan.add(before) if tx else plan.add_rx(before, bench.random_line_beats(before, before.m))
     await plan.run()
 
-    # the frame to cut: its input stops after a few beats and its output stalls
-    cfg = config(w=20 if tx else 50, m=60 if tx else 40)
-    await bench.write(ctrl + 4, cfg_value(cfg.w, cfg.m))
-    if tx:
-        data = bench.rng.getrandbits(8 * cfg.frame_bytes).to_bytes(cfg.frame_bytes, "little")
-        beats = model.packet_beats(data)
-    else:
-        beats = bench.random_line_beats(cfg, cfg.m)
-    packet = Packet(beats, label="cut")
-    source.stop_at = len(source.accepted) + (10 if tx else 12)
-    source.push(packet)
-    sink.expect(Expected(None, "cut", cfg))
-    base = sink.beats
-    await bench.wait_for(lambda: sink.beats >= base + 3, 5_000, f"{path} output of the frame to cut")
-    sink.hold_low = 10 ** 9
-    await bench.cycles(40)
-    assert sink.pending_since is not None, f"{path}: no beat stalled at the output"
-    assert source.hold and not source.valid
-    accepted = len(packet.accepted)
-    assert 0 < accepted < len(beats)
+    for early_clear in (False, True):
+        # the frame to cut: its input stops after a few beats and its output stalls
+        cfg = config(w=20 if tx else 50, m=60 if tx else 40)
+        await bench.write(ctrl + 4, cfg_value(cfg.w, cfg.m))
+        if tx:
+            data = bench.rng.getrandbits(8 * cfg.frame_bytes).to_bytes(cfg.frame_bytes, "little")
+            beats = model.packet_beats(data)
+        else:
+            beats = bench.random_line_beats(cfg, cfg.m)
+        packet = Packet(beats, label="cut")
+        source.stop_at = len(source.accepted) + (10 if tx else 12)
+        source.push(packet)
+        sink.expect(Expected(None, "cut", cfg))
+        frames_before = len(sink.frames)
+        base = sink.beats
+        await bench.wait_for(lambda: sink.beats >= base + 3, 5_000, f"{path} output of the frame to cut")
+        sink.hold_low = 10 ** 9
+        await bench.cycles(40)
+        assert sink.pending_since is not None, f"{path}: no beat stalled at the output"
+        assert source.hold and not source.valid
+        accepted = len(packet.accepted)
+        assert 0 < accepted < len(beats)
 
-    # soft reset, with the first beat of the next packet presented at once
-    await bench.write(ctrl, CTRL_ENABLE | CTRL_SOFT_RESET)
-    set_at = bench.cycle
-    bench.watch_tready = True
-    source.cut()
-    after = config(bypass=True, m=4) if tx else config(w=7, m=3)
-    if tx:
-        bench.tx_packet(after, label="after the soft reset")
-    else:
-        bench.rx_packet(after, bench.random_line_beats(after, after.m), label="after the soft reset")
-    source.hold = False
-    await bench.cycles(20)
-    sink.hold_low = 0
-    await bench.wait_status(status_bit, status_bit)
-    raw = await bench.read(INT_RAW)
-    assert raw == event_bits(done_event), f"INT_RAW {raw:#x} after the soft reset"
-    assert bench.irq == 1, "o_irq low after RESET_DONE"
-    assert len(sink.frames) == 2, f"{path}: the cut frame did not close"
-    await bench.cycles(30)
-    await bench.write(ctrl + 4, cfg_value(after.w, after.m, after.bypass))
-    clear_from = bench.cycle
-    await bench.write(ctrl, CTRL_ENABLE)
-    ready = bench.tx_tready_high if tx else bench.rx_tready_high
-    early = [c for c in ready if set_at <= c <= clear_from]
-    assert not early, f"{path}: input TREADY high at cycles {early[:5]} with SOFT_RESET set"
-    await bench.wait_status(status_bit, 0)
-    await bench.drain()
+        # soft reset, with the first beat of the next packet presented at once
+        await bench.write(ctrl, CTRL_ENABLE | CTRL_SOFT_RESET)
+        set_at = bench.cycle
+        source.cut()
+        after = config(bypass=True, m=4) if tx else config(w=7, m=3)
+        if tx:
+            bench.tx_packet(after, label="after the soft reset")
+        else:
+            bench.rx_packet(after, bench.random_line_beats(after, after.m), label="after the soft reset")
+        source.hold = False
+        await bench.write(ctrl + 4, cfg_value(after.w, after.m, after.bypass))
+        await bench.cycles(20)
+        assert len(sink.frames) == frames_before, f"{path}: the cut frame closed while its output was held"
+        if early_clear:
+            clear_from = bench.cycle
+            await bench.write(ctrl, CTRL_ENABLE)
+            sink.hold_low = 0
+        else:
+            sink.hold_low = 0
+            await bench.wait_status(status_bit, status_bit)
+        raw = await bench.wait_raw(event_bits(done_event))
+        assert raw == event_bits(done_event), f"INT_RAW {raw:#x} after the soft reset"
+        assert bench.irq == 1, "o_irq low after RESET_DONE"
+        assert len(sink.frames) > frames_before, f"{path}: the cut frame did not close"
+        if not early_clear:
+            await bench.cycles(30)
+            clear_from = bench.cycle
+            await bench.write(ctrl, CTRL_ENABLE)
+        early = [c for c in ready if set_at <= c <= clear_from]
+        assert not early, f"{path}: input TREADY high at cycles {early[:5]} with SOFT_RESET set"
+        await bench.wait_status(status_bit, 0)
+        await bench.drain()
+        await bench.write(INT_RAW, event_bits(done_event))
 
-    # the cut frame against the model, for the number of groups issued
-    seen = sink.frames[1].seen
-    found = issued_groups(path, cfg, beats[:accepted], seen)
-    assert found, f"{path}: the cut frame ({len(seen)} beats) matches the model for no count of groups issued"
-    issued, frame = found[0]
-    bench.log.info(f"{path} soft reset: {accepted} beats accepted, {issued} groups issued before the fill")
-    bench.expected_counts.update(frame.counters)
-    await bench.check_counters(f"after the {path} soft reset")
+        # the cut frame against the model, for the number of groups issued
+        seen = sink.frames[frames_before].seen
+        found = issued_groups(path, cfg, beats[:accepted], seen)
+        assert found, f"{path}: the cut frame ({len(seen)} beats) matches the model for no count of groups issued"
+        issued, frame = found[0]
+        bench.log.info(f"{path} soft reset: {accepted} beats accepted, {issued} groups issued before the fill")
+        bench.expected_counts.update(frame.counters)
+        await bench.check_counters(f"after the {path} soft reset")
 
 
 @cocotb.test()
