@@ -89,7 +89,7 @@ class BenchError(AssertionError):
 @dataclass
 class Seen:
     cycle: int          # edge of the handshake
-    shown: int          # edge at which the beat was first presented
+    shown: int          # first edge that sampled the beat with TVALID high
     tdata: int
     tlast: bool
     tuser: int = 0
@@ -273,7 +273,7 @@ class Sink:
                 self.pending_since = cycle
             if self.ready:
                 values = {attr: read_int(h) for attr, h in self.fields.items()}
-                seen = Seen(cycle, self.pending_since - 1, values["tdata"], bool(values["tlast"]),
+                seen = Seen(cycle, self.pending_since, values["tdata"], bool(values["tlast"]),
                             values.get("tuser", 0), values.get("tkeep", KEEP_ALL))
                 self.pending_since = None
                 self.take(seen)

@@ -119,6 +119,13 @@ class Plan:
 async def registers(dut):
     bench = await started(Bench(dut, limit=60_000), enable=False)
     k32 = k_of(N, 32)
+    problems = []
+
+    # every mismatch is listed, so that one fault hides no other
+    def check(ok, text):
+        if not ok:
+            problems.append(text)
+            bench.log.error(text)
 
     # reset values
     want = {ID: ID_VALUE, VERSION: VERSION_VALUE, BUILD: BUILD_VALUE, STATUS: 0, INT_RAW: 0,
@@ -127,31 +134,31 @@ async def registers(dut):
     want.update({addr: 0 for addr in COUNTERS.values()})
     for addr, value in want.items():
         got = await bench.read(addr)
-        assert got == value, f"reset value of {addr:#05x}: read {got:#x}, expected {value:#x}"
+        check(got == value, f"reset value of {addr:#05x}: read {got:#x}, expected {value:#x}")
 
     # read-only registers ignore writes
     for addr in (ID, VERSION, BUILD, STATUS, INT_STATUS, TX_K, RX_K, COUNTERS["TX_FRAMES"]):
         before = await bench.read(addr)
         await bench.write(addr, ~before & 0xFFFFFFFF)
         got = await bench.read(addr)
-        assert got == before, f"write to RO {addr:#05x} changed it from {before:#x} to {got:#x}"
+        check(got == before, f"write to RO {addr:#05x} changed it from {before:#x} to {got:#x}")
 
     # reserved bits and byte strobes
     for base in (TX_CFG, RX_CFG):
         await bench.write(base, cfg_value(5, 7) | 0xF00080FE)
         got = await bench.read(base)
-        assert got == cfg_value(5, 7), f"{base:#05x} reserved bits: read {got:#x}"
+        check(got == cfg_value(5, 7), f"{base:#05x} reserved bits: read {got:#x}")
         await bench.write(base, cfg_value(9, 0xABC, True), strb=0b0010)
         got = await bench.read(base)
-        assert got == cfg_value(9, 7), f"{base:#05x} strobe of byte 1: read {got:#x}"
+        check(got == cfg_value(9, 7), f"{base:#05x} strobe of byte 1: read {got:#x}")
         # W of 0 in an unstrobed byte is not part of the written value
         await bench.write(base, cfg_value(0, 0x123) | 1, strb=0b1101)
         got = await bench.read(base)
-        assert got == cfg_value(9, 0x123, True), f"{base:#05x} strobes 0b1101: read {got:#x}"
+        check(got == cfg_value(9, 0x123, True), f"{base:#05x} strobes 0b1101: read {got:#x}")
     for base in (TX_CTRL, RX_CTRL):
         await bench.write(base, 0xFFFFFFFC | CTRL_ENABLE)
         got = await bench.read(base)
-        assert got == CTRL_ENABLE, f"{base:#05x} reserved bits: read {got:#x}"
+        check(got == CTRL_ENABLE, f"{base:#05x} reserved bits: read {got:#x}")
         await bench.write(base, 0)
 
     # W outside 1 to N / 2 and FRAME_GROUPS 0 are refused
@@ -162,24 +169,24 @@ async def registers(dut):
         for value in refused:
             await bench.write(base, value, err=True)
             got = await bench.read(base)
-            assert got == cfg_value(12, 40), f"refused write {value:#x} to {base:#05x} changed it to {got:#x}"
+            check(got == cfg_value(12, 40), f"refused write {value:#x} to {base:#05x} changed it to {got:#x}")
         await bench.write(base, cfg_value(0, 40) & ~0xFF00 | (0x80 << 8), strb=0b0010, err=True)
-        assert await bench.read(base) == cfg_value(12, 40)
+        check(await bench.read(base) == cfg_value(12, 40), f"{base:#05x}: refused W of byte 1 changed it")
         await bench.write(base, 0, strb=0b0100, err=True)
-        assert await bench.read(base) == cfg_value(12, 40)
+        check(await bench.read(base) == cfg_value(12, 40), f"{base:#05x}: refused FRAME_GROUPS changed it")
         k_want = k_of(N, 12)
         k_got = await bench.read(base + 4)
-        assert k_got == k_want, f"K after refused writes: read {k_got}, expected {k_want}"
+        check(k_got == k_want, f"K after refused writes: read {k_got}, expected {k_want}")
 
     # unmapped addresses
     for addr in (0x02C, 0x03C, 0x040, 0x0FC, 0x10C, 0x128, 0x200, 0xFFC, 0x7F0):
         got = await bench.read(addr, err=True)
-        assert got == 0, f"unmapped {addr:#05x} read {got:#x}"
+        check(got == 0, f"unmapped {addr:#05x} read {got:#x}")
         await bench.write(addr, 0xFFFFFFFF, err=True)
     for base, value in ((TX_CFG, cfg_value(12, 40)), (RX_CFG, cfg_value(12, 40)), (INT_ENABLE, 0),
                         (TX_CTRL, 0), (RX_CTRL, 0)):
         got = await bench.read(base)
-        assert got == value, f"{base:#05x} after unmapped writes: {got:#x}"
+        check(got == value, f"{base:#05x} after unmapped writes: {got:#x}")
 
     # an event: a short transmit packet
     cfg = config(w=3, m=2)
@@ -187,48 +194,50 @@ async def registers(dut):
     bench.tx_packet(cfg, nbytes=5, label="short")
     await bench.drain()
     raw = await bench.read(INT_RAW)
-    assert raw == event_bits("TX_LEN_ERR"), f"INT_RAW {raw:#x} after a short packet"
-    assert await bench.read(INT_STATUS) == 0
-    assert bench.irq == 0, "o_irq high with INT_ENABLE clear"
+    check(raw == event_bits("TX_LEN_ERR"), f"INT_RAW {raw:#x} after a short packet")
+    check(await bench.read(INT_STATUS) == 0, "INT_STATUS set with INT_ENABLE clear")
+    check(bench.irq == 0, "o_irq high with INT_ENABLE clear")
 
     # INT_ENABLE, INT_STATUS and o_irq
     await bench.write(INT_ENABLE, 0xFFFFFFFF)
     got = await bench.read(INT_ENABLE)
-    assert got == EVENT_MASK, f"INT_ENABLE reads {got:#x}, event bits {EVENT_MASK:#x}"
-    assert await bench.read(INT_STATUS) == event_bits("TX_LEN_ERR")
+    check(got == EVENT_MASK, f"INT_ENABLE reads {got:#x}, event bits {EVENT_MASK:#x}")
+    check(await bench.read(INT_STATUS) == event_bits("TX_LEN_ERR"), "INT_STATUS without TX_LEN_ERR once enabled")
     await bench.cycles(3)
-    assert bench.irq == 1, "o_irq low with an enabled event"
+    check(bench.irq == 1, "o_irq low with an enabled event")
     await bench.write(INT_ENABLE, event_bits("RX_LEN_ERR"))
     await bench.cycles(3)
-    assert bench.irq == 0, "o_irq high once its event was disabled"
+    check(bench.irq == 0, "o_irq high once its event was disabled")
     await bench.write(INT_ENABLE, event_bits("TX_LEN_ERR"))
     await bench.cycles(3)
-    assert bench.irq == 1
+    check(bench.irq == 1, "o_irq low once its event was enabled again")
 
     # W1C: zeros and other bits change nothing, a one clears
     await bench.write(INT_RAW, ~event_bits("TX_LEN_ERR") & 0xFFFFFFFF)
-    assert await bench.read(INT_RAW) == event_bits("TX_LEN_ERR")
+    check(await bench.read(INT_RAW) == event_bits("TX_LEN_ERR"), "W1C of the other bits cleared TX_LEN_ERR")
     await bench.write(INT_RAW, event_bits("TX_LEN_ERR"), strb=0b0010)
-    assert await bench.read(INT_RAW) == event_bits("TX_LEN_ERR"), "W1C applied to an unstrobed byte"
+    check(await bench.read(INT_RAW) == event_bits("TX_LEN_ERR"), "W1C applied to an unstrobed byte")
     await bench.write(INT_RAW, event_bits("TX_LEN_ERR"))
-    assert await bench.read(INT_RAW) == 0
-    assert await bench.read(INT_STATUS) == 0
+    check(await bench.read(INT_RAW) == 0, "W1C left TX_LEN_ERR set")
+    check(await bench.read(INT_STATUS) == 0, "INT_STATUS set after W1C")
     await bench.cycles(3)
-    assert bench.irq == 0, "o_irq high after W1C"
+    check(bench.irq == 0, "o_irq high after W1C")
     rises = [c for c, level in bench.irq_trace if level]
-    assert len(rises) == 2, f"o_irq rose {len(rises)} times, expected 2"
+    check(len(rises) == 2, f"o_irq rose {len(rises)} times, expected 2")
 
     # SNAPSHOT captures every counter, and reads return the capture
     counts = await bench.counters()
-    assert counts["TX_FRAMES"] == 1 and counts["TX_GROUPS"] == 2 and counts["TX_LEN_ERR"] == 1, counts
+    check(counts["TX_FRAMES"] == 1 and counts["TX_GROUPS"] == 2 and counts["TX_LEN_ERR"] == 1,
+          f"counters after a short packet: {counts}")
     bench.tx_packet(cfg, label="whole")
     await bench.drain()
-    assert await bench.read(COUNTERS["TX_FRAMES"]) == 1, "counter read changed without SNAPSHOT"
+    check(await bench.read(COUNTERS["TX_FRAMES"]) == 1, "counter read changed without SNAPSHOT")
     await bench.write(SNAPSHOT, 0)
-    assert await bench.read(COUNTERS["TX_FRAMES"]) == 1, "SNAPSHOT with bit 0 clear captured"
+    check(await bench.read(COUNTERS["TX_FRAMES"]) == 1, "SNAPSHOT with bit 0 clear captured")
     await bench.write(SNAPSHOT, 1, strb=0b0010)
-    assert await bench.read(COUNTERS["TX_FRAMES"]) == 1, "SNAPSHOT without byte 0 captured"
+    check(await bench.read(COUNTERS["TX_FRAMES"]) == 1, "SNAPSHOT without byte 0 captured")
     await bench.check_counters("after two frames")
+    assert not problems, f"{len(problems)} register checks failed: {problems}"
 
 
 @cocotb.test()
@@ -616,11 +625,13 @@ async def core_reset(dut):
         await bench.configure("tx", cfg)
         await bench.configure("rx", cfg)
         await bench.write(INT_ENABLE, event_bits("TX_LEN_ERR"))
+        tx_base, rx_base = bench.tx_line.beats, bench.rx_client.beats
         for _ in range(4):
             bench.tx_packet(cfg)
             bench.rx_packet(cfg, bench.random_line_beats(cfg, cfg.m))
-        await bench.cycles(bench.rng.randint(150, 300))
-        assert bench.tx_line.frames or bench.tx_line.frame, "no traffic before the reset"
+        await bench.wait_for(lambda: bench.tx_line.beats > tx_base and bench.rx_client.beats > rx_base, 5_000,
+                             "traffic before the core reset")
+        await bench.cycles(bench.rng.randint(5, 60))
 
         # an APB write meets the reset, new packets start in the first cycle after it
         fresh = config()
@@ -693,30 +704,31 @@ async def apb_reset(dut):
 # -----------------------------------------------------------------------------
 # Throughput and latency
 # -----------------------------------------------------------------------------
-def rx_timing(frames, inputs, latency, previous=None):
+def rx_timing(frames, inputs, latency):
     """Beats of receive frames that leave at other cycles than expected.
 
     A client beat leaves latency cycles after the input beat of the last
-    group it holds bits of, or one cycle after the beat before it where that
-    one is later, as a TLAST beat after a full beat of the same group is.
-    inputs are the handshake edges of the frames' input beats, in order.
+    group it holds bits of, except a TLAST beat that follows a full beat of
+    the same group, which leaves one cycle after that beat. inputs are the
+    handshake edges of the frames' input beats, in order.
     """
     late = []
     position = 0
     for frame in frames:
         cfg = frame.config
         group_bits = cfg.group_client_bits
-        count = cfg.m
-        edges = inputs[position:position + count]
-        position += count
+        edges = inputs[position:position + cfg.m]
+        position += cfg.m
+        previous_group = None
         for number, seen in enumerate(frame.seen):
-            group = (min(group_bits * count, 640 * (number + 1)) - 1) // group_bits
-            due = edges[group] + latency
-            if previous is not None:
-                due = max(due, previous + 1)
+            group = (min(group_bits * cfg.m, 640 * (number + 1)) - 1) // group_bits
+            if seen.tlast and group == previous_group:
+                due = frame.seen[number - 1].shown + 1
+            else:
+                due = edges[group] + latency
             if seen.shown != due:
                 late.append((frame.label, number, seen.shown, due))
-            previous = seen.shown
+            previous_group = group
     return late
 
 
