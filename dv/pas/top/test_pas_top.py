@@ -125,14 +125,16 @@ def simulator_version():
 
 def setup():
     srcs = sources()
+    # ASB_BINDS=0 leaves the handshake checker out, to look past a failing one
+    checker = [CHECKER] if os.environ.get("ASB_BINDS", "1") != "0" else []
     cover = asb_paths.coverage_args()
     waivers = asb_paths.rtl_dir() / "lint" / "waivers_pas.vlt"
     args = [str(waivers), str(SCOPE), "--assert", "--x-assign", "unique", "--x-initial", "unique", "-O2",
             "-Wno-fatal", "-Wno-lint", "-Wno-style", "--threads", "1",
             "-j", str(min(4, os.cpu_count() or 2))] + cover
-    build_dir = BUILD / ("cover" if cover else "shared")
+    build_dir = BUILD / ("cover" if cover else "shared" if checker else "no_checker")
     options = dict(
-        sources=[str(s) for s in srcs + [CHECKER]],
+        sources=[str(s) for s in srcs + checker],
         hdl_toplevel="asb_pas_top",
         build_args=args,
         build_dir=str(build_dir),
@@ -141,7 +143,7 @@ def setup():
         log_file=str(build_dir / "build.log"),
     )
     tool = ("PortsOnly", shutil.which("verilator"), simulator_version())
-    stamp = asb_paths.build_stamp((tool, sorted(options.items())), srcs + [CHECKER, waivers, SCOPE])
+    stamp = asb_paths.build_stamp((tool, sorted(options.items())), srcs + checker + [waivers, SCOPE])
     return runner(), build_dir, options, stamp
 
 
