@@ -687,7 +687,9 @@ async def apb_reset(dut):
         access = cocotb.start_soon(bench.apb_raw(INT_ENABLE, value, write=True))
         await bench.pclk_cycles(phase)
         await bench.apb_reset(1 + phase % 3, abandon=[access])
+        running = not bench.tx_client.idle()
         data, error = await bench.apb_raw(INT_ENABLE, setup_now=True)
+        assert running, f"phase {phase}: traffic ended before the APB reset did"
         assert not error, f"phase {phase}: access set up after the APB reset ended with PSLVERR"
         assert data in (current, value), \
             f"phase {phase}: INT_ENABLE {data:#x}, either {current:#x} or the abandoned {value:#x}"
@@ -732,13 +734,13 @@ def rx_timing(frames, inputs, latency):
     return late
 
 
-async def throughput_latency_run(dut, name, modes, frames_each):
+async def throughput_latency_run(dut, name, latency_modes, modes, frames_each):
     bench = await started(Bench(dut, limit=400_000 if LONG else 150_000))
     report = []
 
     # latency, each frame on an idle path
     tx_latency, rx_latency = {}, {}
-    for cfg in modes:
+    for cfg in latency_modes:
         cfg = model.PasConfig(w=cfg.w, m=4, bypass=cfg.bypass)
         plan = Plan(bench)
         plan.add(cfg)
@@ -770,28 +772,30 @@ async def throughput_latency_run(dut, name, modes, frames_each):
     first_rx = len(bench.rx_client.frames)
     first_loop = len(bench.loop_packets)
     await plan.run()
-    late = [p.waited for _, _, p in plan.paths["tx"][1:]] + [p.waited for p in bench.loop_packets[first_loop + 1:]]
-    assert not any(late), f"testbench: settings written too late for back-to-back frames, waits {late}"
+    waits = [p.waited for _, _, p in plan.paths["tx"][1:]] + [p.waited for p in bench.loop_packets[first_loop + 1:]]
+    assert not any(waits), f"testbench: settings written too late for back-to-back frames, waits {waits}"
     out = [s.cycle for f in bench.tx_line.frames[first_frame:] for s in f.seen]
     gaps = [(a, b) for a, b in zip(out, out[1:]) if b != a + 1]
     assert not gaps, f"transmit output bubbles between cycles {gaps[:5]} ({len(gaps)} in all)"
     starts = bench.rx_line.accepted[-len(out):]
     gaps = [(a, b) for a, b in zip(starts, starts[1:]) if b != a + 1]
     assert not gaps, f"receive input stalled between cycles {gaps[:5]} ({len(gaps)} in all)"
-    late = rx_timing(bench.rx_client.frames[first_rx:], starts, rx_values.pop())
-    assert not late, f"receive beats off the constant latency (frame, beat, cycle, due): {late[:4]}, " \
-                     f"{len(late)} in all"
     report.append(f"{len(out)} groups in {out[-1] - out[0] + 1} cycles over {len(plan.paths['tx'])} frames")
     bench.log.info(report[-1])
     bench.record(name, "; ".join(report))
+    late = rx_timing(bench.rx_client.frames[first_rx:], starts, rx_values.pop())
+    assert not late, f"receive beats off the constant latency (frame, beat, cycle, due): {late[:4]}, " \
+                     f"{len(late)} in all"
 
 
 @cocotb.test()
 async def throughput_latency(dut):
-    modes = [config(w=w) for w in (1, 2, 3, 31, 32, 45, 63, 64)] + [config(bypass=True)]
-    await throughput_latency_run(dut, "throughput_latency", modes, 1)
+    # latency at a few settings and throughput at every one; the long run
+    # measures latency at every setting and runs each three times
+    some = [config(w=w) for w in (1, 2, 3, 31, 32, 45, 63, 64)] + [config(bypass=True)]
+    await throughput_latency_run(dut, "throughput_latency", some, every_mode(), 1)
 
 
 @cocotb.test()
 async def throughput_latency_long(dut):
-    await throughput_latency_run(dut, "throughput_latency_long", every_mode(), 3)
+    await throughput_latency_run(dut, "throughput_latency_long", every_mode(), every_mode(), 3)
