@@ -109,13 +109,14 @@ RUN_SECONDS = (
     ("*test_codes.py::*",                15),
     ("*test_flip.py::*",                 15),
     ("*test_csr.py::test_csr[[]*",       12),
-    ("*test_pas_top[[]*_long*",         300),
-    ("*test_pas_top[[]backpressure_*",   40),
-    ("*test_pas_top[[]throughput_*",     30),
-    ("*test_pas_top[[]config_mid_*",     25),
-    ("*test_pas_top[[]apb_reset*",       25),
-    ("*test_pas_top[[]random_traffic*",  20),
-    ("*test_pas_top[[]*",                10),
+    ("*test_pas_top[[]*_long*",         150),
+    ("*test_pas_top[[]backpressure_w*",  55),
+    ("*test_pas_top[[]throughput_*",     45),
+    ("*test_pas_top[[]apb_reset*",       20),
+    ("*test_pas_top[[]config_mid_*",     20),
+    ("*test_pas_top[[]backpressure_*",   17),
+    ("*test_pas_top[[]*_soft_reset*",    10),
+    ("*test_pas_top[[]*",                 7),
 )
 TOP_SECONDS   = 130
 OTHER_SECONDS = 5
