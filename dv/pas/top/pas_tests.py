@@ -51,7 +51,7 @@ class Plan:
     def __init__(self, bench, loop=True):
         self.bench = bench
         self.loop = loop
-        self.paths = {"tx": [], "rx": []}       # (config, gate) per frame
+        self.paths = {"tx": [], "rx": []}       # (config, gate, packet) per frame
         self.mid_frame = {"tx": 0, "rx": 0}
         self.writes = {"tx": 0, "rx": 0}
         bench.loop = loop
@@ -343,7 +343,8 @@ async def backpressure(dut, w=None, bypass=False):
     bench = await started(Bench(dut, limit=250_000))
     depth = (await bench.read(BUILD)) >> 16 & 0xFFF
     assert depth == FIFO_DEPTH, f"BUILD gives a FIFO depth of {depth}"
-    large = depth + 80
+    # past the FIFO, the matcher pipeline and two beats of intake at w = 1
+    large = 2 * depth + 80
     sizes = [1, 2, large]
 
     def cfg_of(m):
@@ -710,27 +711,27 @@ def rx_timing(frames, inputs, latency):
     """Beats of receive frames that leave at other cycles than expected.
 
     A client beat leaves latency cycles after the input beat of the last
-    group it holds bits of, except a TLAST beat that follows a full beat of
-    the same group, which leaves one cycle after that beat. inputs are the
-    handshake edges of the frames' input beats, in order.
+    group it holds bits of, or one cycle after the client beat before it
+    where that is later (a TLAST beat after a full beat of the same group,
+    and the beats held up behind it). inputs are the handshake edges of the
+    frames' input beats, in order.
     """
     late = []
     position = 0
+    previous = None
     for frame in frames:
         cfg = frame.config
         group_bits = cfg.group_client_bits
         edges = inputs[position:position + cfg.m]
         position += cfg.m
-        previous_group = None
         for number, seen in enumerate(frame.seen):
             group = (min(group_bits * cfg.m, 640 * (number + 1)) - 1) // group_bits
-            if seen.tlast and group == previous_group:
-                due = frame.seen[number - 1].shown + 1
-            else:
-                due = edges[group] + latency
+            due = edges[group] + latency
+            if previous is not None:
+                due = max(due, previous + 1)
             if seen.shown != due:
                 late.append((frame.label, number, seen.shown, due))
-            previous_group = group
+            previous = seen.shown
     return late
 
 
