@@ -603,6 +603,53 @@ async def soft_reset(dut, path):
         bench.expected_counts.update(frame.counters)
         await bench.check_counters(f"after the {path} soft reset")
 
+    await soft_reset_in_drain(bench, path)
+
+
+async def soft_reset_in_drain(bench, path):
+    """Soft reset while the tail of a long packet is being dropped: the drain
+    is cleared with the path, so the next packet starts a frame of its own."""
+    tx = path == "tx"
+    source = bench.tx_client if tx else bench.rx_line
+    ctrl = TX_CTRL if tx else RX_CTRL
+    status_bit = 0x1 if tx else 0x2
+    done_event = "TX_RESET_DONE" if tx else "RX_RESET_DONE"
+    cfg = config(w=20, m=4) if tx else config(w=44, m=3)
+    await bench.write(ctrl + 4, cfg_value(cfg.w, cfg.m))
+    if tx:
+        beats = model.packet_beats(bench.rng.getrandbits(8 * (cfg.frame_bytes + 240)).to_bytes(
+            cfg.frame_bytes + 240, "little"))
+        kept = -(-cfg.frame_bytes // 80) + 1
+    else:
+        beats = bench.random_line_beats(cfg, cfg.m + 3)
+        kept = cfg.m + 1
+    packet = Packet(beats, label="long, cut in its drain")
+    source.stop_at = len(source.accepted) + kept
+    source.push(packet)
+    frame = (model.tx_frame if tx else model.rx_frame)(cfg, beats[:kept], complete=False)
+    if tx:
+        bench.tx_line.expect(Expected(frame.beats, packet.label, cfg))
+    else:
+        bench.rx_client.expect(Expected(frame.beats, packet.label, cfg, frame.data))
+    bench.expected_counts.update(frame.counters)
+    await bench.wait_for(lambda: source.hold and not source.valid, 5_000, f"{path} drain of the long packet")
+    await bench.write(ctrl, CTRL_ENABLE | CTRL_SOFT_RESET)
+    source.cut()
+    await bench.wait_status(status_bit, status_bit)
+    await bench.write(ctrl, CTRL_ENABLE)
+    await bench.wait_status(status_bit, 0)
+    if tx:
+        bench.tx_packet(cfg, label="after the drain was cleared")
+    else:
+        bench.rx_packet(cfg, bench.random_line_beats(cfg, cfg.m), label="after the drain was cleared")
+    source.hold = False
+    await bench.drain()
+    raw = await bench.read(INT_RAW)
+    want = event_bits(done_event, "TX_LEN_ERR" if tx else "RX_LEN_ERR")
+    assert raw == want, f"INT_RAW {raw:#x} after a soft reset in the drain, expected {want:#x}"
+    await bench.write(INT_RAW, raw)
+    await bench.check_counters(f"after the {path} soft reset in a drain")
+
 
 @cocotb.test()
 async def tx_soft_reset(dut):
