@@ -135,9 +135,10 @@ def read_bit(handle):
 class Source:
     """Packets presented one beat a cycle, with optional idle cycles."""
 
-    def __init__(self, name, fields, rng):
+    def __init__(self, name, fields, valid_port, rng):
         self.name = name
         self.fields = fields            # beat attribute -> port handle
+        self.valid_port = valid_port
         self.rng = rng
         self.packets = collections.deque()
         self.current = None             # packet being sent
@@ -171,6 +172,8 @@ class Source:
         """Drops the packet in flight and lowers TVALID."""
         self.current = None
         self.index = 0
+        if self.valid:
+            self.valid_port.value = 0
         self.valid = False
 
     def next_beat(self):
@@ -194,6 +197,7 @@ class Source:
     def step(self, cycle, tready):
         """Handshake at this edge, then the beat for the next one."""
         done = None
+        was = self.valid
         if self.valid and not tready:
             self.stall_run += 1
             self.longest_stall = max(self.longest_stall, self.stall_run)
@@ -223,11 +227,15 @@ class Source:
                 self.stop_at = None
         if not self.valid and not self.hold:
             if self.gap and self.rng.random() < self.gap:
+                if was:
+                    self.valid_port.value = 0
                 return done
             beat = self.next_beat()
             if beat is not None:
                 self.drive(beat)
                 self.valid = True
+        if self.valid != was:
+            self.valid_port.value = int(self.valid)
         return done
 
 
@@ -372,9 +380,9 @@ class Bench:
 
         d = dut
         self.tx_client = Source("tx client", {"tdata": d.i_tx_client_tdata, "tkeep": d.i_tx_client_tkeep,
-                                              "tlast": d.i_tx_client_tlast}, self.rng)
+                                              "tlast": d.i_tx_client_tlast}, d.i_tx_client_tvalid, self.rng)
         self.rx_line = Source("rx line", {"tdata": d.i_rx_line_tdata, "tuser": d.i_rx_line_tuser,
-                                          "tlast": d.i_rx_line_tlast}, self.rng)
+                                          "tlast": d.i_rx_line_tlast}, d.i_rx_line_tvalid, self.rng)
         self.tx_line = Sink("tx line", self, {"tdata": d.o_tx_line_tdata, "tlast": d.o_tx_line_tlast,
                                               "tuser": d.o_tx_line_tuser}, d.i_tx_line_tready,
                             self.rng, compare_line)
@@ -430,7 +438,6 @@ class Bench:
     async def _run(self):
         d = self.dut
         edge = RisingEdge(d.i_clk)
-        tx_tvalid, rx_tvalid = d.i_tx_client_tvalid, d.i_rx_line_tvalid
         tx_ready, rx_ready = d.o_tx_client_tready, d.o_rx_line_tready
         tx_valid_out, rx_valid_out = d.o_tx_line_tvalid, d.o_rx_client_tvalid
         irq, rst = d.o_irq, d.i_rst_n
@@ -469,18 +476,12 @@ class Bench:
             tready = read_bit(tx_ready)
             if self.watch_tready and tready:
                 self.tx_tready_high.append(cycle)
-            was = self.tx_client.valid
             self.tx_client.step(cycle, tready)
-            if self.tx_client.valid != was:
-                tx_tvalid.value = int(self.tx_client.valid)
 
             rready = read_bit(rx_ready)
             if self.watch_tready and rready:
                 self.rx_tready_high.append(cycle)
-            was = self.rx_line.valid
             self.rx_line.step(cycle, rready)
-            if self.rx_line.valid != was:
-                rx_tvalid.value = int(self.rx_line.valid)
 
             # outputs
             seen = self.tx_line.step(cycle, read_bit(tx_valid_out))
@@ -537,10 +538,9 @@ class Bench:
     def _enter_reset(self):
         d = self.dut
         d.i_rst_n.value = 0
-        for source, port in ((self.tx_client, d.i_tx_client_tvalid), (self.rx_line, d.i_rx_line_tvalid)):
+        for source in (self.tx_client, self.rx_line):
             source.cut()
             source.packets.clear()
-            port.value = 0
         self.loop_packet = None
         self.loop_gates.clear()
         for sink in (self.tx_line, self.rx_client):
