@@ -30,27 +30,32 @@ module asb_pas_match
   // ---------------------------------------------------------------------------
   // Below position p a lane's word holds the index still to be unranked, and
   // above it the block bits already decided, so the word is N bits wide at
-  // every stage. A bypass word passes through unchanged.
-  typedef struct packed {
-    logic                      bypass;
-    logic [TAG_W-1:0]          tag;
-    logic [LANES-1:0][W_W-1:0] weight;  // remaining weight of each lane
-    logic [LANES-1:0][N-1:0]   word;
-  } stage_t;
+  // every stage. A bypass word passes through unchanged. Each array below
+  // holds at p what leaves position p, and at N the input group.
+  //
+  // The fields are kept apart rather than packed into one structure, because
+  // such a structure makes Verilator 5.052 run out of memory at N = 16 and
+  // LANES = 1.
+  logic [    N-1:0]          valid_a_r;
+  logic [    N-1:0]          valid_b_r;
 
-  logic   [N-1:0] valid_a_r;
-  logic   [N-1:0] valid_b_r;
-  stage_t [  N:0] link;  // link[p] leaves position p, link[N] is the input
+  logic                      bypass    [N+1];
+  logic [TAG_W-1:0]          tag       [N+1];
+  logic [LANES-1:0][W_W-1:0] weight    [N+1];  // remaining weight of each lane
+  logic [LANES-1:0][  N-1:0] word      [N+1];
 
   // C(p, j) for the weights a lane can hold, zero past N / 2
-  function automatic logic [N-1:0] coef_of(int p, logic [W_W-1:0] weight);
+  function automatic logic [N-1:0] coef_of(int p, logic [W_W-1:0] j);
     coef_of = '0;
-    for (int j = 0; j <= N / 2; j++) begin
-      if (int'(weight) == j) coef_of = N'(binom(p, j));
+    for (int w = 0; w <= N / 2; w++) begin
+      if (int'(j) == w) coef_of = N'(binom(p, w));
     end
   endfunction
 
-  assign link[N] = '{bypass: i_bypass, tag: i_tag, weight: {LANES{i_weight}}, word: i_index};
+  assign bypass[N] = i_bypass;
+  assign tag[N]    = i_tag;
+  assign weight[N] = {LANES{i_weight}};
+  assign word[N]   = i_index;
 
   // ---------------------------------------------------------------------------
   // Valid
@@ -70,60 +75,76 @@ module asb_pas_match
   // ---------------------------------------------------------------------------
   for (genvar p = N - 1; p >= 0; p--) begin : g_pos
     localparam int COEF_W = p + 1;
+    localparam logic [N-1:0] LOW = {N{1'b1}} >> (N - 1 - p);
 
-    stage_t                         stage_a_r;
-    stage_t                         stage_b_r;
-    stage_t                         stage_b_nxt;
-    logic   [LANES-1:0][COEF_W-1:0] coef_nxt;
-    logic   [LANES-1:0][COEF_W-1:0] coef_r;
-    logic   [LANES-1:0][  COEF_W:0] diff;
-    logic   [LANES-1:0]             take;
-    logic   [LANES-1:0][COEF_W-1:0] low;
+    logic                         bypass_a_r;
+    logic                         bypass_b_r;
+    logic [TAG_W-1:0]             tag_a_r;
+    logic [TAG_W-1:0]             tag_b_r;
+    logic [LANES-1:0][   W_W-1:0] weight_a_r;
+    logic [LANES-1:0][   W_W-1:0] weight_b_nxt;
+    logic [LANES-1:0][   W_W-1:0] weight_b_r;
+    logic [LANES-1:0][     N-1:0] word_a_r;
+    logic [LANES-1:0][     N-1:0] word_b_nxt;
+    logic [LANES-1:0][     N-1:0] word_b_r;
+    logic [LANES-1:0][COEF_W-1:0] coef_nxt;
+    logic [LANES-1:0][COEF_W-1:0] coef_r;
+    logic [LANES-1:0][  COEF_W:0] diff;
+    logic [LANES-1:0]             take;
+    logic [LANES-1:0][COEF_W-1:0] low;
 
     // Stage A: coefficient read
     // In bypass the coefficient is 2^p, so the compare takes bit p of the word
     // and the subtract clears it.
     always_comb begin
       for (int l = 0; l < LANES; l++) begin
-        if (link[p+1].bypass) begin
+        if (bypass[p+1]) begin
           coef_nxt[l] = COEF_W'(1) << p;
         end else begin
-          coef_nxt[l] = COEF_W'(coef_of(p, link[p+1].weight[l]));
+          coef_nxt[l] = COEF_W'(coef_of(p, weight[p+1][l]));
         end
       end
     end
 
     always_ff @(posedge i_clk) begin
-      stage_a_r <= link[p+1];
-      coef_r    <= coef_nxt;
+      bypass_a_r <= bypass[p+1];
+      tag_a_r    <= tag[p+1];
+      weight_a_r <= weight[p+1];
+      word_a_r   <= word[p+1];
+      coef_r     <= coef_nxt;
     end
 
     // Stage B: compare and subtract
     always_comb begin
-      stage_b_nxt = stage_a_r;
       for (int l = 0; l < LANES; l++) begin
-        diff[l]                  = {1'b0, stage_a_r.word[l][p:0]} - {1'b0, coef_r[l]};
-        take[l]                  = !diff[l][COEF_W];
-        low[l]                   = take[l] ? diff[l][COEF_W-1:0] : stage_a_r.word[l][p:0];
-        low[l][p]                = take[l];
-        stage_b_nxt.word[l][p:0] = low[l];
-        stage_b_nxt.weight[l]    = stage_a_r.weight[l] - W_W'(take[l]);
+        diff[l]         = {1'b0, word_a_r[l][p:0]} - {1'b0, coef_r[l]};
+        take[l]         = !diff[l][COEF_W];
+        low[l]          = take[l] ? diff[l][COEF_W-1:0] : word_a_r[l][p:0];
+        low[l][p]       = take[l];
+        word_b_nxt[l]   = (word_a_r[l] & ~LOW) | N'(low[l]);
+        weight_b_nxt[l] = weight_a_r[l] - W_W'(take[l]);
       end
     end
 
     always_ff @(posedge i_clk) begin
-      stage_b_r <= stage_b_nxt;
+      bypass_b_r <= bypass_a_r;
+      tag_b_r    <= tag_a_r;
+      weight_b_r <= weight_b_nxt;
+      word_b_r   <= word_b_nxt;
     end
 
-    assign link[p] = stage_b_r;
+    assign bypass[p] = bypass_b_r;
+    assign tag[p]    = tag_b_r;
+    assign weight[p] = weight_b_r;
+    assign word[p]   = word_b_r;
   end
 
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
   assign o_valid = valid_b_r[0];
-  assign o_block = link[0].word;
-  assign o_tag   = link[0].tag;
+  assign o_block = word[0];
+  assign o_tag   = tag[0];
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -170,7 +191,7 @@ module asb_pas_match
 
   for (genvar l = 0; l < LANES; l++) begin : g_check
     a_block_weight :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !link[0].bypass && shadow_r[match_latency(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !bypass[0] && shadow_r[match_latency(
         N
     )-1].legal[l] |-> ($countones(
         o_block[l]
@@ -179,9 +200,9 @@ module asb_pas_match
     )-1].weight)));
 
     a_weight_spent :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !link[0].bypass && shadow_r[match_latency(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !bypass[0] && shadow_r[match_latency(
         N
-    )-1].legal[l] |-> (link[0].weight[l] == '0));
+    )-1].legal[l] |-> (weight[0][l] == '0));
   end
 `endif
 
