@@ -284,10 +284,10 @@ output register at the handshake edge has ``d = 1``.
    ==========  =========  ==============================================================
    Path        Cycles     From and to
    ==========  =========  ==============================================================
-   transmit    TBD        handshake of the first input beat of a frame, on an idle path,
-                          to the first output beat of the frame
-   receive     TBD        handshake of the input beat of the last group that a client
-                          beat holds bits of, to that client beat
+   transmit    2 N + 7    handshake of the first input beat of a frame, on an idle path,
+               (263)      to the first output beat of the frame
+   receive     2 N + 8    handshake of the input beat of the last group that a client
+               (264)      beat holds bits of, to that client beat
    ==========  =========  ==============================================================
 
 While TREADY is held high, each later group of a transmit frame leaves one
