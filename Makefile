@@ -109,6 +109,7 @@ test-long: venv
 # Fault injection: drawn one-line faults, each on its own copy of rtl/
 # -----------------------------------------------------------------------------
 MUTANT_UNITS ?= demap chase frm_rx bch_pool syn blk_mem flip flip_adm flip_tog flip_syn flip_merge \
+                pas_match pas_dematch pas_tx_in pas_tx_out pas_rx_in pas_rx_out pas_csr \
                 sched egress csr tx
 # units still to be drawn, five faults each; the new rows are committed
 # before they are run

@@ -55,6 +55,13 @@ UNITS = {
     "egress": (["rtl/asb_egress*.sv"], "dv/unit/egress"),
     "csr": (["rtl/asb_csr*.sv", "rtl/lib/asb_csr_*.sv"], "dv/unit/csr"),
     "tx": (["rtl/asb_tx*.sv"], "dv/unit/tx"),
+    "pas_match": (["rtl/pas/asb_pas_match.sv"], "dv/pas/unit/test_pas_match.py"),
+    "pas_dematch": (["rtl/pas/asb_pas_dematch.sv"], "dv/pas/unit/test_pas_dematch.py"),
+    "pas_tx_in": (["rtl/pas/asb_pas_tx_in.sv"], "dv/pas/top"),
+    "pas_tx_out": (["rtl/pas/asb_pas_tx_out.sv"], "dv/pas/top"),
+    "pas_rx_in": (["rtl/pas/asb_pas_rx_in.sv"], "dv/pas/top"),
+    "pas_rx_out": (["rtl/pas/asb_pas_rx_out.sv"], "dv/pas/top"),
+    "pas_csr": (["rtl/pas/asb_pas_csr.sv"], "dv/pas/top"),
 }
 
 # "flip" holds the rows drawn before the flip path was split into its four
@@ -66,7 +73,7 @@ DRAW_UNITS = [unit for unit in UNITS if unit != "flip"]
 SELF_COUNTING = ("dv/unit/frm_rx/", "dv/unit/flip/")
 
 # tests outside a unit's own folder that may kill its faults
-TOP_TESTS = ("dv/top/", "dv/inv/")
+TOP_TESTS = ("dv/top/", "dv/inv/", "dv/pas/top/")
 
 # fixed operator list, tried in this order on a drawn line
 OPERATORS = [
