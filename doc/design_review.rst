@@ -112,7 +112,41 @@ the architecture plan and the unit documents. The findings are listed below.
          retry.
    ====  ==================================================  ========  ==================================================  ====================================================  ========================
 
-4 Status
+4 Assabet-PAS
+=============
+
+The plan of the shaping companion block was reviewed once, before its RTL
+was written, by one reviewer with the requirements and the plan only. The
+reviewer worked the enumerative code through and found it a bijection. The
+findings below held up and were fixed in the plan. Every covering test is a
+test of ``make test`` on the block, unless it is marked "(long)". The status
+of these rows comes from the block's tests of ``make test`` on seed 1, the
+long runs of ``make test-long`` on the block and the full-size synthesis of
+``make synth``, run on the design as it stands.
+
+.. table:: Review findings of Assabet-PAS
+
+   ====  ==================================================  ========  ==================================================  ====================================================  ========================
+   ID    Failing case                                        Severity  Fix                                                 Covered by                                            Status
+   ====  ==================================================  ========  ==================================================  ====================================================  ========================
+   P1    Receive credits counted per group while the FIFO    critical  The receive FIFO holds whole groups, one entry per  top level ``backpressure_w1``,                        passed
+         after the gearbox held beats: at w = 1 and                    group and per credit, and the gearbox after it      ``backpressure_w64`` and ``backpressure_bypass``
+         m = 4,095 no beat is written, no credit returns               pops a group only when it can hold it.              (TREADY of each output held low past the FIFO
+         and TREADY stays low for ever; counted the other                                                                  depth, at m = 1, 2 and a large m)
+         way, beats are lost at w = 64 and m = 2.
+   P2    Bypass passed around the pipeline, so a shaped      major     Bypass blocks travel through the same stages with   matcher and dematcher unit tests (bypass on any       passed
+         frame followed by a bypass frame left in swapped              the same latency, and each stage's word is wide     cycle); top level ``config_mid_frame`` and
+         order; carried through the stages, the narrowed               enough for the bypass bits.                         ``throughput_latency`` (latency equal in bypass)
+         index lost up to 4 bits of each bypass block.
+   P3    A soft reset with a beat presented and TREADY low   major     A soft reset stops intake at once, completes the    top level ``tx_soft_reset`` and ``rx_soft_reset``     passed
+         dropped TVALID before the handshake and left the              frame in progress with fill groups, and only then   (a stalled beat in mid-frame, a long packet in
+         packet without TLAST.                                         clears the path, with a status bit.                 its drain)
+   P4    One stage of table read, 124-bit compare and        minor     Two stages per position (2 N in all) and output     full-size synthesis of the matcher and dematcher;     passed
+         subtract has no margin at 2.5 ns, and a later                 FIFOs of 2 N + 64 groups.                           top level ``throughput_latency`` and
+         split would cap throughput at about 58%.                                                                          ``throughput_latency_long`` (long)
+   ====  ==================================================  ========  ==================================================  ====================================================  ========================
+
+5 Status
 ========
 
 The status column gives the result of the covering tests on the design as
