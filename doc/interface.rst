@@ -214,7 +214,32 @@ without ``HIST_EN`` every address from 0x200 to 0x2FF is unmapped: a read
 or a write there ends with PSLVERR, a read returns zero and a write has no
 effect.
 
-5 Resets
+5 Clocks
+========
+
+The core clock and the APB clock are asynchronous to each other, and every
+signal between them passes the register crossing (section 6). The
+integrator must meet the requirements below.
+
+.. table:: Clock requirements
+
+   ===========  ==========  ====================================================================
+   Clock        Port        Requirement
+   ===========  ==========  ====================================================================
+   Core clock   ``i_clk``   400 MHz (2.5 ns), the frequency the block is timed at and that the
+                            line rate needs
+   APB clock    ``i_pclk``  period at least half the core clock period (1.25 ns or more at
+                            400 MHz), so the core clock period is at most twice the pclk period
+   ===========  ==========  ====================================================================
+
+The limit on the APB clock comes from the reopening of the crossing after
+an APB reset. The APB side ignores the core's echo for 14 pclk cycles after
+the reset, which covers the echo only while the core clock period is at most
+twice the pclk period and every change passes a synchronizer within three
+destination cycles. With a faster APB clock a late echo of an earlier APB
+reset could reopen the crossing before the core has seen the new one.
+
+6 Resets
 ========
 
 The core reset (``i_rst_n``) and the APB reset (``i_presetn``) are
@@ -285,15 +310,11 @@ histogram registers and ``o_irq`` are in the core domain, and APB accesses
 reach them only through the crossing, so the crossing is the only place
 where a synchronizer's latency can matter. No outcome above depends on
 whether a synchronizer passes a change in two or in three destination
-cycles, or on bits launched together arriving a cycle apart. One
-dependence on the synchronizers stays, in the reopening after an APB reset:
-the APB side ignores the core's echo for 14 pclk cycles after the reset,
-which assumes that every change passes within three destination cycles and
-that the core clock period is at most twice the pclk period. A late echo of
-an earlier APB reset could otherwise reopen the crossing before the core
-has seen the new one.
+cycles, or on bits launched together arriving a cycle apart. The one
+dependence that stays, in the reopening after an APB reset, sets the clock
+requirement of section 5.
 
-6 Ordering rules
+7 Ordering rules
 ================
 
 Where two requests meet on one address or resource, the outcome is given

@@ -67,11 +67,10 @@ crossing are listed below.
          527 for 923 rows).                                          and the test does not count those cycles itself.
    K67   The reopening of the register crossing after an APB reset   A late echo of an earlier APB reset could otherwise reopen
          rests on a latency bound: the APB side ignores the core's   the crossing before the core has seen the new one (found by
-         echo for 14 pclk cycles after the reset.                    the crossing proof with three APB resets a few cycles
-                                                                     apart). The wait holds while every change passes a
-                                                                     synchronizer within three destination cycles and the core
-                                                                     clock period is at most twice the pclk period (Interface
-                                                                     document, Resets).
+         echo for 14 pclk cycles after the reset. The Interface      the crossing proof with three APB resets a few cycles
+         document makes the clock ratio that the bound needs a       apart). The wait holds while every change passes a
+         requirement on the integrator (section Clocks).             synchronizer within three destination cycles and the core
+                                                                     clock period is at most twice the pclk period.
    K68   At power-up the core side of the register crossing is set   Those flops run through a core reset, so that an access
          up by the APB reset, with the core clock running. A core    applied before the reset keeps its answer and a cleared
          reset alone does not set it up.                             acknowledge is never read as a new request. They are reset
@@ -222,9 +221,9 @@ The open items of synthesis, layout and the formal proofs are listed below.
          references of asb_csr, asb_egress, asb_syn, asb_blk_mem     so its job turns the control rule off.
          and asb_tx contain an x, taken as don't care.
    K47   The register crossing's proofs (``steady``,                 Unbounded runs did not finish in 600 s. The unit test's
-         ``core_reset``, ``apb_reset``) are bounded at 48 steps      reset sweep checks those cases in simulation.
-         from an idle crossing with the link open (up to 24 edges
-         of each clock). They do not reach the 32-cycle wait of an
+         ``core_reset``, ``apb_reset``) are bounded at 48 steps      reset sweep checks those cases in simulation. The bounded
+         from an idle crossing with the link open (up to 24 edges    depth stands for this release as stated here, and the
+         of each clock). They do not reach the 32-cycle wait of an   proofs are not deepened.
          access held in core reset, nor every access after an APB
          reset.
    K50   An APB access cannot complete while the core clock is       It waits with PREADY low until the clock runs or the APB
