@@ -8,12 +8,15 @@ PYTHON      ?= python3
 VENV        := .venv
 VPY         := $(VENV)/bin/python
 BUILD_DIR   := build
+CORES       := $(shell nproc)
 TOP_BLOCKS  ?= 12
 LONG_BLOCKS ?= 300
-JOBS        ?= $(shell nproc)
+JOBS        ?= $(CORES)
 # a 300-block run of four channels peaks at about 3.6 GB
 LONG_JOBS   ?= 4
+TEST_DIRS   ?= dv
 TEST_ARGS   ?=
+TEST_TIMES  := $(BUILD_DIR)/test-times.txt
 
 export PYTHONPATH := $(CURDIR)/dv/model:$(CURDIR)/dv
 export PIP_CACHE_DIR := $(CURDIR)/$(BUILD_DIR)/pip-cache
@@ -25,15 +28,15 @@ export PIP_CACHE_DIR := $(CURDIR)/$(BUILD_DIR)/pip-cache
 # -----------------------------------------------------------------------------
 # The steps share no build folder, so they run as parallel jobs, at most
 # CI_LANES at a time, each with JOBS workers of its own. A step's output goes
-# to build/ci/STEP.log and is shown when the step ends. Two lanes keep the
-# test and coverage builds within the memory of a 24 GB machine.
+# to build/ci/STEP.log and is shown when the step ends, with its wall and CPU
+# seconds.
 #
-# The test step and the chain of the other steps behind the coverage run take
-# about as long, so every step runs at the same CPU priority. The fault runs
-# follow the coverage run, so that the steps still waiting when the test step
-# ends are the short ones.
+# Two lanes suit four cores or more: the test step runs in one, and the
+# coverage run and the shorter steps behind it in the other. On two cores a
+# second lane only shares the same cores and doubles the builds held in
+# memory, so the steps run one after another there.
 CI_STEPS := test coverage mutants lint formal elab
-CI_LANES ?= 2
+CI_LANES ?= $(if $(filter 1 2 3,$(CORES)),1,2)
 CI_RUNS  := $(addprefix ci-,$(CI_STEPS))
 
 .PHONY: $(CI_RUNS)
@@ -42,15 +45,19 @@ ci: venv
 	@mkdir -p $(BUILD_DIR)/ci
 	@start=$$(date +%s); \
 	 $(MAKE) --no-print-directory --output-sync=target -k -j $(CI_LANES) $(CI_RUNS); rc=$$?; \
-	 echo "ci: $$(( $$(date +%s) - start )) s with JOBS=$(JOBS), CI_LANES=$(CI_LANES)"; \
+	 echo "ci: $$(( $$(date +%s) - start )) s with JOBS=$(JOBS), CI_LANES=$(CI_LANES) on $(CORES) cores"; \
 	 exit $$rc
 
-# Each step gets a make of its own, without the jobserver of this one.
+# Each step gets a make of its own, without the jobserver of this one. The
+# shell's own times give the CPU seconds of the step's processes.
 $(CI_RUNS): ci-%:
 	@start=$$(date +%s); \
 	 MAKEFLAGS= $(MAKE) --no-print-directory JOBS=$(JOBS) $* > $(BUILD_DIR)/ci/$*.log 2>&1; rc=$$?; \
+	 times > $(BUILD_DIR)/ci/$*.times; \
+	 cpu=$$(awk 'NR == 2 { for (i = 1; i <= 2; i++) { split($$i, t, "m"); s += t[1] * 60 + t[2] } } \
+	             END { printf "%.0f", s }' $(BUILD_DIR)/ci/$*.times); \
 	 cat $(BUILD_DIR)/ci/$*.log; \
-	 echo "ci $*: exit $$rc after $$(( $$(date +%s) - start )) s"; \
+	 echo "ci $*: exit $$rc after $$(( $$(date +%s) - start )) s, $$cpu s CPU"; \
 	 exit $$rc
 
 venv: $(VENV)/.stamp
@@ -81,13 +88,31 @@ $(LINT_RUNS): lint-%:
 # -----------------------------------------------------------------------------
 # Tests: unit, model and top level
 # -----------------------------------------------------------------------------
-# Tests of one unit stay in one worker (dv/conftest.py), top-level tests spread.
+# Tests of one unit stay in one worker (dv/conftest.py), top-level tests
+# spread. Each test adds its wall and CPU seconds to build/test-times.txt, and
+# a whole run ends with the cover point counts of its top-level runs.
+TOP_RUNS = $(addprefix $(BUILD_DIR)/top/runs/,$(BUILDS))
+
 test: venv
-	ASB_TOP_BLOCKS=$(TOP_BLOCKS) $(VPY) -m pytest -q -p no:cacheprovider -n $(JOBS) --dist loadgroup $(TEST_ARGS) dv
+	@mkdir -p $(BUILD_DIR) && rm -f $(TEST_TIMES)
+	@for folder in $(TOP_RUNS); do find $$folder -name cover_points.txt -delete 2>/dev/null; done; true
+	ASB_TOP_BLOCKS=$(TOP_BLOCKS) ASB_TIMES=$(CURDIR)/$(TEST_TIMES) $(VPY) -m pytest -q -p no:cacheprovider \
+	  -n $(JOBS) --dist loadgroup --durations=40 $(TEST_ARGS) $(TEST_DIRS)
+	@awk '{ wall += $$1; cpu += $$2 } END { printf "test: %d tests, %.0f s of test time, %.0f s CPU\n", NR, wall, cpu }' \
+	  $(TEST_TIMES)
+	$(if $(TEST_ARGS),,$(VPY) dv/linecov/points.py --testplan doc/testplan.rst $(TOP_RUNS))
+
+# The runs of the targets take LONG_BLOCKS, the others TOP_BLOCKS, and every
+# top-level run is replayed with the assertions (dv/top/test_top.py).
+LONG_RUNS = $(addprefix $(BUILD_DIR)/top/runs/,$(addsuffix _run,$(BUILDS)))
 
 test-long: venv
-	ASB_TOP_BLOCKS=$(LONG_BLOCKS) ASB_LONG=1 $(VPY) -m pytest -q -p no:cacheprovider \
-	  -n $(LONG_JOBS) --dist loadgroup dv/top dv/inv dv/model/tests
+	@mkdir -p $(BUILD_DIR) && rm -f $(BUILD_DIR)/test-long-times.txt
+	@for folder in $(LONG_RUNS); do find $$folder -name cover_points.txt -delete 2>/dev/null; done; true
+	ASB_TOP_BLOCKS=$(LONG_BLOCKS) ASB_SHORT_BLOCKS=$(TOP_BLOCKS) ASB_LONG=1 \
+	  ASB_TIMES=$(CURDIR)/$(BUILD_DIR)/test-long-times.txt $(VPY) -m pytest -p no:cacheprovider \
+	  -n $(LONG_JOBS) --dist loadgroup -v -rA --durations=0 dv/top dv/inv dv/model/tests
+	$(VPY) dv/linecov/points.py --testplan doc/testplan.rst --no-rule $(LONG_RUNS)
 
 # -----------------------------------------------------------------------------
 # Fault injection: drawn one-line faults, each on its own copy of rtl/

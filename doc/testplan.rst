@@ -155,7 +155,9 @@ internal invariant checkers run in every test.
 ==============
 
 The model counts the events below in every run, and the tests that aim at
-them assert that they occurred.
+them assert that they occurred. The design's own occurrences are counted in
+every top-level run of ``make test`` on all four builds (section 15.4), and
+``make test`` fails when a point is hit in none of its runs.
 
 .. table:: Cover points
 
@@ -1256,9 +1258,9 @@ time with instrumentation. The two targets below measure it.
    ``make coverage``        the unit testbenches of the ten units         90% of lines and of branches in     ``make ci``
                                                                           every unit
    ``make coverage-top``    the unit testbenches, then the top-level      90% of lines and of branches in     release
-                            tests of ``make test`` on each build of       every unit of the merged figure,
-                            ``COVER_TOP_BUILDS`` (all four by default)    every cover point of section 5
-                                                                          hit at least once
+                            tests of ``make test`` on each build of       every unit of the merged figure
+                            ``COVER_TOP_BUILDS`` (the single-channel
+                            build by default)
    =======================  ============================================  ==================================  ===========
 
 The top-level runs do not fit the time of the per-landing checks, so only
@@ -1336,9 +1338,26 @@ high. Cover points are never excluded.
 15.4 Cover points
 -----------------
 
-Each cover point of section 5 is a cover property bound into ``asb_top``,
-named ``c_`` followed by the point's name, and counted in cycles. A count of
-zero fails ``make coverage-top``.
+Each cover point of section 5 is a cover property bound into ``asb_top`` by
+``dv/linecov/asb_top_cover.sv``, named ``c_`` followed by the point's name,
+and counted in cycles. The simulator of ``make test`` counts no cover
+property, so the same module also counts every point in a counter of its
+own, from the same condition, and prints the counts from its final block.
+The counters start at zero and are never reset, because several tests
+reset the core between their runs.
+
+The module is bound into the builds with assertions, which serve ``make
+test``, and into the replay builds of ``make test-long``. It is left out of
+the build without assertions that records a replayed run, because a cover
+property would step that build down to the slower program. Each top-level
+run keeps its counts in ``cover_points.txt`` beside its results, and
+``dv/linecov/points.py`` adds them up by build at the end of ``make test``
+and of ``make test-long``. A point hit in no run fails ``make test``, and
+``make test-long``, whose list leaves out the framing tests, only lists
+them. A run of ``make test`` that selects tests with ``TEST_ARGS`` skips
+the count. The
+instrumented single-channel build of ``make coverage-top`` counts the
+properties with Verilator as well, and reports them without a pass rule.
 
 The pass of a G1 decode for ``tail_flip_last`` is inferred from the issue
 stream. A decode starts a new pass when its role comes no later in the pass

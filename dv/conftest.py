@@ -5,6 +5,7 @@
 import os
 import subprocess
 import sys
+import time
 from fnmatch import fnmatch
 from functools import lru_cache
 from pathlib import Path
@@ -48,6 +49,26 @@ def pytest_runtest_makereport(item, call):
 
 
 # -----------------------------------------------------------------------------
+# Time of each test
+# -----------------------------------------------------------------------------
+# ASB_TIMES names a file to which each test adds a line with its wall and CPU
+# seconds. The CPU time is that of the worker and of the simulators and
+# compilers it waited for, so a build is charged to the test that made it.
+@pytest.hookimpl(hookwrapper=True)
+def pytest_runtest_protocol(item, nextitem):
+    path = os.environ.get("ASB_TIMES")
+    if not path:
+        yield
+        return
+    start, cpu_start = time.time(), os.times()
+    yield
+    spent = os.times()
+    cpu = sum(spent[:4]) - sum(cpu_start[:4])
+    with open(path, "a") as log:
+        log.write(f"{time.time() - start:9.1f} {cpu:9.1f} {item.nodeid}\n")
+
+
+# -----------------------------------------------------------------------------
 # Parallel runs
 # -----------------------------------------------------------------------------
 # The tests of one unit share build folders, so they stay in one worker. So do
@@ -73,12 +94,16 @@ def pytest_collection_modifyitems(config, items):
 # kept one test ahead and no further. The heaviest waiting group or test goes
 # to a worker that runs something lighter. A worker busy with something heavier
 # than all that waits is given the lightest, so that no long test waits behind
-# a longer one. The seconds are those of the last timed make test on 8 cores
-# beside the other checks, and only their order matters. The first pattern
-# that matches a node id gives its weight, which is scaled for the reduced
-# builds.
+# a longer one. The seconds are close to the CPU seconds of each run in make
+# test, and only their order matters. The first pattern that matches a node id
+# gives its weight, which is scaled for the reduced builds.
+#
+# make test-long takes the lightest first instead. Its whole run outlasts a
+# working session on a shared machine, and a run stopped early then holds the
+# most results.
 RUN_SECONDS = (
     ("*target_tests:isolation/*",      1200),
+    ("*target_tests:fairness/chmap=1*", 470),
     ("*target_tests:fairness/*",        900),
     ("*fault_tests:tx_underrun*",       700),
     ("*latency/chmap=[23]*",            470),
@@ -110,6 +135,24 @@ RUN_SECONDS = (
     ("*test_flip.py::*",                 15),
     ("*test_csr.py::test_csr[[]*",       12),
 )
+# The long runs of make test-long, in seconds at about 100 cycles a second,
+# ahead of the table above. The other runs of that target have the size of
+# make test.
+LONG_RUN_SECONDS = (
+    ("*target_tests:isolation_200g/*",                 5900),
+    ("*target_tests:isolation/chmap=[23]*",            4900),
+    ("*target_zero_drops/chmap=[23]*",                 2800),
+    ("*target_tests:isolation/chmap=1*",               2500),
+    ("*target_tests:isolation_beyond/chmap=3*",        2000),
+    ("*target_tests:isolation_tx_reset/chmap=[23]*",   2000),
+    ("*target_tests:landing/chmap=3*",                 2000),
+    ("*target_zero_drops/chmap=1*",                    1400),
+    ("*target_tests:isolation_beyond/chmap=1*",        1000),
+    ("*target_tests:isolation_tx_reset/chmap=1*",      1000),
+    ("*target_zero_drops/chmap=0*",                     700),
+    ("*target_tests:sizing_1x400g*",                    700),
+    ("*target_tests:landing/chmap=0*",                  500),
+)
 TOP_SECONDS   = 130
 OTHER_SECONDS = 5
 VARIANT_SHARE = {"no_chase": 0.7, "no_hist": 0.7, "single": 0.3}
@@ -117,7 +160,8 @@ VARIANT_SHARE = {"no_chase": 0.7, "no_hist": 0.7, "single": 0.3}
 
 @lru_cache(maxsize=None)
 def run_seconds(nodeid):
-    seconds = next((s for pattern, s in RUN_SECONDS if fnmatch(nodeid, pattern)), None)
+    table = (LONG_RUN_SECONDS + RUN_SECONDS) if os.environ.get("ASB_LONG") else RUN_SECONDS
+    seconds = next((s for pattern, s in table if fnmatch(nodeid, pattern)), None)
     if "test_top.py::" not in nodeid:
         return OTHER_SECONDS if seconds is None else seconds
     variant = nodeid.partition("[")[2].partition("-")[0]
@@ -140,6 +184,8 @@ def pytest_xdist_make_scheduler(config, log):
             running = max(map(run_seconds, self._pending(node)), default=0)
             heaviest = max(weights, key=weights.get)
             pick = heaviest if running <= weights[heaviest] else min(weights, key=weights.get)
+            if os.environ.get("ASB_LONG"):
+                pick = min(weights, key=weights.get)
             self.workqueue.move_to_end(pick, last=False)
             super()._assign_work_unit(node)
 

@@ -668,7 +668,7 @@ def main():
     p_run = sub.add_parser("run")
     p_run.add_argument("ids", nargs="*")
     p_run.add_argument("--units", nargs="*", default=list(UNITS))
-    p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    p_run.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     p_run.add_argument("--timeout", type=float, default=900, help="seconds for one test or proof")
     p_run.add_argument("--table", default=str(TABLE), help="another table, for trying the script")
     p_narrow = sub.add_parser("narrow")

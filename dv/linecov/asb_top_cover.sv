@@ -276,29 +276,81 @@ module asb_top_cover
   // ---------------------------------------------------------------------------
   // Cover points, named as in the test plan
   // ---------------------------------------------------------------------------
-  c_tail_flip      : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    pr_valid && (pr_iss.role == ROLE_G1) && col_flip);
-  c_tail_flip_last : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    pr_valid && (pr_iss.role == ROLE_G1) && col_flip && (res_pass == 2'd3));
-  c_double_flip    : cover property (@(posedge i_clk) disable iff (!i_rst_n) twice_r);
-  c_reject_g1      : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    pr_valid && (pr_iss.role == ROLE_G1) && rejected);
-  c_reject_g2      : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    pr_valid && (pr_iss.role == ROLE_G2) && rejected);
-  c_three_errors   : cover property (@(posedge i_clk) disable iff (!i_rst_n) pr_valid && three);
-  c_frozen_update  : cover property (@(posedge i_clk) disable iff (!i_rst_n) frozen_upd);
-  c_fin_update     : cover property (@(posedge i_clk) disable iff (!i_rst_n) fin_upd);
-  c_exit_uncorrect : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rx_tvalid && i_rx_tready && o_rx_tuser);
-  c_lock_retry     : cover property (@(posedge i_clk) disable iff (!i_rst_n) retry);
-  c_tolerated_miss : cover property (@(posedge i_clk) disable iff (!i_rst_n) tolerated);
-  c_loss_of_frame  : cover property (@(posedge i_clk) disable iff (!i_rst_n) lof);
-  c_soft_reset     : cover property (@(posedge i_clk) disable iff (!i_rst_n) relock);
-  c_rotation       : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    framed && (rotation != '0));
-  c_idle_cycles    : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    seen_valid_r && !i_rx_valid);
-  c_underrun       : cover property (@(posedge i_clk) disable iff (!i_rst_n) underrun);
+  localparam int POINTS = 16;
+
+  logic [POINTS-1:0] hit;
+
+  assign hit = {
+    pr_valid && (pr_iss.role == ROLE_G1) && col_flip,
+    pr_valid && (pr_iss.role == ROLE_G1) && col_flip && (res_pass == 2'd3),
+    twice_r,
+    pr_valid && (pr_iss.role == ROLE_G1) && rejected,
+    pr_valid && (pr_iss.role == ROLE_G2) && rejected,
+    pr_valid && three,
+    frozen_upd,
+    fin_upd,
+    o_rx_tvalid && i_rx_tready && o_rx_tuser,
+    retry,
+    tolerated,
+    lof,
+    relock,
+    framed && (rotation != '0),
+    seen_valid_r && !i_rx_valid,
+    underrun
+  };
+
+  c_tail_flip      : cover property (@(posedge i_clk) disable iff (!i_rst_n) hit[15]);
+  c_tail_flip_last : cover property (@(posedge i_clk) disable iff (!i_rst_n) hit[14]);
+  c_double_flip    : cover property (@(posedge i_clk) disable iff (!i_rst_n) hit[13]);
+  c_reject_g1      : cover property (@(posedge i_clk) disable iff (!i_rst_n) hit[12]);
+  c_reject_g2      : cover property (@(posedge i_clk) disable iff (!i_rst_n) hit[11]);
+  c_three_errors   : cover property (@(posedge i_clk) disable iff (!i_rst_n) hit[10]);
+  c_frozen_update  : cover property (@(posedge i_clk) disable iff (!i_rst_n) hit[9]);
+  c_fin_update     : cover property (@(posedge i_clk) disable iff (!i_rst_n) hit[8]);
+  c_exit_uncorrect : cover property (@(posedge i_clk) disable iff (!i_rst_n) hit[7]);
+  c_lock_retry     : cover property (@(posedge i_clk) disable iff (!i_rst_n) hit[6]);
+  c_tolerated_miss : cover property (@(posedge i_clk) disable iff (!i_rst_n) hit[5]);
+  c_loss_of_frame  : cover property (@(posedge i_clk) disable iff (!i_rst_n) hit[4]);
+  c_soft_reset     : cover property (@(posedge i_clk) disable iff (!i_rst_n) hit[3]);
+  c_rotation       : cover property (@(posedge i_clk) disable iff (!i_rst_n) hit[2]);
+  c_idle_cycles    : cover property (@(posedge i_clk) disable iff (!i_rst_n) hit[1]);
+  c_underrun       : cover property (@(posedge i_clk) disable iff (!i_rst_n) hit[0]);
+
+  // ---------------------------------------------------------------------------
+  // Counts in the testbench
+  // ---------------------------------------------------------------------------
+  // The simulator of make test counts no cover property, so every point is
+  // also counted here and printed by the final block. The counts start at zero
+  // from their declaration and are never reset, because the tests reset the
+  // core between their runs.
+  int unsigned hits_r [POINTS] = '{default: 0};
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      for (int p = 0; p < POINTS; p++) begin
+        if (hit[p]) hits_r[p] <= hits_r[p] + 1;
+      end
+    end
+  end
+
+  final begin
+    $display("asb_top_cover: c_tail_flip %0d", hits_r[15]);
+    $display("asb_top_cover: c_tail_flip_last %0d", hits_r[14]);
+    $display("asb_top_cover: c_double_flip %0d", hits_r[13]);
+    $display("asb_top_cover: c_reject_g1 %0d", hits_r[12]);
+    $display("asb_top_cover: c_reject_g2 %0d", hits_r[11]);
+    $display("asb_top_cover: c_three_errors %0d", hits_r[10]);
+    $display("asb_top_cover: c_frozen_update %0d", hits_r[9]);
+    $display("asb_top_cover: c_fin_update %0d", hits_r[8]);
+    $display("asb_top_cover: c_exit_uncorrect %0d", hits_r[7]);
+    $display("asb_top_cover: c_lock_retry %0d", hits_r[6]);
+    $display("asb_top_cover: c_tolerated_miss %0d", hits_r[5]);
+    $display("asb_top_cover: c_loss_of_frame %0d", hits_r[4]);
+    $display("asb_top_cover: c_soft_reset %0d", hits_r[3]);
+    $display("asb_top_cover: c_rotation %0d", hits_r[2]);
+    $display("asb_top_cover: c_idle_cycles %0d", hits_r[1]);
+    $display("asb_top_cover: c_underrun %0d", hits_r[0]);
+  end
 
 endmodule
 

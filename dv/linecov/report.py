@@ -536,7 +536,8 @@ def report(opts):
               if (total if unit == "total" else rows[unit])[what][1]
               and percent(*(total if unit == "total" else rows[unit])[what]) < opts.min]
     failed += [f"total {what} (no points)" for what in ("line", "branch") if not total[what][1]]
-    failed += [f"cover point {name} (never hit)" for name, _, count in points if not count]
+    if opts.point_rule:
+        failed += [f"cover point {name} (never hit)" for name, _, count in points if not count]
     if failed:
         raise CoverageError(f"below the target of {opts.min:g}%: {', '.join(failed)}")
 
@@ -548,6 +549,8 @@ def main():
     parser.add_argument("--build", type=Path, default=asb_paths.ROOT / "build" / "coverage")
     parser.add_argument("--testplan", type=Path, help="test plan whose section 5 lists the cover points")
     parser.add_argument("--tops", help="builds whose top-level runs are merged, all found by default")
+    parser.add_argument("--no-point-rule", dest="point_rule", action="store_false",
+                        help="list the cover points without failing on one never hit")
     parser.add_argument("--exclusions", type=Path, default=Path(__file__).with_name("exclusions.txt"))
     opts = parser.parse_args()
     try:

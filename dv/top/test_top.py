@@ -49,12 +49,43 @@ CI_TESTS = [
     "marker_corruption",
     "rx_reset_one_channel",
     "target_tests:isolation/chmap=1",
-    "target_tests:fairness/chmap=2",
+    "target_tests:fairness/chmap=1",
     "target_tests:sizing_1x400g",
     "target_tests:landing/chmap=0",
     "target_tests:map_change/chmap=3",
 ]
-# about 10 minutes more with assertions on, so they run with ASB_LONG or ASB_TOP_ALL
+# Runs of make test-long that measure the targets of the requirements, at
+# LONG_BLOCKS blocks a channel (the isolation and landing runs at 100). The
+# counter and fairness runs have a fixed length.
+LONG_TARGETS = [
+    "target_zero_drops/chmap=0",
+    "target_zero_drops/chmap=1",
+    "target_zero_drops/chmap=2",
+    "target_zero_drops/chmap=3",
+    "target_tests:isolation/chmap=1",
+    "target_tests:isolation/chmap=2",
+    "target_tests:isolation/chmap=3",
+    "target_tests:isolation_200g/chmap=2",
+    "target_tests:isolation_beyond/chmap=1",
+    "target_tests:isolation_beyond/chmap=3",
+    "target_tests:isolation_tx_reset/chmap=1",
+    "target_tests:isolation_tx_reset/chmap=2",
+    "target_tests:isolation_tx_reset/chmap=3",
+    "target_tests:fairness/chmap=1",
+    "target_tests:fairness/chmap=2",
+    "target_tests:fairness/chmap=3",
+    "target_tests:landing/chmap=0",
+    "target_tests:landing/chmap=3",
+    "fault_tests:late_reject",
+    "target_tests:sizing_1x400g",
+    "build_tests:counters/chmap=1",
+    "build_tests:counters/chmap=2",
+    "build_tests:counters/chmap=3",
+    "build_tests:corr_counter/chmap=1",
+    "build_tests:corr_counter/chmap=2",
+    "build_tests:corr_counter/chmap=3",
+]
+# the other runs of make test-long, at the size of make test
 LONG_TESTS = [
     "every_map/chmap=0",
     "every_map/chmap=1",
@@ -62,24 +93,9 @@ LONG_TESTS = [
     "every_map/chmap=3",
     "tx_line/chmap=3",
     "saturated_burst",
-    "target_zero_drops/chmap=1",
-    "target_zero_drops/chmap=2",
-    "target_zero_drops/chmap=3",
     "target_isolation/chmap=1",
     "target_isolation/chmap=3",
     "target_fairness",
-    "target_tests:isolation/chmap=2",
-    "target_tests:isolation/chmap=3",
-    "target_tests:fairness/chmap=1",
-    "target_tests:fairness/chmap=3",
-    "target_tests:landing/chmap=3",
-    "fault_tests:late_reject",
-    "target_tests:isolation_200g/chmap=2",
-    "target_tests:isolation_beyond/chmap=1",
-    "target_tests:isolation_beyond/chmap=3",
-    "target_tests:isolation_tx_reset/chmap=1",
-    "target_tests:isolation_tx_reset/chmap=2",
-    "target_tests:isolation_tx_reset/chmap=3",
     "uncorr_snapshot",
 ]
 SINGLE_CI_TESTS = ["smoke_1x400g"]
@@ -105,11 +121,11 @@ BUILD_LONG_TESTS = [
     "build_tests:corr_counter/chmap=3",
 ]
 
-# make test by build
+# make test by build. The fairness run of 1x200G+2x100G and the latency runs
+# of the 100G maps, each over 300 s, moved to make test-long, and the runs of
+# 2x200G stand for those targets here.
 BUILD_TESTS = {
     "default": CI_TESTS + BUILD_CI_TESTS + ["build_tests:latency/chmap=1",
-                                            "build_tests:latency/chmap=2",
-                                            "build_tests:latency/chmap=3",
                                             "build_tests:counters/chmap=0",
                                             "build_tests:corr_counter/chmap=0",
                                             "fault_tests:tx_underrun"],
@@ -117,6 +133,16 @@ BUILD_TESTS = {
                 + ["build_tests:counters/chmap=0"],
     "no_hist": ["smoke_1x400g"] + BUILD_CI_TESTS,
     "single": SINGLE_CI_TESTS + ["awgn_1x400g", "target_zero_drops/chmap=0"] + BUILD_CI_TESTS,
+}
+
+# make test-long by build
+LONG_BUILD_TESTS = {
+    "default": LONG_TARGETS + LONG_TESTS + ["build_tests:latency/chmap=1",
+                                            "build_tests:latency/chmap=2",
+                                            "build_tests:latency/chmap=3"],
+    "no_chase": BUILD_LONG_TESTS,
+    "no_hist": BUILD_LONG_TESTS,
+    "single": ["target_zero_drops/chmap=0"],
 }
 
 # tests that reset one domain alone, run with random synchronizer delays
@@ -139,15 +165,17 @@ def selected_tests(build):
     if only:
         tests = [t for t in only.split(",") if t]
     elif long_run:
-        # every build runs the tests of every build's list
-        tests = [t for b in filelist.BUILDS for t in BUILD_TESTS[b]]
-        tests += LONG_TESTS + BUILD_LONG_TESTS
-        tests = list(dict.fromkeys(tests))
+        tests = LONG_BUILD_TESTS[build]
     else:
         tests = BUILD_TESTS[build]
     if build == "single":
         tests = [t for t in tests if not any(m in t for m in MULTI_CHANNEL)]
     return tests
+
+
+def long_size(name):
+    """Whether a run of make test-long takes the long size."""
+    return bool(os.environ.get("ASB_LONG")) and name in LONG_TARGETS
 
 
 def selected_builds():
@@ -179,7 +207,15 @@ def top_runner():
     class TopRunner(Verilator):
         def test(self, *args, **kwargs):
             kwargs.setdefault("hdl_toplevel_lang", "verilog")
+            self.run_settings = {k: v for k, v in kwargs.get("extra_env", {}).items()
+                                 if k.startswith("ASB_")}
             return super().test(*args, **kwargs)
+
+        # The runner lets the caller's environment override extra_env, so the
+        # run's own ASB_ settings are put back after it.
+        def _set_env_test(self):
+            super()._set_env_test()
+            self.env.update(getattr(self, "run_settings", {}))
 
     return TopRunner
 
@@ -266,7 +302,7 @@ def top_setup(build, role="whole"):
         folder = f"{build}_{role}"
     build_dir = BUILD / folder / "shared"
     runner = fast_runner()
-    jobs = min(4, os.cpu_count() or 2)
+    jobs = min(4, len(os.sched_getaffinity(0)))
     if cover:
         # The C++ of the instrumented build is compiled file by file,
         # ASB_COVER_JOBS at a time. Grouped into as many units as jobs, it did
@@ -299,6 +335,10 @@ def top_setup(build, role="whole"):
         # delay taps that spare the invariant checkers a read of the nonzero
         # flags on every cycle; they check nothing themselves
         binds = binds + [INV_TAPS]
+    if asserts and not cover:
+        # cover point counts; left out of the build without assertions, whose
+        # cover properties would step it down to the slower program
+        binds = binds + [COVER_POINTS]
     if role == "run":
         binds = binds + [replay.RECORDER]
     options = dict(
@@ -376,14 +416,17 @@ def run_case(runner, build_dir, build, name, replay_dir=None):
     test_dir = BUILD / "runs" / build_dir.parent.name / tag
     test_dir.mkdir(parents=True, exist_ok=True)
     xml = test_dir / "results.xml"
-    if xml.exists():
-        xml.unlink()
+    for old in (xml, test_dir / POINTS_FILE):
+        if old.exists():
+            old.unlink()
     env = {
         "PYTHONPATH": os.pathsep.join([str(HERE), str(ROOT / "dv" / "model"), str(ROOT / "dv"),
                                        os.environ.get("PYTHONPATH", "")]),
         "ASB_SEED": str(SEED),
         "ASB_BUILD": build,
     }
+    if os.environ.get("ASB_LONG") and not long_size(name):
+        env.update(ASB_LONG="", ASB_TOP_BLOCKS=os.environ.get("ASB_SHORT_BLOCKS", "12"))
     # the replay starts from the same random state as the run it follows
     state = [f"+verilator+rand+reset+{RAND_RESET}", f"+verilator+seed+{SEED}"] \
         + ([f"+asb_sync_random={SEED}"] if name in RANDOM_SYNC_TESTS else [])
@@ -413,12 +456,28 @@ def run_case(runner, build_dir, build, name, replay_dir=None):
                     f"(see {test_dir / 'sim.log'}){late}")
     late = replay_verdict(playback, start)
     cases, failed = _results(xml)
+    keep_points(playback.log_file if playback else test_dir / "sim.log", test_dir / POINTS_FILE)
     spent = os.times()
     cpu = (spent.children_user + spent.children_system) - (cpu_start.children_user + cpu_start.children_system)
     print(f"{build} {name}: {time.time() - start:.1f} s, {cpu:.1f} s CPU of the simulators")
     assert cases, f"{build} {name}: no test ran (see {test_dir / 'sim.log'}){late}"
     assert not failed, f"{build} {name} failed (see {test_dir / 'sim.log'}){late}"
     assert not late, f"{build} {name}: the cocotb run passed{late}"
+
+
+# -----------------------------------------------------------------------------
+# Cover point counts
+# -----------------------------------------------------------------------------
+# The final block of the cover points prints one line a point, and the lines
+# of each run are kept beside its results for dv/linecov/points.py.
+POINTS_FILE = "cover_points.txt"
+POINTS_LINE = re.compile(r"^asb_top_cover: (c_\w+) (\d+)$", re.M)
+
+
+def keep_points(log_file, points_file):
+    found = POINTS_LINE.findall(Path(log_file).read_text(errors="replace")) if log_file.exists() else []
+    if found:
+        points_file.write_text("".join(f"{name} {count}\n" for name, count in found))
 
 
 # The replay follows the recording run closely through the pipe, so once that

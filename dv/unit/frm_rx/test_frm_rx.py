@@ -700,7 +700,7 @@ def _build() -> None:
     ] + COVERAGE + [str(main), str(HERE / "tb_frm_rx.vlt")] + [str(p) for p in _sources()]
     with open(BUILD / "build.log", "w") as log:
         subprocess.run(cmd, check=True, stdout=log, stderr=subprocess.STDOUT)
-        subprocess.run(["make", "-j", str(min(4, os.cpu_count() or 2)), "-C", str(BUILD), "-f", "Vtop.mk",
+        subprocess.run(["make", "-j", str(min(4, len(os.sched_getaffinity(0)))), "-C", str(BUILD), "-f", "Vtop.mk",
                         "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"],
                        check=True, stdout=log, stderr=subprocess.STDOUT)
 

@@ -1169,7 +1169,7 @@ def _run(num_ch):
         cmd += coverage_args() + shlex.split(os.environ.get("VERILATOR_ARGS", ""))
         cmd += [str(rtl_dir() / f) for f in SOURCES] + [str(HERE / "tb_syn.sv"), str(HERE / "asb_blk_mem_tog_chk.sv")]
         subprocess.run(cmd, check=True, stdout=log, stderr=subprocess.STDOUT)
-        subprocess.run(["make", "-j", str(min(4, os.cpu_count() or 2)), "-C", str(work), "-f", "Vtop.mk",
+        subprocess.run(["make", "-j", str(min(4, len(os.sched_getaffinity(0)))), "-C", str(work), "-f", "Vtop.mk",
                         "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"],
                        check=True, stdout=log, stderr=subprocess.STDOUT)
         run = [str(work / "tb_syn"), "+verilator+rand+reset+2", f"+verilator+seed+{seed}",

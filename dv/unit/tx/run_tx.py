@@ -69,7 +69,7 @@ def build(num_ch: int, build_dir: Path) -> None:
         str(public), str(HERE / "tb_tx.vlt"), main_cpp,
     ] + [str(asb_paths.rtl_dir() / f) for f in RTL] + [str(HERE / "tb_tx.sv")]
     subprocess.run(cmd, check=True, stdout=subprocess.DEVNULL)
-    jobs = str(min(4, os.cpu_count() or 2))
+    jobs = str(min(4, len(os.sched_getaffinity(0))))
     subprocess.run(["make", "-s", "-j", jobs, "-C", str(build_dir), "-f", "Vtop.mk",
                     "OPT_FAST=-O1", "OPT_SLOW=-O0"], check=True, stdout=subprocess.DEVNULL)
 
