@@ -108,16 +108,20 @@ The open items of the testbenches and checks are listed below.
          300 blocks (``every_map``, ``latency``, ``corr_counter``,
          ``tx_line/chmap=3`` and the lists of the other builds)
          have not been run.
-   K26   The last beat of every block is checked against the         Time. The last-beat figures also rest on a launch-to-output
-         Specification in every map of the default build and in      offset of 33 cycles that reproduces all 21 first-beat
-         1x400G of the reduced builds. The multi-channel maps of     figures but is not a stage figure of the Specification.
-         the reduced builds check it only in ``make test-long``.
-   K29   ``make coverage-top`` has not run to its end for any        The instrumented default build is 3.4 to 4.15 million lines
-         four-channel build, and ran for the single-channel build    of C++, because the simulator's compiler gives every bank
-         only in an earlier session (every unit above 90% of lines   and lane instance code of its own. Narrowing the
-         and 93% of branches merged with the unit runs, asb_top's    instrumented scope cannot fix this (3.4 million lines remain
-         branches 3 of 4, three framing cover points at zero).       without any instrumentation). Hierarchical blocks were tried
-                                                                     and compiled about ten files a minute on a loaded machine.
+   K26   ``make test`` checks the last beat of every block against   Time. The last-beat figures also rest on a launch-to-output
+         the Specification in 1x400G and 2x200G of the default       offset of 33 cycles that reproduces all 21 first-beat
+         build and in 1x400G of the reduced builds. The 100G maps    figures but is not a stage figure of the Specification.
+         of the default build and the multi-channel maps of the      The latency runs of the 100G maps are 24,480 line cycles
+         reduced builds check it only in ``make test-long``.         each, about 500 s of CPU at the 43 to 52 cycles per CPU
+                                                                     second of the build with assertions, so they moved to
+                                                                     ``make test-long``.
+   K29   The top-level runs of the four-channel builds have no line  The instrumented default build is 3.4 to 4.15 million lines
+         or branch coverage. ``make coverage-top`` runs the          of C++, because the simulator's compiler gives every bank
+         single-channel build only, which last ran in an earlier     and lane instance code of its own. Narrowing the
+         session (every unit above 90% of lines and 93% of branches  instrumented scope cannot fix this (3.4 million lines remain
+         merged with the unit runs, asb_top's branches 3 of 4). The  without any instrumentation). Hierarchical blocks were tried
+         cover points of all four builds are counted by ``make       and compiled about ten files a minute on a loaded machine.
+         test`` instead (Test Plan, section 15.4).
    K30   Two faults of the fault-injection table are waived (M09,    M09 holds only from reset and was shown equal by trace
          M31).                                                       comparison. A miter of two whole asb_egress copies (one
                                                                      channel, a FIFO of four) found a difference at step 12,
@@ -148,8 +152,8 @@ The open items of the testbenches and checks are listed below.
                                                                      not measured.
    K62   The coverage runs of the top level turn the invariant       The checkers now look generate blocks up by name where a
          checkers off, so ``target_tests:sizing_1x400g`` cannot      build shows no array, which was tried on small instrumented
-         pass there.                                                 builds only. The instrumented top has not been built since
-                                                                     (K29).
+         pass there when ``COVER_TOP_BUILDS`` names the default      builds only. The instrumented top has not been built since
+         build.                                                      (K29).
    K69   The crossing sweep of the register unit test runs seed 1    Seeds 2 to 7 were run by hand with no failure. A write
          in ``make test``. It watches the SCALE register and the     applied twice with no core reset between is invisible in
          SNAPSHOT strobe only.                                       SCALE, and for SNAPSHOT the check reads the internal strobe.

@@ -102,10 +102,11 @@ the BUILD register reports the options of the build.
 ## 5 Building and testing
 
 The test command is `make ci`. It runs `test`, `coverage`, `lint`,
-`mutants`, `formal` and `elab`, two steps at a time (`CI_LANES`), each with
-`JOBS` workers (the core count by default) and its log in `build/ci`. It
-needs Verilator, slang, SymbiYosys with Yosys and Yices, and Python 3.11 or
-later, and creates a virtual environment in `.venv` from
+`mutants`, `formal` and `elab`, two steps at a time on four cores or more
+and one at a time on fewer (`CI_LANES`), each with `JOBS` workers (the core
+count by default). Each step's log goes to `build/ci` and ends with its wall
+and CPU seconds. It needs Verilator, slang, SymbiYosys with Yosys and Yices,
+and Python 3.11 or later, and creates a virtual environment in `.venv` from
 `dv/requirements.txt`. `.ci/run` installs what is missing and runs it with
 an empty home folder. The testbenches are cocotb tests. The simulator that
 runs them, the tools of elaboration, synthesis, layout and equivalence,
@@ -119,16 +120,18 @@ The make targets are listed below.
 | `lint`        | Verilator `-Wall` and slang on each shipped build                     |
 | `test`        | unit, model, invariant and top-level tests with the assertion         |
 |               | checkers of `dv/sva` bound in, each build with its own top-level      |
-|               | list, 12 blocks per channel                                           |
+|               | list, 12 blocks per channel, then the count of every cover point of   |
+|               | the test plan over the top-level runs of all four builds              |
 | `elab`        | elaboration checks for latches, loops and drivers on each build       |
 | `mutants`     | the fault-injection table against each unit's own test                |
 | `formal`      | SymbiYosys proofs of the units at small sizes                         |
 | `coverage`    | line and branch coverage of the unit testbenches, 90% per unit        |
-| `coverage-top`| release check: the unit runs merged with the top-level tests of every |
-|               | build, 90% per unit, and a count of every cover point of the test plan|
-| `test-long`   | every top-level test on every build, 300 blocks per channel, each run |
-|               | without assertions and replayed from its ports with them (Test Plan,  |
-|               | section 17)                                                           |
+| `coverage-top`| release check: the unit runs merged with the top-level tests of the   |
+|               | single-channel build, 90% per unit                                    |
+| `test-long`   | the runs of the requirements' targets at 300 blocks per channel       |
+|               | (isolation and landing at 100) and the other long-list tests at the   |
+|               | size of `test`, each run without assertions and replayed from its     |
+|               | ports with them (Test Plan, section 17)                               |
 | `synth`       | full-size synthesis unit by unit, the netlists joined at the top      |
 | `synth-units` | full-size synthesis of each unit                                      |
 | `synth-module`| one module of a unit alone, timed between registers                   |
@@ -147,11 +150,27 @@ The variables below set the size of a run.
 | Variable      | Default     | Use                                                  |
 |---------------|-------------|------------------------------------------------------|
 | `JOBS`        | core count  | workers of each step                                 |
-| `CI_LANES`    | 2           | steps of `make ci` run at once                       |
+| `CI_LANES`    | 2, or 1 on  | steps of `make ci` run at once                       |
+|               | 3 cores or  |                                                      |
+|               | fewer       |                                                      |
 | `TOP_BLOCKS`  | 12          | blocks per channel in the top-level tests of `test`  |
 | `LONG_BLOCKS` | 300         | blocks per channel in `test-long`                    |
 | `LONG_JOBS`   | 4           | workers of `test-long`                               |
-| `TEST_ARGS`   | empty       | further pytest arguments of `test`                   |
+| `TEST_ARGS`   | empty       | further pytest arguments of `test`, which then skips |
+|               |             | the cover point count                                |
+| `TEST_DIRS`   | `dv`        | folders whose tests `test` collects                  |
+
+The runs of a target that took more than 300 s in `test` run in
+`test-long` only, and `test` keeps a shorter run of the same target in the
+map where it runs fastest. The fairness run of 1x200G+2x100G and the latency
+runs of 1x200G+2x100G and 4x100G moved this way, and `test` runs fairness in
+2x200G and latency in 1x400G and 2x200G.
+
+`test` collects every test under `dv`, so the tests of a companion block
+placed under `dv/pas` run in the same step with the same workers. Each new
+test that takes more than a minute should have its CPU seconds in
+`RUN_SECONDS` of `dv/conftest.py`, which orders the workers' queue. Every
+test adds its wall and CPU seconds to `build/test-times.txt`.
 
 ## 6 Layout sizes
 
