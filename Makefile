@@ -12,8 +12,10 @@ CORES       := $(shell nproc)
 TOP_BLOCKS  ?= 12
 LONG_BLOCKS ?= 300
 JOBS        ?= $(CORES)
-# a 300-block run of four channels peaks at about 3.6 GB
-LONG_JOBS   ?= 4
+# Each run of test-long is a cocotb run and its replay, two processes, so it
+# takes half the cores, from one to four. A 300-block run of four channels
+# peaks at about 3.6 GB.
+LONG_JOBS   ?= $(shell n=$$(( $(CORES) / 2 )); echo $$(( n < 1 ? 1 : (n > 4 ? 4 : n) )))
 TEST_DIRS   ?= dv
 TEST_ARGS   ?=
 TEST_TIMES  := $(BUILD_DIR)/test-times.txt

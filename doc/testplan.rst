@@ -2006,3 +2006,19 @@ With assertions on, ``target_tests:sizing_1x400g`` passed at 51 to 54 cycles
 a second, and the tests of ``dv/inv`` in ``make test`` passed with both of
 their planted faults caught. The ten planted faults of the long list
 (``ASB_LONG=1``) were all caught with the new wake.
+
+17.9 Profile of the replay
+--------------------------
+
+The replay of ``smoke_1x400g`` on the single-channel build (4,780 clock
+cycles, 12,705 events) took 15.1 s of CPU, 3.2 ms a cycle, while the cocotb
+run beside it logged 270 to 910 cycles per CPU second, so the replay set
+the pace. A CPU sample of the replay over 45 s with the Linux profiler put
+about 98% of the samples in the simulator's model and runtime, and about
+1.5% in the harness (reading the record, setting the ports and comparing
+the outputs) and the C library. The replay holds no Python, and its own
+work is too small to matter, so its rate is that of the build with
+assertions in the simulator's fast program. The per-cycle work that stays
+in Python is in the cocotb run (the symbol driver and the edge count of the
+invariant checkers), which waits on the replay through the pipe and does
+not set the rate.

@@ -155,7 +155,9 @@ The variables below set the size of a run.
 |               | fewer       |                                                      |
 | `TOP_BLOCKS`  | 12          | blocks per channel in the top-level tests of `test`  |
 | `LONG_BLOCKS` | 300         | blocks per channel in `test-long`                    |
-| `LONG_JOBS`   | 4           | workers of `test-long`                               |
+| `LONG_JOBS`   | half the    | workers of `test-long`, each running a cocotb run    |
+|               | cores, 1 to | and its replay                                       |
+|               | 4           |                                                      |
 | `TEST_ARGS`   | empty       | further pytest arguments of `test`, which then skips |
 |               |             | the cover point count                                |
 | `TEST_DIRS`   | `dv`        | folders whose tests `test` collects                  |
@@ -241,14 +243,14 @@ results are given in the table below.
 |                                         | cycle for cycle in 2x200G, 1x200G+2x100G and 4x100G                    |               |
 |                                         | 1x200G+2x100G, saturated-LLR bursts into channel 1: 17 blocks of every | `make test-long`, run alone |
 |                                         | channel bit-exact with the model                                       |               |
-| Granted slots within 3% of the weight   | 1x200G+2x100G, all saturated: worst deviation 0.76% over 65 windows of | `make test`   |
+| Granted slots within 3% of the weight   | 1x200G+2x100G, all saturated: worst deviation 0.76% over 65 windows of | `make test`, before the run moved to `make test-long` |
 | share                                   | eight block times of the slowest channel, 1.36% over 73 windows of     |               |
 |                                         | eight block times of the fastest                                       |               |
 |                                         | 4x100G: 0.66%, the same over windows of the fastest channel            | `make test-long`, run alone |
 |                                         | 2x200G: 0.68%, the same over windows of the fastest channel            | `make test-long`, run alone |
 | Inner decoder BER within 5% of          | +2.91%, +0.71%, +2.23% at Es/N0 13.2, 13.9 and 14.4 dB (1,071,000,     | `make test`   |
 | floating-point Chase                    | 1,428,000 and 3,094,000 bits, scale set from noise)                    |               |
-| Latency constant to the cycle           | first beat 1,566 to 1,569 (400G), 3,099 to 3,105 (200G), 6,165 to      | `make test`   |
+| Latency constant to the cycle           | first beat 1,566 to 1,569 (400G), 3,099 to 3,105 (200G), 6,165 to      | `make test`, the 100G maps before their runs moved to `make test-long` |
 |                                         | 6,177 (100G) cycles, last beat 1,784 to 1,786, 3,535 to 3,539 and      |               |
 |                                         | 7,037 to 7,045, by block index, equal to the Specification in every    |               |
 |                                         | map of the default build and in 1x400G of the others, 7 less without   |               |
