@@ -2013,7 +2013,11 @@ their planted faults caught. The ten planted faults of the long list
 The replay of ``smoke_1x400g`` on the single-channel build (4,780 clock
 cycles, 12,705 events) took 15.1 s of CPU, 3.2 ms a cycle, while the cocotb
 run beside it logged 270 to 910 cycles per CPU second, so the replay set
-the pace. A CPU sample of the replay over 45 s with the Linux profiler put
+the pace. In ``make test-long`` on the build without Chase, the replay of
+``build_tests:counters`` in 2x200G took 153.5 s of CPU for 12,100 clock
+cycles (12.7 ms a cycle, 79 cycles per CPU second), and its cocotb run
+logged 178 to 188 cycles per CPU second, so there too the replay takes more
+than twice the CPU of a cycle. Both ran at a load average of about 45. A CPU sample of the replay over 45 s with the Linux profiler put
 about 98% of the samples in the simulator's model and runtime, and about
 1.5% in the harness (reading the record, setting the ports and comparing
 the outputs) and the C library. The replay holds no Python, and its own

@@ -47,8 +47,8 @@ def target_blocks():
 
 
 def target_make():
-    """The make target whose block count a target figure was measured with."""
-    return "make test-long" if os.environ.get("ASB_LONG") else "make test"
+    """The make target that measured a figure."""
+    return os.environ.get("ASB_MAKE_TARGET") or ("make test-long" if os.environ.get("ASB_LONG") else "make test")
 
 
 def record_result(test, text):

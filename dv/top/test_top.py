@@ -424,6 +424,7 @@ def run_case(runner, build_dir, build, name, replay_dir=None):
                                        os.environ.get("PYTHONPATH", "")]),
         "ASB_SEED": str(SEED),
         "ASB_BUILD": build,
+        "ASB_MAKE_TARGET": "make test-long" if os.environ.get("ASB_LONG") else "make test",
     }
     if os.environ.get("ASB_LONG") and not long_size(name):
         env.update(ASB_LONG="", ASB_TOP_BLOCKS=os.environ.get("ASB_SHORT_BLOCKS", "12"))

@@ -371,11 +371,38 @@ The checks of `make ci` gave the figures below.
 | Lint and elaboration                    | no warning or finding in any of the four builds                        | `make lint`,    |
 |                                         |                                                                        | `make elab`     |
 
-`.ci/run` took 58 minutes (3,479 s) on a clean clone on 8 cores that also
-ran layouts, equivalence checks, full-size synthesis and gate-level runs at
-lower priority. The test step set the time (3,444 s). The other steps ran
-beside it in the second lane: coverage 2,170 s, mutants 603 s, lint 463 s,
-formal 230 s and elab 35 s.
+### 7.6 Time of make ci
+
+Before the changes of this section, `make ci` took 969 s on a clean clone
+on 8 idle cores (7,140 s of CPU), and `.ci/run` 3,479 s on 8 cores that
+also ran layouts, synthesis and gate-level runs (K38). A landing must pass
+`.ci/run` within 120 minutes on a machine that may have 2 cores, and the
+tests of the companion block (10 to 15 CPU minutes) will join the test
+step. The aims are well under 100 minutes on 2 cores and about 30 minutes
+on 8.
+
+The test step lost 72,566 cycles of its top-level runs: the fairness run of
+1x200G+2x100G (47,211 cycles) gave way to the one of 2x200G (23,605), and
+the latency runs of the two 100G maps (24,480 line cycles each) moved to
+`make test-long`. At the 43 to 52 cycles per CPU second that the build
+with assertions gave under load, that is 1,400 to 1,700 s of CPU. On 2 cores
+`make ci` runs its steps one after another (`CI_LANES` 1), each with 2
+workers, so no two steps hold their builds in memory at once.
+
+The FEC part of `make ci` was run on a clean clone of this branch pinned to
+2 cores (`taskset -c 0,1`, nice 5, `JOBS=2`, one lane) while the machine ran
+the work of other sessions at a load average of 35 to 45. The lint step,
+which needs about 5 GB with two builds at once, was run apart and the other
+steps in sequence, which is the order of one lane. The table below gives
+each step's wall and CPU seconds in that run. CPU seconds on the loaded
+machine are up to twice those of an idle one, because the cores are shared
+with other work.
+
+STEP_TABLE
+
+ESTIMATE
+
+### 7.7 Coverage of the top level
 
 `make coverage-top` ran for the single-channel build only, on an earlier
 design (K29). Merged with the unit runs, every unit reached at least 97.8%
@@ -390,7 +417,9 @@ The targets below are missed, and the runs below have not been made in
 full. Each has its line and reason in the Known Issues document, which
 lists every open item of the block.
 
-- The half-hour aim of `.ci/run` is missed (section 7.5, K38).
+- The time of `make ci` on 2 cores has not been measured on an idle
+  machine, and the run pinned to 2 cores beside other work did not end in
+  the session (section 7.6, K38).
 - asb_flip misses 2.5 ns at full size by the synthesis estimate, by 230 ps
   from the epoch input to the flush of its toggle banks (K41).
 - The joined netlist is not timed as a whole, because reading it back
@@ -403,10 +432,12 @@ lists every open item of the block.
   (K07).
 - `make test-long` has not been run whole on this design (K20), and the
   aim of running it in about three hours is missed (K72).
-- `make coverage-top` has not run to its end for the four-channel builds,
-  because the simulator's compiler gives every bank and lane instance code
-  of its own (3.4 to 4.15 million lines of C++) (K29).
-- Three formal proofs are bounded at depth 48 (K47).
+- The top-level runs of the four-channel builds have no line or branch
+  coverage, because the simulator's compiler gives every bank and lane
+  instance code of its own (3.4 to 4.15 million lines of C++) (K29). Their
+  cover points are counted by `make test`.
+- Three formal proofs are bounded at depth 48, and that bound stands for
+  this release (K47).
 
 ## 9 Documents
 
