@@ -155,7 +155,9 @@ internal invariant checkers run in every test.
 ==============
 
 The model counts the events below in every run, and the tests that aim at
-them assert that they occurred.
+them assert that they occurred. The design's own occurrences are counted in
+every top-level run of ``make test`` on all four builds (section 15.4), and
+``make test`` fails when a point is hit in none of its runs.
 
 .. table:: Cover points
 
@@ -1256,9 +1258,9 @@ time with instrumentation. The two targets below measure it.
    ``make coverage``        the unit testbenches of the ten units         90% of lines and of branches in     ``make ci``
                                                                           every unit
    ``make coverage-top``    the unit testbenches, then the top-level      90% of lines and of branches in     release
-                            tests of ``make test`` on each build of       every unit of the merged figure,
-                            ``COVER_TOP_BUILDS`` (all four by default)    every cover point of section 5
-                                                                          hit at least once
+                            tests of ``make test`` on each build of       every unit of the merged figure
+                            ``COVER_TOP_BUILDS`` (the single-channel
+                            build by default)
    =======================  ============================================  ==================================  ===========
 
 The top-level runs do not fit the time of the per-landing checks, so only
@@ -1336,9 +1338,26 @@ high. Cover points are never excluded.
 15.4 Cover points
 -----------------
 
-Each cover point of section 5 is a cover property bound into ``asb_top``,
-named ``c_`` followed by the point's name, and counted in cycles. A count of
-zero fails ``make coverage-top``.
+Each cover point of section 5 is a cover property bound into ``asb_top`` by
+``dv/linecov/asb_top_cover.sv``, named ``c_`` followed by the point's name,
+and counted in cycles. The simulator of ``make test`` counts no cover
+property, so the same module also counts every point in a counter of its
+own, from the same condition, and prints the counts from its final block.
+The counters start at zero and are never reset, because several tests
+reset the core between their runs.
+
+The module is bound into the builds with assertions, which serve ``make
+test``, and into the replay builds of ``make test-long``. It is left out of
+the build without assertions that records a replayed run, because a cover
+property would step that build down to the slower program. Each top-level
+run keeps its counts in ``cover_points.txt`` beside its results, and
+``dv/linecov/points.py`` adds them up by build at the end of ``make test``
+and of ``make test-long``. A point hit in no run fails ``make test``, and
+``make test-long``, whose list leaves out the framing tests, only lists
+them. A run of ``make test`` that selects tests with ``TEST_ARGS`` skips
+the count. The
+instrumented single-channel build of ``make coverage-top`` counts the
+properties with Verilator as well, and reports them without a pass rule.
 
 The pass of a G1 decode for ``tail_flip_last`` is inferred from the issue
 stream. A decode starts a new pass when its role comes no later in the pass
@@ -1987,3 +2006,23 @@ With assertions on, ``target_tests:sizing_1x400g`` passed at 51 to 54 cycles
 a second, and the tests of ``dv/inv`` in ``make test`` passed with both of
 their planted faults caught. The ten planted faults of the long list
 (``ASB_LONG=1``) were all caught with the new wake.
+
+17.9 Profile of the replay
+--------------------------
+
+The replay of ``smoke_1x400g`` on the single-channel build (4,780 clock
+cycles, 12,705 events) took 15.1 s of CPU, 3.2 ms a cycle, while the cocotb
+run beside it logged 270 to 910 cycles per CPU second, so the replay set
+the pace. In ``make test-long`` on the build without Chase, the replay of
+``build_tests:counters`` in 2x200G took 153.5 s of CPU for 12,100 clock
+cycles (12.7 ms a cycle, 79 cycles per CPU second), and its cocotb run
+logged 178 to 188 cycles per CPU second, so there too the replay takes more
+than twice the CPU of a cycle. Both ran at a load average of about 45. A CPU sample of the replay over 45 s with the Linux profiler put
+about 98% of the samples in the simulator's model and runtime, and about
+1.5% in the harness (reading the record, setting the ports and comparing
+the outputs) and the C library. The replay holds no Python, and its own
+work is too small to matter, so its rate is that of the build with
+assertions in the simulator's fast program. The per-cycle work that stays
+in Python is in the cocotb run (the symbol driver and the edge count of the
+invariant checkers), which waits on the replay through the pipe and does
+not set the rate.

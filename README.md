@@ -102,10 +102,11 @@ the BUILD register reports the options of the build.
 ## 5 Building and testing
 
 The test command is `make ci`. It runs `test`, `coverage`, `lint`,
-`mutants`, `formal` and `elab`, two steps at a time (`CI_LANES`), each with
-`JOBS` workers (the core count by default) and its log in `build/ci`. It
-needs Verilator, slang, SymbiYosys with Yosys and Yices, and Python 3.11 or
-later, and creates a virtual environment in `.venv` from
+`mutants`, `formal` and `elab`, two steps at a time on four cores or more
+and one at a time on fewer (`CI_LANES`), each with `JOBS` workers (the core
+count by default). Each step's log goes to `build/ci` and ends with its wall
+and CPU seconds. It needs Verilator, slang, SymbiYosys with Yosys and Yices,
+and Python 3.11 or later, and creates a virtual environment in `.venv` from
 `dv/requirements.txt`. `.ci/run` installs what is missing and runs it with
 an empty home folder. The testbenches are cocotb tests. The simulator that
 runs them, the tools of elaboration, synthesis, layout and equivalence,
@@ -119,16 +120,18 @@ The make targets are listed below.
 | `lint`        | Verilator `-Wall` and slang on each shipped build                     |
 | `test`        | unit, model, invariant and top-level tests with the assertion         |
 |               | checkers of `dv/sva` bound in, each build with its own top-level      |
-|               | list, 12 blocks per channel                                           |
+|               | list, 12 blocks per channel, then the count of every cover point of   |
+|               | the test plan over the top-level runs of all four builds              |
 | `elab`        | elaboration checks for latches, loops and drivers on each build       |
 | `mutants`     | the fault-injection table against each unit's own test                |
 | `formal`      | SymbiYosys proofs of the units at small sizes                         |
 | `coverage`    | line and branch coverage of the unit testbenches, 90% per unit        |
-| `coverage-top`| release check: the unit runs merged with the top-level tests of every |
-|               | build, 90% per unit, and a count of every cover point of the test plan|
-| `test-long`   | every top-level test on every build, 300 blocks per channel, each run |
-|               | without assertions and replayed from its ports with them (Test Plan,  |
-|               | section 17)                                                           |
+| `coverage-top`| release check: the unit runs merged with the top-level tests of the   |
+|               | single-channel build, 90% per unit                                    |
+| `test-long`   | the runs of the requirements' targets at 300 blocks per channel       |
+|               | (isolation and landing at 100) and the other long-list tests at the   |
+|               | size of `test`, each run without assertions and replayed from its     |
+|               | ports with them (Test Plan, section 17)                               |
 | `synth`       | full-size synthesis unit by unit, the netlists joined at the top      |
 | `synth-units` | full-size synthesis of each unit                                      |
 | `synth-module`| one module of a unit alone, timed between registers                   |
@@ -147,11 +150,29 @@ The variables below set the size of a run.
 | Variable      | Default     | Use                                                  |
 |---------------|-------------|------------------------------------------------------|
 | `JOBS`        | core count  | workers of each step                                 |
-| `CI_LANES`    | 2           | steps of `make ci` run at once                       |
+| `CI_LANES`    | 2, or 1 on  | steps of `make ci` run at once                       |
+|               | 3 cores or  |                                                      |
+|               | fewer       |                                                      |
 | `TOP_BLOCKS`  | 12          | blocks per channel in the top-level tests of `test`  |
 | `LONG_BLOCKS` | 300         | blocks per channel in `test-long`                    |
-| `LONG_JOBS`   | 4           | workers of `test-long`                               |
-| `TEST_ARGS`   | empty       | further pytest arguments of `test`                   |
+| `LONG_JOBS`   | half the    | workers of `test-long`, each running a cocotb run    |
+|               | cores, 1 to | and its replay                                       |
+|               | 4           |                                                      |
+| `TEST_ARGS`   | empty       | further pytest arguments of `test`, which then skips |
+|               |             | the cover point count                                |
+| `TEST_DIRS`   | `dv`        | folders whose tests `test` collects                  |
+
+The runs of a target that took more than 300 s in `test` run in
+`test-long` only, and `test` keeps a shorter run of the same target in the
+map where it runs fastest. The fairness run of 1x200G+2x100G and the latency
+runs of 1x200G+2x100G and 4x100G moved this way, and `test` runs fairness in
+2x200G and latency in 1x400G and 2x200G.
+
+`test` collects every test under `dv`, so the tests of a companion block
+placed under `dv/pas` run in the same step with the same workers. Each new
+test that takes more than a minute should have its CPU seconds in
+`RUN_SECONDS` of `dv/conftest.py`, which orders the workers' queue. Every
+test adds its wall and CPU seconds to `build/test-times.txt`.
 
 ## 6 Layout sizes
 
@@ -222,14 +243,14 @@ results are given in the table below.
 |                                         | cycle for cycle in 2x200G, 1x200G+2x100G and 4x100G                    |               |
 |                                         | 1x200G+2x100G, saturated-LLR bursts into channel 1: 17 blocks of every | `make test-long`, run alone |
 |                                         | channel bit-exact with the model                                       |               |
-| Granted slots within 3% of the weight   | 1x200G+2x100G, all saturated: worst deviation 0.76% over 65 windows of | `make test`   |
+| Granted slots within 3% of the weight   | 1x200G+2x100G, all saturated: worst deviation 0.76% over 65 windows of | `make test`, before the run moved to `make test-long` |
 | share                                   | eight block times of the slowest channel, 1.36% over 73 windows of     |               |
 |                                         | eight block times of the fastest                                       |               |
 |                                         | 4x100G: 0.66%, the same over windows of the fastest channel            | `make test-long`, run alone |
 |                                         | 2x200G: 0.68%, the same over windows of the fastest channel            | `make test-long`, run alone |
 | Inner decoder BER within 5% of          | +2.91%, +0.71%, +2.23% at Es/N0 13.2, 13.9 and 14.4 dB (1,071,000,     | `make test`   |
 | floating-point Chase                    | 1,428,000 and 3,094,000 bits, scale set from noise)                    |               |
-| Latency constant to the cycle           | first beat 1,566 to 1,569 (400G), 3,099 to 3,105 (200G), 6,165 to      | `make test`   |
+| Latency constant to the cycle           | first beat 1,566 to 1,569 (400G), 3,099 to 3,105 (200G), 6,165 to      | `make test`, the 100G maps before their runs moved to `make test-long` |
 |                                         | 6,177 (100G) cycles, last beat 1,784 to 1,786, 3,535 to 3,539 and      |               |
 |                                         | 7,037 to 7,045, by block index, equal to the Specification in every    |               |
 |                                         | map of the default build and in 1x400G of the others, 7 less without   |               |
@@ -350,11 +371,38 @@ The checks of `make ci` gave the figures below.
 | Lint and elaboration                    | no warning or finding in any of the four builds                        | `make lint`,    |
 |                                         |                                                                        | `make elab`     |
 
-`.ci/run` took 58 minutes (3,479 s) on a clean clone on 8 cores that also
-ran layouts, equivalence checks, full-size synthesis and gate-level runs at
-lower priority. The test step set the time (3,444 s). The other steps ran
-beside it in the second lane: coverage 2,170 s, mutants 603 s, lint 463 s,
-formal 230 s and elab 35 s.
+### 7.6 Time of make ci
+
+Before the changes of this section, `make ci` took 969 s on a clean clone
+on 8 idle cores (7,140 s of CPU), and `.ci/run` 3,479 s on 8 cores that
+also ran layouts, synthesis and gate-level runs (K38). A landing must pass
+`.ci/run` within 120 minutes on a machine that may have 2 cores, and the
+tests of the companion block (10 to 15 CPU minutes) will join the test
+step. The aims are well under 100 minutes on 2 cores and about 30 minutes
+on 8.
+
+The test step lost 72,566 cycles of its top-level runs: the fairness run of
+1x200G+2x100G (47,211 cycles) gave way to the one of 2x200G (23,605), and
+the latency runs of the two 100G maps (24,480 line cycles each) moved to
+`make test-long`. At the 43 to 52 cycles per CPU second that the build
+with assertions gave under load, that is 1,400 to 1,700 s of CPU. On 2 cores
+`make ci` runs its steps one after another (`CI_LANES` 1), each with 2
+workers, so no two steps hold their builds in memory at once.
+
+The FEC part of `make ci` was run on a clean clone of this branch pinned to
+2 cores (`taskset -c 0,1`, nice 5, `JOBS=2`, one lane) while the machine ran
+the work of other sessions at a load average of 35 to 45. The lint step,
+which needs about 5 GB with two builds at once, was run apart and the other
+steps in sequence, which is the order of one lane. The table below gives
+each step's wall and CPU seconds in that run. CPU seconds on the loaded
+machine are up to twice those of an idle one, because the cores are shared
+with other work.
+
+STEP_TABLE
+
+ESTIMATE
+
+### 7.7 Coverage of the top level
 
 `make coverage-top` ran for the single-channel build only, on an earlier
 design (K29). Merged with the unit runs, every unit reached at least 97.8%
@@ -369,7 +417,9 @@ The targets below are missed, and the runs below have not been made in
 full. Each has its line and reason in the Known Issues document, which
 lists every open item of the block.
 
-- The half-hour aim of `.ci/run` is missed (section 7.5, K38).
+- The time of `make ci` on 2 cores has not been measured on an idle
+  machine, and the run pinned to 2 cores beside other work did not end in
+  the session (section 7.6, K38).
 - asb_flip misses 2.5 ns at full size by the synthesis estimate, by 230 ps
   from the epoch input to the flush of its toggle banks (K41).
 - The joined netlist is not timed as a whole, because reading it back
@@ -382,10 +432,12 @@ lists every open item of the block.
   (K07).
 - `make test-long` has not been run whole on this design (K20), and the
   aim of running it in about three hours is missed (K72).
-- `make coverage-top` has not run to its end for the four-channel builds,
-  because the simulator's compiler gives every bank and lane instance code
-  of its own (3.4 to 4.15 million lines of C++) (K29).
-- Three formal proofs are bounded at depth 48 (K47).
+- The top-level runs of the four-channel builds have no line or branch
+  coverage, because the simulator's compiler gives every bank and lane
+  instance code of its own (3.4 to 4.15 million lines of C++) (K29). Their
+  cover points are counted by `make test`.
+- Three formal proofs are bounded at depth 48, and that bound stands for
+  this release (K47).
 
 ## 9 Documents
 
