@@ -247,3 +247,28 @@ The open items of synthesis, layout and the formal proofs are listed below.
          65) run close to or past the 600 s that ``make formal``
          gives a task.
    ====  ==========================================================  ============================================================
+
+5 Assabet-PAS
+=============
+
+The open items of the shaping companion block are listed below.
+
+.. table:: Assabet-PAS issues
+
+   ====  ==========================================================  ============================================================
+   ID    Issue                                                       Reason
+   ====  ==========================================================  ============================================================
+   K90   A receive frame that follows a shaped frame ending in a     The trailing TLAST beat and the first beat of a bypass frame
+         trailing TLAST beat, with no gap, leaves one cycle late,    fall due in the same cycle, and the client stream sends one
+         and so do the frames behind it until the input pauses or a  beat a cycle. The input never stops for it. The Assabet-PAS
+         shaped group leaves a free cycle (throughput_latency        Specification, section Latency and throughput, states the
+         checks every beat against this rule).                       rule.
+   K91   asb_pas_dematch has not been synthesized at full size       The full-size run waited behind other full-size runs on a
+         (five lanes). At one lane of N = 128 its estimate misses    shared machine and was not made. The stage-B add of the
+         2.5 ns by 8 ps, and asb_pas_match meets it by 3 ps at full  dematcher is the path to split if the full-size run misses.
+         size.
+   K92   Read back without layout buffers, the full-size netlists    The paths run through nets of high fanout that layout
+         of asb_pas_match (-344.9 ps), asb_pas_tx_out (-453.9 ps)    buffers: the compare result of the matcher and the RAM
+         and asb_pas_rx_out (-179.6 ps) miss 2.5 ns.                 address of the 55 macros of each FIFO. Their estimates meet
+                                                                     the clock.
+   ====  ==========================================================  ============================================================
