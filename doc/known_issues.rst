@@ -107,7 +107,14 @@ The open items of the testbenches and checks are listed below.
          on an earlier design), and the other tests of the list at
          300 blocks (``every_map``, ``latency``, ``corr_counter``,
          ``tx_line/chmap=3`` and the lists of the other builds)
-         have not been run.
+         have not been run. A run of the narrowed list started
+         in this session at nice 10 with ``LONG_JOBS`` 2 had, by
+         02:10, passed 65 tests and failed none: the long model
+         tests, the ten planted invariant faults and the counter
+         runs of the build without Chase in 2x200G,
+         1x200G+2x100G and 4x100G (every counter equal to the
+         model). Its other 55 top-level runs were running or not
+         started.
    K26   ``make test`` checks the last beat of every block against   Time. The last-beat figures also rest on a launch-to-output
          the Specification in 1x400G and 2x200G of the default       offset of 33 cycles that reproduces all 21 first-beat
          build and in 1x400G of the reduced builds. The 100G maps    figures but is not a stage figure of the Specification.
@@ -134,13 +141,11 @@ The open items of the testbenches and checks are listed below.
                                                                      undecided.
    K34   The flip bank proofs hold the flush input low, so the       The bound checkers restart their token counts at a flush.
          flush at an epoch change is checked only in simulation.
-   K38   ``.ci/run`` took 58 minutes (3,479 s) on 8 cores in its     The test step set the time (3,444 s, 160 tests) on a machine
-         last run, against the half-hour aim.                        that also ran layouts, equivalence checks, full-size
-                                                                     synthesis and gate-level simulations at lower priority. The
-                                                                     second lane ran coverage (2,170 s), then the fault runs,
-                                                                     lint, the proofs and elaboration. Moving the long isolation
-                                                                     and fairness tests out of the test step would shorten it,
-                                                                     and the test list has not been changed.
+   K38   The time of ``make ci`` on 2 cores has not been measured    The machine ran the work of other sessions at a load average
+         on an idle machine. A run pinned to 2 cores had done 27 of  of 35 to 45, and the pinned run's simulators got about 30%
+         its 169 tests after 95 minutes, and the estimate for 2      of a core each. The estimate rests on the 7,140 s of CPU of
+         idle cores is 65 to 70 minutes with the companion block's   an earlier idle run, less the moved runs. ``.ci/run`` took
+         tests.                                                      3,479 s on 8 loaded cores before the test list changed.
    K57   The held-program check of the invariant checkers has fired  No scenario ends a program held on a clean group, so a
          only on a state planted in the checker.                     scheduler copy that counts such a program finished was not
                                                                      caught by ``inflight_at_event_inv``.
@@ -161,11 +166,13 @@ The open items of the testbenches and checks are listed below.
          ``build_tests:apb_reset`` run the synchronizer model with   that compare two runs cycle by cycle have not been shown to
          random delays. Every other top-level test runs it fixed at  be indifferent to the delays.
          two cycles.
-   K72   The aim of running ``make test-long`` whole in about three  The invariant checkers wake from tick counts, and the cocotb
-         hours is missed. The replayed 4x100G ``target_zero_drops``  run without assertions takes 5.4 ms of CPU a cycle (16.3 ms
-         with 2 blocks a channel took 372 s and ran at 22 to 24      with a read on every edge) (169 cycles a second alone). The
-         cycles a second (load average about 14), and a 300-block    replay in its own process sets the rate, and it has not been
-         4x100G run would take about three hours.                    profiled since.
+   K72   The aim of running ``make test-long`` whole in about three  The replay in its own process sets the rate. Profiled, it
+         hours is missed. The replayed 4x100G ``target_zero_drops``  spends about 98% of its time in the simulator's model of
+         with 2 blocks a channel took 372 s and ran at 22 to 24      the build with assertions and about 1.5% in its harness, and
+         cycles a second (load average about 14), and a 300-block    it holds no Python. It took 12.7 ms of CPU a cycle in a
+         4x100G run would take about three hours. In the narrowed    2x200G counter run, where its cocotb run took 5.3 to 5.6 ms
+         list the isolation runs of the 100G maps hold 490,000 to    (Test Plan, section 17.9).
+         588,000 line cycles each.
    K73   The replay of ``make test-long`` compares the ports of      The invariant checkers and the tests read internal signals
          asb_top only.                                               of the build without assertions. The replay shows that the
                                                                      build with assertions reaches the same port values on every
@@ -181,6 +188,10 @@ The open items of the testbenches and checks are listed below.
          where it passed in all four builds (382 cycles into the
          superframe, block 1; 375 without Chase). Seeds 2 and 3
          have not been run.
+   K79   The cover point tolerated miss is never reached.            ``marker_corruption`` ends when its two blocks are out
+         ``marker_corruption`` claims a missed marker in LOCKED,     (7,452 core cycles), before the corrupted marker of
+         but its run ends before that marker arrives, so its check   superframe 5 (line cycle 7,650). The test needs a longer
+         of no loss of frame holds without a miss.                   run; it has not been changed.
    K78   In the transmit unit test, ``underrun`` and both            They run a fixed number of cycles, so they are bounded, but
          soft-reset tests fail a stalled line with an empty-capture  check the capture without first testing that it is empty.
          ``ValueError`` instead of a clear message.                  The other six tests fail such a stall on their cycle

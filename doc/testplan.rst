@@ -1445,6 +1445,44 @@ build with the hierarchical blocks of section 15.2 compiled about ten of its
 716 files a minute with two jobs, and it and the single build were stopped
 unfinished, so no top-level run and no cover point count belongs to it.
 
+The cover points were counted in the session of this change in the runs
+below, each with the settings of its make target: ``window_edges``,
+``awgn_1x400g``, ``marker_corruption`` and ``tx_line/chmap=0`` of ``make
+test`` on the default build, ``fault_tests:tx_underrun`` of a pinned run
+of ``make test``, and the three counter runs of the build without Chase in
+``make test-long`` (replays). No run of ``make test`` ended whole in the
+session.
+
+.. table:: Cover point counts, session runs
+
+   ======================  ==========  ===========  ==============
+   Cover point             make test   tx_underrun  make test-long
+   ======================  ==========  ===========  ==============
+   ``tail_flip``           5           0            0
+   ``tail_flip_last``      1           0            0
+   ``double_flip``         794         0            157
+   ``reject_g1``           23          0            18
+   ``reject_g2``           24          0            18
+   ``three_errors``        474         0            934
+   ``frozen_update``       59          0            30
+   ``fin_update``          723         0            1,604
+   ``exit_uncorrect``      576         0            960
+   lock retry              1           0            0
+   tolerated miss          0           0            0
+   loss of frame           0           0            0
+   soft reset              0           0            0
+   rotation                2,974       0            0
+   idle cycles             185         0            7,194
+   underrun                1,555       527          0
+   ======================  ==========  ===========  ==============
+
+Three points stayed at zero. ``marker_corruption`` ends once its two blocks
+are out (7,452 core cycles in this run), before the line reaches the
+corrupted marker of superframe 5 (line cycle 7,650), so no marker is missed
+while locked and tolerated miss is not reached (K79). Loss of frame and
+soft reset are reached by ``target_tests:isolation/chmap=1`` and
+``rx_reset_one_channel``, which had not ended in the session.
+
 16 Register crossing
 ====================
 

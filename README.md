@@ -398,11 +398,45 @@ each step's wall and CPU seconds in that run. CPU seconds on the loaded
 machine are up to twice those of an idle one, because the cores are shared
 with other work.
 
-STEP_TABLE
+The state of each step at the end of the session is given in the table
+below. No step of the pinned run ended in the session.
 
-ESTIMATE
+| Step                  | Cores   | State at 02:10                                                          |
+|-----------------------|---------|-------------------------------------------------------------------------|
+| `test`                | 0 and 1 | 95 minutes in, 27 of 169 tests done, `fault_tests:tx_underrun` among    |
+|                       |         | them (2,085 s, 604 s of CPU); isolation in 2x200G in its last variant   |
+|                       |         | at about 10 cycles a second                                             |
+| `coverage`            | 2 and 3 | 6 of 10 units done (demap 150 s, chase 571 s, frm_rx 666 s, bch_pool    |
+|                       |         | 413 s, egress 599 s, csr 1,414 s); flip, sched, syn and tx not done     |
+| `mutants`, `formal`,  | 2 and 3 | not started, behind `coverage`                                          |
+| `elab`                |         |                                                                         |
+| `lint`                | 4 and 5 | not started, waiting for the machine's lock on jobs above 4 GB          |
 
-### 7.7 Coverage of the top level
+The time on 2 idle cores is therefore an estimate. Before these changes
+`make ci` used 7,140 s of CPU on idle cores. The runs moved out of the test
+step took 1,400 to 1,700 s of CPU under load, and at least 700 s on idle
+cores if those run the same cycles twice as fast. The companion block adds
+600 to 900 s. That gives at most (7,140 - 700 + 900) / 2 = 3,670 s on 2
+cores, about 61 minutes. The longest run of the test step (isolation in
+2x200G, 61,200 line cycles) is shorter than half the step, so both workers
+stay busy to near its end. With the tails of the other steps and the set-up
+of `.ci/run`, about 65 to 70 minutes is expected, against the limit of 120.
+On 8 cores the CPU is below that of the earlier 969 s run and the longest
+run is unchanged, so the half-hour aim stays met on an idle machine.
+
+### 7.7 Run of make test-long
+
+`make test-long` holds 58 top-level runs after the narrowing, besides its
+model and invariant tests. One run of it was started in this session on a
+clean clone (nice 10, `LONG_JOBS=2`, cores 2 to 7), shortest runs first.
+By 02:10 it had passed 65 tests and failed none: the long model tests, the
+ten planted faults of the invariant checkers, and the counter runs of the
+build without Chase in 2x200G, 1x200G+2x100G and 4x100G, where PREFEC,
+UNCORR, DEC_FAIL, TAIL_REJECT and SLOT_USED of every channel equal the
+model. The other 55 top-level runs were running or not started (K20). Its
+log is `build/top/runs/*_run/*/sim.log` and `replay.log` per run.
+
+### 7.8 Coverage of the top level
 
 `make coverage-top` ran for the single-channel build only, on an earlier
 design (K29). Merged with the unit runs, every unit reached at least 97.8%
