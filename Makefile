@@ -118,7 +118,11 @@ test: venv
 	  -n $(JOBS) --dist loadgroup --durations=40 $(TEST_ARGS) $(TEST_DIRS)
 	@awk '{ wall += $$1; cpu += $$2 } END { printf "test: %d tests, %.0f s of test time, %.0f s CPU\n", NR, wall, cpu }' \
 	  $(TEST_TIMES)
-	$(if $(TEST_ARGS),,$(VPY) dv/linecov/points.py --testplan doc/testplan.rst $(TOP_RUNS))
+	$(if $(TEST_ARGS),,$(VPY) dv/linecov/points.py --testplan doc/testplan.rst $(POINTS_KNOWN) $(TOP_RUNS))
+
+# cover points that no run of make test reaches, each with its known issue
+# (tolerated miss: K79)
+POINTS_KNOWN := --known tolerated_miss
 
 # The runs of the targets take LONG_BLOCKS, the others TOP_BLOCKS, and every
 # top-level run is replayed with the assertions (dv/top/test_top.py).

@@ -191,7 +191,8 @@ The open items of the testbenches and checks are listed below.
    K79   The cover point tolerated miss is never reached.            ``marker_corruption`` ends when its two blocks are out
          ``marker_corruption`` claims a missed marker in LOCKED,     (7,452 core cycles), before the corrupted marker of
          but its run ends before that marker arrives, so its check   superframe 5 (line cycle 7,650). The test needs a longer
-         of no loss of frame holds without a miss.                   run; it has not been changed.
+         of no loss of frame holds without a miss.                   run; it has not been changed. ``make test`` reports the
+                                                                     point as never hit without failing on it.
    K78   In the transmit unit test, ``underrun`` and both            They run a fixed number of cycles, so they are bounded, but
          soft-reset tests fail a stalled line with an empty-capture  check the capture without first testing that it is empty.
          ``ValueError`` instead of a clear message.                  The other six tests fail such a stall on their cycle

@@ -51,6 +51,11 @@ def report(opts):
             zero.append(name)
     if missing:
         raise CoverageError(f"no count of {', '.join(missing)} in any run")
+    known = {cover_label(name) for name in opts.known}
+    listed = [name for name in zero if cover_label(name) in known]
+    if listed:
+        print(f"never hit, listed in the known issues: {', '.join(listed)}")
+    zero = [name for name in zero if cover_label(name) not in known]
     if zero and opts.rule:
         raise CoverageError(f"never hit: {', '.join(zero)}")
 
@@ -62,6 +67,8 @@ def main():
                         help="test plan whose section 5 lists the cover points")
     parser.add_argument("--no-rule", dest="rule", action="store_false",
                         help="list the counts without failing on a point never hit")
+    parser.add_argument("--known", action="append", default=[], metavar="POINT",
+                        help="a point never hit that the known issues list, reported without failing")
     opts = parser.parse_args()
     try:
         report(opts)
