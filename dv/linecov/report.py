@@ -30,7 +30,7 @@ UNIT_FILES = {
     "sched":    ["asb_sched*.sv"],
     "egress":   ["asb_egress*.sv"],
     "tx":       ["asb_tx*.sv"],
-    "csr":      ["asb_csr*.sv"],
+    "csr":      ["asb_csr*.sv", "lib/asb_csr_*.sv"],
     "top":      ["asb_top.sv"],
 }
 SHARED = "shared"
