@@ -166,7 +166,8 @@ its last beat that TKEEP does not mark.
 
 A packet's byte count is ``GROUP_BITS / 8`` for every beat before its TLAST
 beat, plus the number of TKEEP bits set in its TLAST beat. TKEEP is taken
-as all ones on the other beats. A TLAST beat must mark at least byte 0.
+as all ones on the other beats. The TKEEP bits of a TLAST beat must be a
+run of ones from byte 0, at least one byte long.
 
 4.2 Configuration
 -----------------

@@ -11,6 +11,10 @@ triple-error-correcting BCH(1020,990) components, decoded in the syndrome
 domain over a six-block window per channel. The net rate is 448 Gb/s. This
 is release 1.0 of the block.
 
+The repository also holds Assabet-PAS, a probabilistic-shaping distribution
+matcher and dematcher with its own top level, documents and tests (section
+10).
+
 ## 2 Block diagram
 
 The units of `asb_top` and their data paths are drawn below. Every unit
@@ -486,4 +490,113 @@ The documents of the block are listed below.
 | Assabet-FEC Test Plan             | `doc/testplan.rst`      | test plan, cover points and model figures        |
 | Known Issues                      | `doc/known_issues.rst`  | open issues, missed targets and checks not run   |
 | Register header                   | `sw/asb_regs.h`         | register map for software                        |
+| Assabet-PAS Specification         | `doc/pas/specification.rst` | shaping code, bit order, frames, latency     |
+| Assabet-PAS Interface             | `doc/pas/interface.rst` | ports, registers, resets and ordering rules      |
+| Assabet-PAS register header       | `sw/asb_pas_regs.h`     | register map of Assabet-PAS for software         |
 | Tools of the Flow                 | `tools/README.rst`      | the tool of each step and its version            |
+
+## 10 Assabet-PAS
+
+### 10.1 Design
+
+Assabet-PAS is the probabilistic amplitude shaping companion of
+Assabet-FEC, with its own top level (`asb_pas_top`), file list
+(`rtl/pas/asb_pas.f`), registers (`sw/asb_pas_regs.h`), documents and
+tests. It shares only the library modules of `rtl/lib` with Assabet-FEC:
+the RAM wrapper, the synchronizer and the register crossing. Its transmit
+path is a constant-composition distribution matcher of block length
+N = 128, which turns `5 k` client bits per cycle into five blocks of 128
+amplitude bits, each with exactly `w` ones. Its receive path is the
+dematcher, which checks the weight and range of every block and turns the
+blocks back into client bits. Both paths carry 640 amplitude bits per
+cycle of the 400 MHz core clock, for every `w` from 1 to 64 and in bypass.
+
+```
+ client bits                                                        640 amplitude bits
+ i_tx_client_*  +---------------+  L x k  +---------------+  L x N  +----------------+  o_tx_line_*
+ -------------->| asb_pas_tx_in |-------->| asb_pas_match |-------->| asb_pas_tx_out |------------->
+ TKEEP, TLAST   | frame check,  |         | 2 N stages    |         | group FIFO on  |  TLAST, TUSER
+                | gearbox,      |<--------+---------------+---------| macros,        |
+                | credits       |   credits                         | stream master  |
+                +---------------+                                   +----------------+
+
+ 640 amplitude bits                                                 client bits
+ i_rx_line_*    +---------------+  L x N  +-----------------+ L x k +----------------+  o_rx_client_*
+ -------------->| asb_pas_rx_in |-------->| asb_pas_dematch |------>| asb_pas_rx_out |------------->
+ TUSER, TLAST   | frame check,  |         | 2 N + 1 stages, |       | group FIFO,    |  TKEEP, TUSER,
+                | credits       |<--------| weight, range   |-------| gearbox        |  TLAST
+                +---------------+  credits+-----------------+       +----------------+
+
+ APB4 <--> asb_pas_csr: configuration per path, counters, interrupts (register crossing of rtl/lib)
+```
+
+### 10.2 Features
+
+- Constant-composition distribution matcher and dematcher of block length
+  128, five blocks a cycle, weight `w` from 1 to 64 set per path, and a
+  bypass mode that passes 128 bits per block through the same stages.
+- Frames of 1 to 4,095 groups per path, with the mode, `w` and frame length
+  taken at the first beat of each frame, so a frame never mixes settings.
+- Length checks on both client and line inputs (short packets zero-filled
+  or ended, long packets cut and drained), weight and range checks of every
+  received block, and a TUSER flag from the FEC decoder carried to the
+  client beats.
+- Output FIFOs of 320 groups on SRAM macros behind credits, so backpressure
+  stops intake and never the pipelines.
+- A soft reset per path that completes the frame in progress and keeps the
+  output streams legal.
+- APB4 registers with checked configuration writes, shadowed counters and
+  interrupts.
+
+The shaping code, bit order, frames and latencies are given in the
+Assabet-PAS Specification (`doc/pas/specification.rst`), and the ports,
+registers and resets in the Assabet-PAS Interface (`doc/pas/interface.rst`).
+
+### 10.3 Building and testing
+
+`rtl/pas/asb_pas.f` lists the sources of `asb_pas_top`, with the simulation
+models of `rtl/asb_sim_models.f`. `scripts/pas_tables.py` generates the
+binomial table `rtl/pas/asb_pas_binom_pkg.sv` and the table of `k` in the
+Specification, and `make lint` checks that both are current. The block's
+checks run within the targets of section 5:
+
+| Target        | Assabet-PAS part                                                       |
+|---------------|------------------------------------------------------------------------|
+| `lint`        | Verilator `-Wall` and slang at the default size (N = 128) and the      |
+|               | layout size (N = 16, GROUP_BITS = 80), and the generated tables        |
+| `elab`        | elaboration checks of `asb_pas_top`                                    |
+| `test`        | the reference model's own tests (`dv/pas/model`), the matcher and      |
+|               | dematcher unit tests (exhaustive at N = 16, random at N = 128 for      |
+|               | every `w` and bypass) and 16 top-level tests (`dv/pas/top`)            |
+| `test-long`   | the throughput and latency run over 195 frames and a long round trip   |
+| `mutants`     | the block's 30 rows of the fault-injection table                      |
+
+### 10.4 Measured results
+
+Each figure below was measured by the make target named with it, on seed 1.
+
+| Target                                   | Result                                                        | Make target   |
+|------------------------------------------|---------------------------------------------------------------|---------------|
+| 640 amplitude bits per cycle, no bubble  | 8,225 groups in 8,225 cycles over 65 back-to-back frames at   | `make test`   |
+|                                          | every `w` and in bypass, input keeping up and TREADY held     |               |
+|                                          | 24,675 groups in 24,675 cycles over 195 frames, before the    | `make test-long` list, run alone |
+|                                          | last changes of the intake and output registers               |               |
+| Matcher and dematcher exact inverses,    | every index at every `w` at N = 16 (91,728 groups), every     | `make test`   |
+| every block of weight `w`                | 16-bit block at every `w` through the dematcher (589,824      |               |
+|                                          | groups), 13,000 random groups each at N = 128; round trip     |               |
+|                                          | through both paths at every `w` and in bypass, bit-exact      |               |
+| Constant latency, the same in bypass     | transmit 263 cycles (2 N + 7), receive 264 cycles (2 N + 8)   | `make test`   |
+|                                          | at every `w` and in bypass, with the receive rule of K90      |               |
+| Fault injection, 30 rows                 | 30 killed by their tests                                      | `make mutants`|
+
+The top-level tests also cover backpressure held past the FIFO depth at
+w = 1, w = 64 and bypass with m = 1, 2 and a large m, mid-frame
+configuration changes, length, weight, range and flag errors on each input,
+a soft reset of each path on a stalled beat, a core reset and an APB reset
+alone in mid-traffic with an access on every port in the first cycle after
+each, and the registers.
+
+### 10.5 Misses
+
+The open items of the block are listed in the Known Issues document, K90
+to K92. `make test-long` has not been run whole on this design.
