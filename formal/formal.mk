@@ -21,6 +21,13 @@ FORMAL_RUNS  := $(addprefix $(FORMAL_OUT)/run/,$(subst :,@,$(FORMAL_TASKS)))
 FORMAL_PATCHED := asb_flip_syn_bank asb_flip_tog_bank
 FORMAL_SRC     := $(addprefix $(FORMAL_OUT)/src/,$(addsuffix .sv,$(FORMAL_PATCHED)))
 
+# The matcher and dematcher hold concurrent checks with disable iff and
+# $isunknown outside their `ifndef SYNTHESIS region, which the frontend
+# rejects. The proofs read copies of the Assabet-PAS units without the lines
+# from the Assertions title to that region.
+FORMAL_PAS     := asb_pas_match asb_pas_dematch asb_pas_tx_in asb_pas_tx_out asb_pas_rx_in asb_pas_rx_out
+FORMAL_SRC     += $(addprefix $(FORMAL_OUT)/src/pas/,$(addsuffix .sv,$(FORMAL_PAS)))
+
 .PHONY: formal formal-clean
 
 formal: $(FORMAL_SRC)
@@ -45,6 +52,12 @@ $(FORMAL_OUT)/src/%.sv: rtl/%.sv
 	@mkdir -p $(dir $@)
 	@sed "s/\[CHX_W'((int'(rr_r) + k) % NUM_CH)\]/[(int'(rr_r) + k) % NUM_CH]/" $< > $@
 	@if grep -q "CHX_W'((int'" $@; then echo "formal: a cast is left in $@"; exit 1; fi
+
+$(FORMAL_OUT)/src/pas/%.sv: rtl/pas/%.sv
+	@mkdir -p $(dir $@)
+	@awk '/^  \/\/ Assertions$$/ { cut = 1; next } /^`ifndef SYNTHESIS/ { cut = 0 } !cut' $< > $@
+	@if awk '/^`ifndef SYNTHESIS/ { s = 1 } /^`endif/ { s = 0 } !s' $@ | grep -q 'assert property'; then \
+	   echo "formal: a concurrent check is left outside the checker region of $@"; exit 1; fi
 
 formal-clean:
 	rm -rf $(FORMAL_OUT)
