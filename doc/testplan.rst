@@ -2064,3 +2064,100 @@ assertions in the simulator's fast program. The per-cycle work that stays
 in Python is in the cocotb run (the symbol driver and the edge count of the
 invariant checkers), which waits on the replay through the pipe and does
 not set the rate.
+
+18 Assabet-PAS
+==============
+
+18.1 Design
+-----------
+
+The matcher, the dematcher and the credit loops of Assabet-PAS are proved
+at small sizes with the flow of section 14. Sizes, rules and register
+behaviour are those of the Assabet-PAS Specification and the Assabet-PAS
+Interface document. The restatement of these properties as concurrent
+assertions in simulation, and the line and branch coverage of the block,
+are not in place yet (Known Issues, K93).
+
+18.2 Formal proofs
+------------------
+
+The proofs read copies of the Assabet-PAS units that ``formal/formal.mk``
+writes without the few concurrent checks that stand outside their
+``SYNTHESIS`` region (``$isunknown`` and ``disable iff`` are not read by
+the proof frontend). Those checks run in simulation. The harness of each
+proof gives the weight in 1 to ``N / 2``, the frame length in 1 to 3 and
+``k`` from the table of the specification, and leaves every other input
+free in every cycle, including ENABLE, SOFT_RESET, the mode and TREADY.
+
+.. table:: Assabet-PAS proofs
+
+   ========================  ==============================================  ===============  ========================
+   Proof                     Properties                                      Sizes            Scope
+   ========================  ==============================================  ===============  ========================
+   ``asb_pas_round_trip``    every shaped block has weight ``w``, a bypass   ``N`` = 8,       k-induction, depth 36
+                             block is its index, the dematcher returns the   one lane
+                             index of every ``w`` in 1 to 4 and every
+                             index below ``2^k``, with no block flagged
+   ``asb_pas_tx:credit``     credits plus the groups in the index register,  ``N`` = 4,       k-induction, depth 24
+                             the matcher, the FIFO and the credit register   ``GROUP_BITS``
+                             equal ``FIFO_DEPTH``, groups issued equal the   = 8,
+                             groups written plus those in the pipeline,      ``FIFO_DEPTH``
+                             the FIFO count never passes ``FIFO_DEPTH``, no  = 4
+                             write finds it full, no credit returns to a
+                             full count
+   ``asb_pas_rx``            the same counts for the receive path, with the  as above         k-induction, depth 24
+                             FIFO write two registers after the dematcher
+                             and the credit returned at the FIFO read
+   ``asb_pas_tx:order``      every group issued carries the mode and         as above,        bounded, depth 22
+                             weight of its frame and TLAST on its ``m``-th   matcher cut to
+                             group, beats leave in issue order with their    a delay of 2
+                             TLAST, each TLAST closes exactly ``m`` beats    cycles
+                             of its frame, TUSER only with TLAST
+   ========================  ==============================================  ===============  ========================
+
+The round trip at ``N`` = 8 covers the weights 1 to 4, whose ``k`` are 3, 4,
+5 and 6. Its depth exceeds the 33 cycles of the matcher and the dematcher,
+and the pipelines hold no state that outlives a group, so the induction
+closes and the proof is unbounded. The credit proofs run the real matcher
+and dematcher at ``N`` = 4 and also close by induction.
+
+The order proof cuts the matcher to a plain delay of two cycles, so that
+each block is its index and every beat can be told from the others. The
+matcher itself is covered by the round trip proof, and the credit proof
+keeps its real latency. A scoreboard of the harness takes each frame's
+settings where the transmit intake loads them, counts the groups at the
+index register and holds every group and frame length until its beat
+leaves. The first beat of a frame leaves about 9 cycles after its first
+client beat (three intake stages, the gearbox, the index register, the
+delay and the FIFO read), so 22 steps hold a run of short frames of both
+modes leaving back to back. The induction step fails on scoreboard states
+that no run reaches.
+
+18.3 Proof results
+------------------
+
+The runs below were made task by task with ``formal/sby_run.sh``, as
+``make formal`` calls it, on an 8-core machine with a load average of 20
+to 50. CPU times are user seconds of the task and its children.
+
+.. table:: Assabet-PAS proof results
+
+   ========================  =====================================  ====================================
+   Proof                     Result                                 Time
+   ========================  =====================================  ====================================
+   ``asb_pas_round_trip``    proved, k-induction at depth 36        23 s wall, 8.7 s CPU
+   ``asb_pas_tx:credit``     proved, k-induction at depth 24        12 s wall, 2.7 s CPU
+   ``asb_pas_rx``            proved, k-induction at depth 24        14 s wall, 3.5 s CPU
+   ``asb_pas_tx:order``      bounded, depth 22                      126 s wall, 106 s CPU
+   ========================  =====================================  ====================================
+
+A change of a checked index showed that the round trip proof is not
+vacuous (a planted error at ``w`` = 3, index 5 failed in the base case and
+the induction). The credit proofs first ran with PDR, which did not finish
+within 600 s. The order proof was first run with the matcher cut to its own
+latency of 8 cycles, where ABC reached depth 22 without a failure in 80 s
+of engine time, and depth 26 did not fit within 600 s. An earlier pass of
+the three unbounded tasks at a load average near 70 timed out after 1,185
+s of wall time with 2 to 3 s of user CPU, because the machine was short of
+memory. The four tasks add about 121 s of CPU to ``make formal``. They
+have not yet been run within a whole ``make formal`` or ``make ci``.

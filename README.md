@@ -570,6 +570,8 @@ checks run within the targets of section 5:
 |               | every `w` and bypass) and 16 top-level tests (`dv/pas/top`)            |
 | `test-long`   | the throughput and latency run over 195 frames and a long round trip   |
 | `mutants`     | the block's 30 rows of the fault-injection table                      |
+| `formal`      | the round trip of a matcher and dematcher pair at N = 8, the credit    |
+|               | counts of both paths and the transmit frame order, at small sizes      |
 
 ### 10.4 Measured results
 
@@ -588,6 +590,9 @@ Each figure below was measured by the make target named with it, on seed 1.
 | Constant latency, the same in bypass     | transmit 263 cycles (2 N + 7), receive 264 cycles (2 N + 8)   | `make test`   |
 |                                          | at every `w` and in bypass, with the receive rule of K90      |               |
 | Fault injection, 30 rows                 | 30 killed by their tests                                      | `make mutants`|
+| Formal proofs                            | round trip at N = 8 over every `w` and index and both credit  | `make formal` |
+|                                          | counts proved by induction, transmit frame order bounded at   |               |
+|                                          | depth 22 (K93)                                                |               |
 
 The top-level tests also cover backpressure held past the FIFO depth at
 w = 1, w = 64 and bypass with m = 1, 2 and a large m, mid-frame
@@ -599,4 +604,7 @@ each, and the registers.
 ### 10.5 Misses
 
 The open items of the block are listed in the Known Issues document, K90
-to K92. `make test-long` has not been run whole on this design.
+to K93. The dematcher has not been synthesized at full size, its proofs are
+not yet restated as assertions in simulation, its coverage is not measured,
+and it has not been laid out. The long runs of `make test-long` passed on
+the design before its last register changes and have not been run since.
