@@ -275,20 +275,21 @@ The open items of the shaping companion block are listed below.
          and so do the frames behind it until the input pauses or a  beat a cycle. The input never stops for it. The Assabet-PAS
          shaped group leaves a free cycle (throughput_latency        Specification, section Latency and throughput, states the
          checks every beat against this rule).                       rule.
-   K91   Assabet-PAS has no make target of its own for synthesis.    The full-size run of the dematcher waited behind other
-         Synthesis runs of each unit at full size with the options   full-size runs on a shared machine and was not made. The
-         and unit constraints of ``make synth`` gave estimates of    stage-B add of the dematcher is the path to split if its
-         +3 ps (asb_pas_match, 850,510 cells), +43 ps (tx_in),       full-size run misses. The target that synthesizes and times
-         +210 ps (tx_out), +382 ps (rx_in), +39 ps (rx_out) and      the block in parts was written but is not in this landing.
-         +356 ps (csr). asb_pas_dematch was synthesized only at one
-         lane of N = 128, where its estimate misses by 8 ps.
+   K91   Assabet-PAS has no make target of its own for synthesis,    The targets that synthesize the block in parts, lay it out
+         layout or gate-level runs yet. Runs of each unit at full    at N = 16 and run its netlists from X were written and run,
+         size with the options and unit constraints of make synth    but depend on a rework of make synth that is not in the
+         gave estimates of +12 ps (asb_pas_match, 849,519 cells),    repository yet. Their figures are therefore not given as
+         +3 ps (asb_pas_dematch, 800,480 cells), +43 ps (tx_in),     results of a make target.
+         +179 ps (tx_out), +382 ps (rx_in), +39 ps (rx_out) and
+         +356 ps (csr), so the matcher and dematcher meet 2.5 ns
+         with little margin.
    K92   Read back without layout buffers, the full-size netlists    The paths run through nets of high fanout that layout
-         of asb_pas_match (-344.9 ps), asb_pas_tx_out (-453.9 ps)    buffers: the compare result of the matcher and the RAM
-         and asb_pas_rx_out (-179.6 ps) miss 2.5 ns.                 address of the 55 macros of each FIFO. Their estimates meet
-                                                                     the clock.
+         of asb_pas_match (-350.5 ps), asb_pas_dematch (-205.3 ps),  buffers: the compare result of the matcher and the RAM
+         asb_pas_tx_out (-453.9 ps) and asb_pas_rx_out (-179.6 ps)   address of the 55 macros of each FIFO. Their estimates meet
+         miss 2.5 ns.                                                the clock.
    K93   The proofs of Assabet-PAS are not yet restated as           The checkers and the coverage builds were written but did
          concurrent assertions in its simulations, and its line and  not finish a run on the loaded machine, so they are not in
-         branch coverage is not measured (not in make coverage).     this landing. The real Verilator build of the matcher at N =
-         The transmit order proof is bounded at depth 22.            16 did not finish in 10 minutes. Depth 26 of the order proof
-                                                                     did not fit in the 600 s of a task.
+         branch coverage is not measured (not in make coverage).     the repository yet. The real Verilator build of the matcher
+         The transmit order proof is bounded at depth 22.            at N = 16 did not finish in 10 minutes. Depth 26 of the
+                                                                     order proof did not fit in the 600 s of a task.
    ====  ==========================================================  ============================================================

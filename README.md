@@ -604,7 +604,7 @@ each, and the registers.
 ### 10.5 Misses
 
 The open items of the block are listed in the Known Issues document, K90
-to K93. The dematcher has not been synthesized at full size, its proofs are
-not yet restated as assertions in simulation, its coverage is not measured,
-and it has not been laid out. The long runs of `make test-long` passed on
+to K93. The block has no synthesis, layout or gate-level target of its own
+yet, its proofs are not yet restated as assertions in simulation, and its
+coverage is not measured. The long runs of `make test-long` passed on
 the design before its last register changes and have not been run since.
