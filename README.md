@@ -433,12 +433,14 @@ run is unchanged, so the half-hour aim stays met on an idle machine.
 `make test-long` holds 58 top-level runs after the narrowing, besides its
 model and invariant tests. One run of it was started in this session on a
 clean clone (nice 10, `LONG_JOBS=2`, cores 2 to 7), shortest runs first.
-By 02:10 it had passed 65 tests and failed none: the long model tests, the
-ten planted faults of the invariant checkers, and the counter runs of the
-build without Chase in 2x200G, 1x200G+2x100G and 4x100G, where PREFEC,
-UNCORR, DEC_FAIL, TAIL_REJECT and SLOT_USED of every channel equal the
-model. The other 55 top-level runs were running or not started (K20). Its
-log is `build/top/runs/*_run/*/sim.log` and `replay.log` per run.
+It was stopped at 52% of its tests, with 80 passed and none failed: the
+long model tests, the ten planted faults of the invariant checkers, and the
+counter and corrected-count runs of the builds without Chase and without
+histograms in 2x200G, 1x200G+2x100G and 4x100G, where the counters of every
+channel equal the model. The other top-level runs,
+among them every zero-drop, isolation and fairness run at its long size,
+had not run (K20). Each run's log is `build/top/runs/*_run/*/sim.log`, with
+`replay.log` beside it.
 
 ### 7.8 Coverage of the top level
 
