@@ -107,14 +107,14 @@ The open items of the testbenches and checks are listed below.
          on an earlier design), and the other tests of the list at
          300 blocks (``every_map``, ``latency``, ``corr_counter``,
          ``tx_line/chmap=3`` and the lists of the other builds)
-         have not been run. A run of the narrowed list started
-         in this session at nice 10 with ``LONG_JOBS`` 2 had, by
-         02:10, passed 65 tests and failed none: the long model
-         tests, the ten planted invariant faults and the counter
-         runs of the build without Chase in 2x200G,
-         1x200G+2x100G and 4x100G (every counter equal to the
-         model). Its other 55 top-level runs were running or not
-         started.
+         have not been run. A run of the narrowed list at nice
+         10 with ``LONG_JOBS`` 2 was stopped at 52% of its tests,
+         with 80 passed and none failed: the long model tests,
+         the ten planted invariant faults, and the counter and
+         corrected-count runs of the builds without Chase and
+         without histograms in 2x200G, 1x200G+2x100G and 4x100G
+         (every counter equal to the model). Its other top-level
+         runs had not run.
    K26   ``make test`` checks the last beat of every block against   Time. The last-beat figures also rest on a launch-to-output
          the Specification in 1x400G and 2x200G of the default       offset of 33 cycles that reproduces all 21 first-beat
          build and in 1x400G of the reduced builds. The 100G maps    figures but is not a stage figure of the Specification.
