@@ -141,7 +141,7 @@ The open items of the testbenches and checks are listed below.
                                                                      undecided.
    K34   The flip bank proofs hold the flush input low, so the       The bound checkers restart their token counts at a flush.
          flush at an epoch change is checked only in simulation.
-   K38   The time of ``make ci`` on 2 cores has not been measured    The machine ran the work of other sessions at a load average
+   K38   The time of ``make ci`` on 2 cores has not been measured    The machine ran other work at a load average
          on an idle machine. A run pinned to 2 cores had done 27 of  of 35 to 45, and the pinned run's simulators got about 30%
          its 169 tests after 95 minutes, and the estimate for 2      of a core each. The estimate rests on the 7,140 s of CPU of
          idle cores is 65 to 70 minutes with the companion block's   an earlier idle run, less the moved runs. ``.ci/run`` took

@@ -100,9 +100,8 @@ def pytest_collection_modifyitems(config, items):
 # test, and only their order matters. The first pattern that matches a node id
 # gives its weight, which is scaled for the reduced builds.
 #
-# make test-long takes the lightest first instead. Its whole run outlasts a
-# working session on a shared machine, and a run stopped early then holds the
-# most results.
+# make test-long takes the lightest first instead. Its whole run is long on a
+# shared machine, and a run stopped early then holds the most results.
 RUN_SECONDS = (
     ("*target_tests:isolation/*",      1200),
     ("*target_tests:fairness/chmap=1*", 470),

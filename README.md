@@ -393,17 +393,17 @@ with assertions gave under load, that is 1,400 to 1,700 s of CPU. On 2 cores
 `make ci` runs its steps one after another (`CI_LANES` 1), each with 2
 workers, so no two steps hold their builds in memory at once.
 
-The FEC part of `make ci` was run on a clean clone of this branch pinned to
+The FEC part of `make ci` was run on a clean clone pinned to
 2 cores (`taskset -c 0,1`, nice 5, `JOBS=2`, one lane) while the machine ran
-the work of other sessions at a load average of 35 to 45. The lint step,
+other work at a load average of 35 to 45. The lint step,
 which needs about 5 GB with two builds at once, was run apart and the other
 steps in sequence, which is the order of one lane. The table below gives
 each step's wall and CPU seconds in that run. CPU seconds on the loaded
 machine are up to twice those of an idle one, because the cores are shared
 with other work.
 
-The state of each step at the end of the session is given in the table
-below. No step of the pinned run ended in the session.
+The state of each step when the run was stopped is given in the table
+below. No step of the pinned run ended.
 
 | Step                  | Cores   | State at 02:10                                                          |
 |-----------------------|---------|-------------------------------------------------------------------------|
@@ -431,7 +431,7 @@ run is unchanged, so the half-hour aim stays met on an idle machine.
 ### 7.7 Run of make test-long
 
 `make test-long` holds 58 top-level runs after the narrowing, besides its
-model and invariant tests. One run of it was started in this session on a
+model and invariant tests. One run of it was started on a
 clean clone (nice 10, `LONG_JOBS=2`, cores 2 to 7), shortest runs first.
 It was stopped at 52% of its tests, with 80 passed and none failed: the
 long model tests, the ten planted faults of the invariant checkers, and the
@@ -458,8 +458,8 @@ full. Each has its line and reason in the Known Issues document, which
 lists every open item of the block.
 
 - The time of `make ci` on 2 cores has not been measured on an idle
-  machine, and the run pinned to 2 cores beside other work did not end in
-  the session (section 7.6, K38).
+  machine, and the run pinned to 2 cores beside other work was stopped before
+  it ended (section 7.6, K38).
 - asb_flip misses 2.5 ns at full size by the synthesis estimate, by 230 ps
   from the epoch input to the flush of its toggle banks (K41).
 - The joined netlist is not timed as a whole, because reading it back
