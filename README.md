@@ -362,18 +362,23 @@ asb_flip (1 channel, 4 banks, 10 of 14 one-channel tests, 198 s).
 
 ### 7.5 Checks of make ci
 
-The checks of `make ci` gave the figures below.
+The checks of `make ci` gave the figures below, from one run of `.ci/run`
+on a clean clone on 8 cores, with Assabet-PAS in every step. The run took
+2,160 s; the test step set the time (2,043 s, 7,228 s of CPU), and the
+second lane ran coverage (1,274 s), the fault runs (492 s), lint (321 s),
+the proofs (117 s) and elaboration (30 s). Only documents changed after it.
 
 | Check                                   | Result                                                                 | Make target     |
 |-----------------------------------------|------------------------------------------------------------------------|-----------------|
-| Unit, model, invariant and top-level    | 160 passed, 11 skipped                                                 | `make test`     |
-| tests                                   |                                                                        |                 |
-| Fault injection, 69 one-line faults     | 64 killed by their tests, 3 proved equivalent, 2 waived                | `make mutants`  |
-| Formal proofs                           | 5 proved unbounded or by induction, 3 bounded at depth 48 (K47)        | `make formal`   |
-| Line and branch coverage of the unit    | 99.2% of lines and 98.3% of branches, every unit at 95.8% or more of   | `make coverage` |
-| testbenches                             | both                                                                   |                 |
-| Lint and elaboration                    | no warning or finding in any of the four builds                        | `make lint`,    |
-|                                         |                                                                        | `make elab`     |
+| Unit, model, invariant and top-level    | 206 passed, 11 skipped, every cover point of the test plan hit but     | `make test`     |
+| tests of both blocks                    | tolerated miss (K79)                                                   |                 |
+| Fault injection, 99 one-line faults     | 94 killed by their tests, 3 proved equivalent, 2 waived                | `make mutants`  |
+| Formal proofs                           | 8 proved unbounded or by induction, 3 bounded at depth 48 (K47), the   | `make formal`   |
+|                                         | transmit frame order of Assabet-PAS bounded at depth 22                |                 |
+| Line and branch coverage of the unit    | 99.2% of lines and 98.3% of branches, every unit of Assabet-FEC at     | `make coverage` |
+| testbenches                             | 95.8% or more of both                                                  |                 |
+| Lint and elaboration                    | no warning or finding in any of the four builds or in Assabet-PAS at   | `make lint`,    |
+|                                         | either size                                                            | `make elab`     |
 
 ### 7.6 Time of make ci
 
