@@ -223,10 +223,12 @@ as listed below, and the weight of a channel is its number of slots.
    3      4x100G           0       1       2       3       1, 1, 1, 1
    =====  ===============  ======  ======  ======  ======  ==========
 
-The receive calendar advances on every valid receive cycle, and the
-transmit calendar on every accepted transmit cycle. A channel of weight 1
-or 2 starts every superframe in its lowest slot. In 1x400G, 1,530 is not a
-multiple of 4, so superframes start in slots 0 and 2 in turn.
+The receive calendar advances on every valid receive cycle, and the transmit
+calendar on every accepted transmit cycle. The transmit calendar is at slot
+0 in the first accepted cycle after the core reset, and a map change does
+not move it. A channel of weight 1 or 2 starts every superframe in its
+lowest slot. In 1x400G, 1,530 is not a multiple of 4, so superframes start
+in slots 0 and 2 in turn.
 
 4 Receive front end
 ===================
@@ -537,17 +539,20 @@ block in ``EGR_DROP``, not in the stream.
 
 The transmit path takes one client stream whose TDEST selects the channel.
 Null bytes are dropped and TLAST is ignored, so each channel's input is a
-byte stream. Byte ``i`` of TDATA carries client bits ``8i`` to ``8i+7``,
-low bit first, and the egress packs them the same way. The buffer of
-channel 0 holds 10 beats, that of channel 1 holds 9 and those of channels 2
-and 3 hold 8. TREADY follows the space of the addressed channel, and a
-sideband (``o_tx_space``) shows the space of every channel. When the framer builds a
+byte stream. Byte ``i`` of TDATA carries client bits ``8i`` to ``8i+7``, low
+bit first, and the egress packs them the same way. The buffer of channel 0
+holds 10 beats, that of channel 1 holds 9 and those of channels 2 and 3
+hold 8. TREADY follows the space of the addressed channel, and a sideband
+(``o_tx_space``) shows the space of every channel. When the framer builds a
 row and fewer bytes are buffered than the row takes (60, or 56 in an
 overhead row), the whole row gets zero client bytes and the buffered bytes
-wait for the next row. An underrun is counted once for each transmit cycle
-in which one or more rows of the channel are zero-filled. The zero bytes are
-scrambled like any other client bytes. A beat for a channel in transmit soft
-reset or absent from the map is accepted, discarded and counted.
+wait for the next row. The framer of channel 0 builds up to three rows a
+cycle, that of channel 1 two and those of channels 2 and 3 one, never across
+a row group or a block. An underrun is counted once for each such cycle with
+a zero-filled row, after the channel's first client byte since the core
+reset or its transmit soft reset. The zero bytes are scrambled like any
+other client bytes. A beat for a channel in transmit soft reset or absent
+from the map is accepted, discarded and counted.
 
 Per channel the framer inserts the overhead, the scrambler runs, and the
 staircase encoder forms the parity of each row from the column remainders
@@ -586,14 +591,15 @@ description of the transmit unit.
 =========
 
 Every stage on the receive data path has a fixed latency and no ready input,
-so the latency of a channel depends only on its rate and on the index of the
-block in the superframe, never on the data or on another channel. The
-figures count clock cycles. A stage whose input is presented in cycle ``a``
-and whose output is presented in cycle ``b`` has a latency of ``b - a``. The
-source column says how each figure was obtained: read from the RTL (RTL),
-checked cycle by cycle by the unit testbench (unit), or measured in a
-simulation of the top level in which TREADY stays high (top). The top-level
-figures were taken from the default build.
+so on a line without invalid input cycles the latency of a channel depends
+only on its rate and on the index of the block in the superframe, never on
+the data or on another channel. The figures count clock cycles. A stage
+whose input is presented in cycle ``a`` and whose output is presented in
+cycle ``b`` has a latency of ``b - a``. The source column says how each
+figure was obtained: read from the RTL (RTL), checked cycle by cycle by the
+unit testbench (unit), or measured in a simulation of the top level in which
+TREADY stays high (top). The top-level figures were taken from the default
+build.
 
 7.1 Stages
 ----------
@@ -631,14 +637,17 @@ The latency of each stage is given below.
    Transmit line               line cycle built                ``o_tx_valid``                  3       RTL
    ==========================  ==============================  ==============================  ======  ==================
 
-The aligned cycle is presented with the input cycle that completes its
-rotation, so the frame aligner takes six cycles from that second input
-cycle. Rows are emitted from the tick of the third cycle of their row group
-on, so the first rows of a group reach the memories two ticks of the channel
-after its first cycle, plus the three cycles of arrival. The transmit path
-builds rows and line cycles only when the calendar asks for them, so the
-time a client byte waits in the channel buffer depends on the buffer level
-and is not a fixed figure.
+The aligner forms every aligned cycle, offset 0 included, from two input
+cycles. The aligned cycle is presented with the next valid input cycle,
+which completes its rotation, and the frame aligner takes six cycles from
+that input cycle. Its 7 cycles therefore count from the first input cycle
+only when the next one is valid. The counts of a tick (PREFEC, CORR) also
+wait for that input cycle, and a stopped line holds them. Rows are emitted
+from the tick of the third cycle of their row group on, so the first rows of
+a group reach the memories two ticks of the channel after its first cycle,
+plus the three cycles of arrival. The transmit path builds rows and line
+cycles only when the calendar asks for them, so the time a client byte waits
+in the channel buffer depends on the buffer level and is not a fixed figure.
 
 7.2 Decode loop
 ---------------
@@ -707,11 +716,12 @@ seven places later arrives, at the ticks that emit the same rows (section
 5.2). A beat is launched at the first own tick at which the rows that fill
 it have been read out, or row 509 for the last beat, at most one beat per
 tick and in packet order (section 5.9). Every beat then reaches the output
-33 cycles after the input cycle of its launching tick. This offset is not a
-stage figure of section 7.1, but it is the one value with which these rules
-give every first-beat figure of the table above. The same rules give the
-last-beat figures below, and the reference model computes both tables from
-them.
+32 cycles after the first valid input cycle that follows the input cycle of
+its launching tick. This offset is not a stage figure of section 7.1, but it
+is the one value with which these rules give every first-beat figure of the
+table above. The same rules give the last-beat figures below, and the
+reference model computes both tables from them. Both tables hold for a line
+without invalid input cycles.
 
 .. table:: End-to-end latency by channel rate, last beat
 
@@ -772,9 +782,12 @@ of the crossing's synchronizers. Each event is listed below.
                                 within the time given in the Interface document, and an access
                                 set up after the reset ends waits for it and completes
                                 normally.
-   Core clock stopped           The crossing cannot answer. An access waits with PREADY low and
-                                does not complete until the core clock runs again or the APB
-                                reset is asserted.
+   Core clock stopped           An access taken while the register crossing is open waits with
+                                PREADY low until the core clock runs again or the APB reset is
+                                asserted. An access that finds the crossing closed, because it
+                                has not reopened after a reset or because an APB reset came
+                                during the stop, ends with PSLVERR after 32 pclk cycles and is
+                                not applied.
    Receive soft reset           The channel goes to HUNT and its epoch advances. Its open
                                 packet is closed at once by a closing beat (TLAST and TUSER
                                 set, TKEEP clear, zero data) and the rest of its block is
