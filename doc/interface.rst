@@ -58,8 +58,9 @@ every cycle in which that reset input is low. The ports are listed below.
    ``o_rx_tvalid``       out    1       receive stream valid
    ``i_rx_tready``       in     1       receive stream ready
    ``o_rx_tdata``        out    1280    client data, byte ``i`` in bits ``8i+7:8i``
-   ``o_rx_tkeep``        out    160     all ones, except on the last beat of a packet and on a
-                                        closing beat, whose TKEEP is clear
+   ``o_rx_tkeep``        out    160     all ones, except on the last beat of a packet, where
+                                        bytes 0 to 39 (0 to 23 for block 0) are set, and on a
+                                        closing beat, where it is clear
    ``o_rx_tlast``        out    1       last beat of a block
    ``o_rx_tdest``        out    2       channel
    ``o_rx_tuser``        out    1       block uncorrectable, set on every beat of its packet
@@ -109,7 +110,8 @@ those of channel 0. The registers are listed below.
    0x004     BUILD           RO    [0] CHASE_EN, [1] SCHED_EN, [2] HIST_EN,
                                    [10:8] number of channels, [21:16] pool lanes
    0x008     MAP             RW    [1:0] channel map, reset 0
-   0x00C     STATUS          RO    [3:0] lock per channel, [8] map write refused
+   0x00C     STATUS          RO    [3:0] channel in LOCKED, one bit per channel,
+                                   [8] map write refused
                                    (sticky, cleared through MAP_CLR), [9] map write
                                    possible (no closing beat pending and the flip
                                    path idle)
@@ -168,15 +170,16 @@ INT_ENABLE is set until the cycle after no such bit is set.
    ====  ==============================================
 
 Counters count from core reset and wrap. Each read returns the value
-captured by the last SNAPSHOT write. The counters of one channel are listed
-below by offset.
+captured by the last SNAPSHOT write, and 0 before the first SNAPSHOT after a
+core reset. The counters of one channel are listed below by offset.
 
 .. table:: Counters per channel
 
    ======  ==================  ==========================================================
    Offset  Name                Counts
    ======  ==================  ==========================================================
-   0x00    PREFEC_LO           bits changed by the inner decoder, low 32 bits
+   0x00    PREFEC_LO           bits changed by the inner decoder in the channel's cycles
+                               while it is LOCKED, low 32 bits
    0x04    PREFEC_HI           same, high 16 bits
    0x08    CORR_LO             ones of the toggle rows of delivered blocks, all 510
                                columns, low 32 bits
@@ -207,12 +210,14 @@ therefore captures every block with TUSER whose last beat left before the
 write, and can also capture one whose packet is in delivery or has not yet
 started to leave.
 
-Histogram bin ``b`` (0 to 15) of a channel counts the block times in which
-the channel used ``16 b`` to ``16 b + 15`` pool cycles, and bin 15 also
-counts every larger figure. Histograms are captured by SNAPSHOT as well. In a build
-without ``HIST_EN`` every address from 0x200 to 0x2FF is unmapped: a read
-or a write there ends with PSLVERR, a read returns zero and a write has no
-effect.
+Histogram bin ``b`` (0 to 15) of a channel counts the channel's block events
+at which it had used ``16 b`` to ``16 b + 15`` pool cycles since its
+previous block event, and bin 15 also counts every larger figure. The count
+of a program cut by a loss of frame thus goes into the first block event of
+the next chain, and a block time without a block event is not counted.
+Histograms are captured by SNAPSHOT as well. In a build without ``HIST_EN``
+every address from 0x200 to 0x2FF is unmapped: a read or a write there ends
+with PSLVERR, a read returns zero and a write has no effect.
 
 5 Clocks
 ========
@@ -250,8 +255,10 @@ ends when its setup phase is sampled at a pclk edge later than the last edge
 of that reset's clock at which the reset input was low.
 
 Every APB access crosses to the core domain, is applied there in one core
-cycle, and its answer crosses back. Each access ends with one of the two
-outcomes below. No register of section 4 has a read side effect.
+cycle, and its answer crosses back. With the crossing open and the core
+clock running, an access ends at most 5 core cycles plus 6 pclk cycles after
+its first access cycle. Each access ends with one of the two outcomes below.
+No register of section 4 has a read side effect.
 
 1. An access answered OKAY was applied exactly once. A write changed its
    register once, and a read returned the value of its register in one core
@@ -293,16 +300,18 @@ below.
                         takes at most 5 core cycles plus 20 pclk cycles after the later reset
                         ends.
    Crossing closed      An access that finds the crossing closed for 32 pclk cycles, counted from
-                        its first access cycle, ends with PSLVERR and is not applied. For pclk
-                        periods from 1.3 ns to 7.3 ns with the 2.5 ns core clock the crossing
-                        reopens within this limit, so only an access that meets a core reset
-                        can end this way.
+                        its first access cycle, ends with PSLVERR and is not applied, even while
+                        the core clock is stopped. For pclk periods from 1.3 ns to 7.3 ns with
+                        the 2.5 ns core clock running, the crossing reopens within this limit,
+                        so only an access that meets a core reset can end this way.
    ===================  ============================================================================
 
-The core reset is synchronous, so both the reset and the PSLVERR bound need
-a running core clock. While the core clock is stopped the crossing cannot
-answer: an access waits with PREADY low and does not complete until the
-core clock runs again or the APB reset is asserted.
+The core reset is synchronous, so both the reset and its PSLVERR bound need
+a running core clock. While the core clock is stopped, an access that finds
+the crossing closed, because it has not reopened after a reset or because an
+APB reset came during the stop, ends with PSLVERR after 32 pclk cycles and
+is not applied. Only an access taken while the crossing is open waits with
+PREADY low until the core clock runs again or the APB reset is asserted.
 
 Every signal between the two clock domains passes the register crossing
 through two-flop synchronizers. The configuration, status, counter and
@@ -325,7 +334,9 @@ below.
    ===============================================  =========================================================
    Requests                                         Outcome
    ===============================================  =========================================================
-   counter event and SNAPSHOT in the same cycle     the event counts towards the next snapshot
+   counter event and SNAPSHOT in the same cycle     the event counts towards the next snapshot. A transmit
+                                                    beat discarded at the handshake of core cycle ``t`` is a
+                                                    counter event in cycle ``t + 1``.
    interrupt event and W1C of its bit, same cycle   the bit stays set
    MAP write and a soft reset release               the write is checked against the resets in force in the
                                                     core cycle in which it is applied
