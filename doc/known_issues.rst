@@ -242,8 +242,12 @@ The open items of synthesis, layout and the formal proofs are listed below.
          of each clock). They do not reach the 32-cycle wait of an   proofs are not deepened.
          access held in core reset, nor every access after an APB
          reset.
-   K50   An APB access cannot complete while the core clock is       It waits with PREADY low until the clock runs or the APB
-         stopped.                                                    reset is asserted (Specification, section Resets).
+   K50   An APB access taken while the register crossing is open     It waits with PREADY low until the clock runs or the APB
+         cannot complete while the core clock is stopped.            reset is asserted. An access that finds the crossing
+                                                                     closed, because it has not reopened after a reset or
+                                                                     because an APB reset came during the stop, ends with
+                                                                     PSLVERR after 32 pclk cycles and is not applied
+                                                                     (Specification, section Resets).
    K56   Read back without buffers, the full-size netlists time      The paths run through nets of high fanout that only layout
          below 2.5 ns at the slow corner in asb_flip (-10,149.9      buffers: in asb_syn the issue slot and channel decode from
          ps), asb_syn (-4,920.5 ps; -796.0 ps from registers),       ``i_iss`` (266 and 264 loads, kept unregistered because the
