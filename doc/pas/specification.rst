@@ -228,9 +228,10 @@ of mode, ``w`` and ``m``.
 ==============
 
 The receive path splits each amplitude beat into ``L`` blocks, dematches
-each and packs the ``L k`` bits of every group into the client stream.
-Credits count groups, and each entry of the receive FIFO holds the bits and
-flags of one group, so backpressure stops intake and never the pipeline.
+each and packs the ``L k`` bits of every group into the client stream. A
+beat is issued in the cycle in which it is accepted. Credits count groups,
+and each entry of the receive FIFO holds the bits and flags of one group, so
+backpressure stops intake and never the pipeline.
 
 The TUSER bit of an amplitude input beat marks data that the FEC decoder
 could not correct. Its blocks are dematched as usual and counted as
