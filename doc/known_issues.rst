@@ -116,12 +116,12 @@ The open items of the testbenches and checks are listed below.
          (every counter equal to the model). Its other top-level
          runs had not run.
    K26   ``make test`` checks the last beat of every block against   Time. The last-beat figures also rest on a launch-to-output
-         the Specification in 1x400G and 2x200G of the default       offset of 33 cycles that reproduces all 21 first-beat
-         build and in 1x400G of the reduced builds. The 100G maps    figures but is not a stage figure of the Specification.
-         of the default build and the multi-channel maps of the      The latency runs of the 100G maps are 24,480 line cycles
-         reduced builds check it only in ``make test-long``.         each, about 500 s of CPU at the 43 to 52 cycles per CPU
-                                                                     second of the build with assertions, so they moved to
-                                                                     ``make test-long``.
+         the Specification in 1x400G and 2x200G of the default       offset of 32 cycles from the next valid input cycle, which
+         build and in 1x400G of the reduced builds. The 100G maps    reproduces all 21 first-beat figures but is not a stage
+         of the default build and the multi-channel maps of the      figure of the Specification. The latency runs of the 100G
+         reduced builds check it only in ``make test-long``.         maps are 24,480 line cycles each, about 500 s of CPU at
+                                                                     the 43 to 52 cycles per CPU second of the build with
+                                                                     assertions, so they moved to ``make test-long``.
    K29   The top-level runs of the four-channel builds have no line  The instrumented default build is 3.4 to 4.15 million lines
          or branch coverage. ``make coverage-top`` runs the          of C++, because the simulator's compiler gives every bank
          single-channel build only, which last ran in an earlier     and lane instance code of its own. Narrowing the
