@@ -356,14 +356,14 @@ below.
    bank                                             own update port
    crossing update and own clear, one codeword      clear, then XOR (the issue rule keeps them apart)
    lending and the owner, one pool cycle            the owner issues if it can
-   APB access during core reset                     outcome 1 or 2 of section 5, or PSLVERR and no effect if
+   APB access during core reset                     outcome 1 or 2 of section 6, or PSLVERR and no effect if
                                                     the core reset is held through the whole access
    core reset and the answer to an access           OKAY if the core applied the access before the reset, the
                                                     application counted once, and otherwise outcome 1 or 2
-                                                    of section 5
+                                                    of section 6
    APB reset during an access                       abandoned on the APB side, applied at most once and
                                                     before any access set up after the reset
    APB access before the crossing has reopened      PREADY waits for the crossing, and an access that still
                                                     finds it closed after 32 pclk cycles ends with PSLVERR
-                                                    and no effect (section 5)
+                                                    and no effect (section 6)
    ===============================================  =========================================================
