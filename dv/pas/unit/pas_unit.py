@@ -1,5 +1,5 @@
 # =============================================================================
-# pas_unit.py : pipeline harness of the matcher and dematcher tests
+# pas_unit.py : harness and builds of the Assabet-PAS unit tests
 # =============================================================================
 
 import os
@@ -177,18 +177,26 @@ async def run_pipeline(dut, cycles, latency, read_outputs, describe):
 # -----------------------------------------------------------------------------
 # pytest entry
 # -----------------------------------------------------------------------------
-def build_and_run(unit, variant, test_module, seed):
+def build_and_run(unit, variant, test_module, seed, parameters=None, wrapper=None):
+    """Builds the unit, or the wrapper of dv/pas/unit around it, and runs the
+    cocotb tests of test_module."""
     from cocotb_tools.runner import get_runner
 
     rtl = asb_paths.rtl_dir()
     sources = [rtl / "pas" / "asb_pas_binom_pkg.sv", rtl / "pas" / "asb_pas_pkg.sv",
                rtl / "pas" / f"asb_pas_{unit}.sv"]
+    toplevel = f"asb_pas_{unit}"
+    if wrapper:
+        sources.append(HERE / f"{wrapper}.sv")
+        toplevel = wrapper
+    if parameters is None:
+        parameters = {"N": variant.n, "LANES": variant.lanes, "TAG_W": variant.tag_width}
     build = asb_paths.build_dir(f"pas_{unit}") / variant.name
     runner = get_runner("verilator")
     runner.build(
         sources=sources,
-        hdl_toplevel=f"asb_pas_{unit}",
-        parameters={"N": variant.n, "LANES": variant.lanes, "TAG_W": variant.tag_width},
+        hdl_toplevel=toplevel,
+        parameters=parameters,
         build_dir=build,
         build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique",
                     "-O2"] + asb_paths.coverage_args(),
@@ -198,7 +206,7 @@ def build_and_run(unit, variant, test_module, seed):
     xml = build / "results.xml"
     xml.unlink(missing_ok=True)
     runner.test(
-        hdl_toplevel=f"asb_pas_{unit}",
+        hdl_toplevel=toplevel,
         test_module=test_module,
         build_dir=build,
         test_dir=build,
