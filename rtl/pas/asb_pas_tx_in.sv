@@ -133,7 +133,7 @@ module asb_pas_tx_in
   // The skid register keeps TREADY a register output. A beat taken while
   // stage 0 stalls waits there, and TREADY falls for the next cycle.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !run) begin
+    if (!i_rst_n) begin
       s0_valid_r   <= 1'b0;
       skid_valid_r <= 1'b0;
     end else begin
@@ -170,10 +170,10 @@ module asb_pas_tx_in
   assign s0_ends    = (remain <= 0);
   assign s0_short   = s0_r.last && !s0_ends;
   assign s0_long    = s0_ends && (!s0_r.last || remain <= -8);
-  assign s0_move    = s0_valid_r && run && (s0_drop || !s1_valid_r || s1_move);
+  assign s0_move    = s0_valid_r && (!run || s0_drop || !s1_valid_r || s1_move);  // flushed in a soft reset
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !run) begin
+    if (!i_rst_n) begin
       drain_r <= 1'b0;
     end else if (s0_move) begin
       drain_r <= (s0_drop || s0_ends) && !s0_r.last;
@@ -419,6 +419,48 @@ module asb_pas_tx_in
   a_ready_in_soft_reset: assert property (@(posedge i_clk) i_cfg.soft_reset |-> !o_tready);
   a_frame_groups: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (s1_move && s1_first_r) |-> (s1_cfg_r.frame_groups != '0));
+
+  // length errors, once per packet
+  // The packet bytes are counted again at the handshake. An error found there
+  // waits in stage 0 or the skid register until stage 0 reports it, and a
+  // soft reset must not drop it.
+  logic [FRAME_BITS_W-1:0] packet_bytes_r;
+  logic [FRAME_BITS_W-1:0] packet_limit_r;
+  logic                    packet_flagged_r;
+  logic [FRAME_BITS_W-1:0] packet_bytes;
+  logic [FRAME_BITS_W-1:0] packet_limit;
+  logic                    packet_flagged;
+  logic                    intake_error;
+  logic [             1:0] errors_waiting_r;
+
+  always_comb begin
+    packet_limit   = in_packet_r ? packet_limit_r
+                   : FRAME_BITS_W'((int'(i_cfg.frame_groups) * LANES * int'(i_cfg.k) + 7) / 8);
+    packet_bytes   = (in_packet_r ? packet_bytes_r : '0) + FRAME_BITS_W'(i_tlast ? $countones(i_tkeep) : BYTES);
+    packet_flagged = in_packet_r && packet_flagged_r;
+    intake_error   = take && !packet_flagged
+                   && (i_tlast ? (packet_bytes != packet_limit) : (packet_bytes >= packet_limit));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      packet_bytes_r   <= packet_flagged ? packet_bytes_r : packet_bytes;
+      packet_limit_r   <= packet_limit;
+      packet_flagged_r <= packet_flagged || intake_error;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) errors_waiting_r <= '0;
+    else errors_waiting_r <= errors_waiting_r + 2'(intake_error) - 2'(s0_error);
+  end
+
+  a_len_error_found: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s0_error |-> (errors_waiting_r != '0));
+  a_len_error_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    errors_waiting_r <= 2'(s0_valid_r) + 2'(skid_valid_r));
+  a_flushed_when_cleared: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (reset_state_r == SR_CLEARED) |-> !s0_valid_r && !skid_valid_r);
 `endif
   // verilog_format: on
 
