@@ -283,10 +283,10 @@ The open items of the shaping companion block are listed below.
          layout or gate-level runs yet. Runs of each unit at full    at N = 16 and run its netlists from X were written and run,
          size with the options and unit constraints of make synth    but depend on a rework of make synth that is not in the
          gave estimates of +12 ps (asb_pas_match, 849,519 cells),    repository yet. Their figures are therefore not given as
-         +3 ps (asb_pas_dematch, 800,480 cells), +43 ps (tx_in),     results of a make target.
-         +179 ps (tx_out), +382 ps (rx_in), +39 ps (rx_out) and
-         +356 ps (csr), so the matcher and dematcher meet 2.5 ns
-         with little margin.
+         +3 ps (asb_pas_dematch, 800,480 cells), +37 ps (tx_in),     results of a make target. ``make synth-module`` cannot
+         +179 ps (tx_out), +382 ps (rx_in), +39 ps (rx_out) and      read the Assabet-PAS file list, whose paths are relative
+         +356 ps (csr), so the matcher and dematcher meet 2.5 ns     to the list, so the tx_in figure comes from its recipe run
+         with little margin.                                         by hand with that list.
    K92   Read back without layout buffers, the full-size netlists    The paths run through nets of high fanout that layout
          of asb_pas_match (-350.5 ps), asb_pas_dematch (-205.3 ps),  buffers: the compare result of the matcher and the RAM
          asb_pas_tx_out (-453.9 ps) and asb_pas_rx_out (-179.6 ps)   address of the 55 macros of each FIFO. Their estimates meet
