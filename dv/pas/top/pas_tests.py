@@ -2,6 +2,7 @@
 # pas_tests.py : top-level tests of asb_pas_top
 # =============================================================================
 
+import collections
 import os
 from math import comb
 
@@ -659,6 +660,212 @@ async def tx_soft_reset(dut):
 @cocotb.test()
 async def rx_soft_reset(dut):
     await soft_reset(dut, "rx")
+
+
+# -----------------------------------------------------------------------------
+# Transmit length errors cut by a soft reset
+# -----------------------------------------------------------------------------
+# Settings whose frame fits one client beat, so that every packet is either
+# accepted whole or not at all, with B below 80 bytes where a long one-beat
+# packet is possible.
+ONE_BEAT = [config(w=1, m=13), config(w=2, m=8), config(w=3, m=7), config(w=8, m=2),
+            config(w=32, m=1), config(w=64, m=1)]
+
+# A client beat refused for four transmit latencies means that the FIFO and
+# its credits are full.
+STALL_CYCLES = 4 * (2 * N + 7)
+
+
+def one_beat_packet(bench, cfg, nbytes, number):
+    data = bench.rng.getrandbits(8 * nbytes).to_bytes(nbytes, "little")
+    beats = model.packet_beats(data)
+    assert len(beats) == 1
+    return Packet(beats, label=f"packet {number} ({nbytes} of {cfg.frame_bytes} bytes)")
+
+
+def issued_frame(cfg, beats, seen):
+    """Groups issued and model frame of a whole packet's output, most issued first."""
+    got = [(s.tdata, s.tlast, s.tuser) for s in seen]
+    for issued in range(cfg.m, 0, -1):
+        frame = model.tx_frame(cfg, beats, issued=issued)
+        if [(b.tdata, b.tlast, b.tuser) for b in frame.beats] == got:
+            return issued, frame
+    return None, None
+
+
+async def cut_round(bench, cfg, sizes, hold=False, ready_chance=1.0, settle=0):
+    """Packets of the given sizes, cut by a soft reset once the intake has
+    stopped behind the held output or after settle cycles. Returns the
+    problems found."""
+    source, sink = bench.tx_client, bench.tx_line
+    problems = []
+    expected = collections.Counter()
+    start = await bench.counters()
+    await bench.write(TX_CFG, cfg_value(cfg.w, cfg.m, cfg.bypass))
+    if hold:
+        sink.hold_low = 10 ** 9
+    else:
+        sink.ready_chance = ready_chance
+    frames_before = len(sink.frames)
+    packets = []
+    for number, nbytes in enumerate(sizes):
+        packet = one_beat_packet(bench, cfg, nbytes, number)
+        source.push(packet)
+        sink.expect(Expected(None, packet.label, cfg))
+        packets.append(packet)
+    if hold:
+        def stopped():
+            if source.stall_run >= STALL_CYCLES:
+                return True
+            quiet = bench.cycle - (source.accepted[-1] if source.accepted else 0)
+            return not source.packets and not source.valid and quiet >= STALL_CYCLES
+        await bench.wait_for(stopped, 20_000, "intake stopped behind the held output")
+    else:
+        await bench.cycles(settle)
+
+    # Clear the event before the snapshot, so that every error counted after
+    # the snapshot must raise it again.
+    await bench.write(INT_RAW, event_bits("TX_LEN_ERR"))
+    before = await bench.counters()
+
+    # Soft reset with the output released. A beat already presented stays
+    # presented, as the stream rules require, and is taken as a new packet
+    # once the path is cleared and the bit is clear.
+    await bench.write(TX_CTRL, CTRL_ENABLE | CTRL_SOFT_RESET)
+    source.hold = True
+    source.packets.clear()
+    pending = source.current if source.valid else None
+    sink.hold_low = 0
+    sink.ready_chance = 1.0
+    await bench.wait_status(0x1, 0x1)
+
+    # frames that left against the model, in packet order
+    accepted = [p for p in packets if p.accepted]
+    left = sink.frames[frames_before:]
+    wrong = sum(len(model.packet_bytes(p.beats)) != cfg.frame_bytes for p in accepted)
+    if sink.frame:
+        problems.append(f"{len(sink.frame)} beats of an unfinished frame after the path was cleared")
+    if len(left) > len(accepted):
+        problems.append(f"{len(left)} frames left for {len(accepted)} packets accepted")
+    for position, (frame, packet) in enumerate(zip(left, accepted)):
+        issued, want = issued_frame(cfg, packet.beats, frame.seen)
+        if issued is None:
+            problems.append(f"{packet.label}: output of {len(frame.seen)} beats matches the model for no "
+                            f"count of groups issued")
+        elif issued < cfg.m and position != len(left) - 1:
+            problems.append(f"{packet.label}: filled after {issued} groups, but frames followed it")
+        else:
+            expected.update(want.counters)
+
+    # The model counts a packet once a group of its frame is issued, and the
+    # Interface counts every transmit packet of wrong length, so the packets
+    # dropped before their first group are added here.
+    dropped = accepted[len(left):]
+    expected["TX_LEN_ERR"] += sum(len(model.packet_bytes(p.beats)) != cfg.frame_bytes for p in dropped)
+    sink.flush()
+    bench.log.info(f"cut round {label(cfg)}: {len(accepted)} packets accepted ({wrong} of wrong length), "
+                   f"{len(left)} frames left, {len(dropped)} dropped, TX_LEN_ERR {before['TX_LEN_ERR']} "
+                   f"before the soft reset")
+
+    # Events with the path cleared, before the presented beat is taken. Every
+    # error due after the snapshot must have raised TX_LEN_ERR again.
+    raw = await bench.read(INT_RAW)
+    late = start["TX_LEN_ERR"] + expected["TX_LEN_ERR"] - before["TX_LEN_ERR"]
+    if not raw & event_bits("TX_RESET_DONE"):
+        problems.append(f"INT_RAW {raw:#x} without TX_RESET_DONE")
+    if late > 0 and not raw & event_bits("TX_LEN_ERR"):
+        problems.append(f"INT_RAW {raw:#x} with the path cleared: no TX_LEN_ERR event for the {late} "
+                        f"length errors due after it was cleared")
+    if raw & event_bits("TX_LEN_ERR"):
+        await bench.cycles(3)
+        if bench.irq != 1:
+            problems.append("o_irq low with TX_LEN_ERR enabled and raised")
+
+    # the presented beat starts the first frame after the soft reset
+    if pending is not None:
+        frame = model.tx_frame(cfg, pending.beats)
+        sink.expect(Expected(frame.beats, pending.label + ", after the soft reset", cfg))
+        expected.update(frame.counters)
+    await bench.write(TX_CTRL, CTRL_ENABLE)
+    await bench.wait_status(0x1, 0x0)
+    await bench.drain()
+    source.hold = False
+
+    # counts of the round
+    bench.expected_counts.update(expected)
+    counts = await bench.counters()
+    got = {name: (counts[name] - start[name]) & 0xFFFFFFFF for name in COUNTERS}
+    want = {name: expected.get(name, 0) for name in COUNTERS}
+    if got != want:
+        diff = {n: (got[n], want[n]) for n in COUNTERS if got[n] != want[n]}
+        problems.append(f"counts of the round (read, expected) {diff} after {len(accepted)} packets accepted "
+                        f"before the soft reset, {wrong} of wrong length, {len(left)} frames issued from them "
+                        f"and {int(pending is not None)} packet taken after it")
+    raw = await bench.read(INT_RAW)
+    await bench.write(INT_RAW, raw)
+    return problems
+
+
+async def len_err_cut(dut, nbytes):
+    bench = await started(Bench(dut, limit=200_000))
+    await bench.write(INT_ENABLE, event_bits("TX_LEN_ERR"))
+    cfg = config(w=1, m=13)
+    assert cfg.frame_bytes == 57
+    problems = await cut_round(bench, cfg, [nbytes] * 60, hold=True)
+
+    # the path runs on after the soft reset
+    bench.tx_packet(cfg, nbytes=nbytes, label="wrong length after the soft reset")
+    bench.tx_packet(cfg, label="whole after the soft reset")
+    await bench.drain()
+    counts = await bench.counters()
+    want = {name: bench.expected_counts.get(name, 0) & 0xFFFFFFFF for name in COUNTERS}
+    if counts != want:
+        problems.append(f"counters after two more packets {counts}, expected {want}")
+    assert not problems, "; ".join(problems)
+
+
+@cocotb.test()
+async def tx_len_err_cut_short(dut):
+    await len_err_cut(dut, 20)
+
+
+@cocotb.test()
+async def tx_len_err_cut_long(dut):
+    await len_err_cut(dut, 70)
+
+
+@cocotb.test()
+async def tx_len_err_cut_mixed(dut):
+    """Right and wrong lengths at random settings, cut at random points."""
+    bench = await started(Bench(dut, limit=400_000))
+    await bench.write(INT_ENABLE, event_bits("TX_LEN_ERR"))
+    problems = []
+    for number in range(10):
+        cfg = bench.rng.choice(ONE_BEAT)
+        hold = number % 3 == 0
+        count = FIFO_DEPTH // cfg.m + bench.rng.randint(2, 12) if hold else bench.rng.randint(4, 60)
+        sizes = []
+        for _ in range(count):
+            pick = bench.rng.random()
+            if pick < 0.4:
+                sizes.append(cfg.frame_bytes)
+            elif pick < 0.7 or cfg.frame_bytes == 80:
+                sizes.append(bench.rng.randint(1, cfg.frame_bytes - 1))
+            else:
+                sizes.append(bench.rng.randint(cfg.frame_bytes + 1, 80))
+        found = await cut_round(bench, cfg, sizes, hold=hold, ready_chance=bench.rng.uniform(0.2, 1.0),
+                                settle=bench.rng.randint(0, 1500))
+        problems += [f"round {number} ({label(cfg)}): {text}" for text in found]
+
+    cfg = config(w=3, m=7)
+    await bench.write(TX_CFG, cfg_value(cfg.w, cfg.m))
+    bench.tx_packet(cfg, label="whole after the last soft reset")
+    await bench.drain()
+    counts = await bench.counters()
+    want = {name: bench.expected_counts.get(name, 0) & 0xFFFFFFFF for name in COUNTERS}
+    if counts != want:
+        problems.append(f"counters at the end {counts}, expected {want}")
+    assert not problems, f"{len(problems)} problems: " + "; ".join(problems)
 
 
 # -----------------------------------------------------------------------------

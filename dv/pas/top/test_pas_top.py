@@ -43,6 +43,9 @@ CI_TESTS = [
     "rx_length_errors",
     "tx_soft_reset",
     "rx_soft_reset",
+    "tx_len_err_cut_short",
+    "tx_len_err_cut_long",
+    "tx_len_err_cut_mixed",
     "core_reset",
     "apb_reset",
     "throughput_latency",
@@ -56,6 +59,9 @@ LONG_TESTS = [
 
 # known failures, kept in the lists and expected to fail until the case is fixed
 KNOWN_FAILURES = {
+    "tx_len_err_cut_short": "known issue: TX_LEN_ERR misses packets dropped by a soft reset",
+    "tx_len_err_cut_long":  "known issue: TX_LEN_ERR misses packets dropped by a soft reset",
+    "tx_len_err_cut_mixed": "known issue: TX_LEN_ERR misses packets dropped by a soft reset",
 }
 
 
