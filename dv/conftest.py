@@ -147,6 +147,7 @@ RUN_SECONDS = (
     ("*test_pas_top[[]backpressure_*",   17),
     ("*test_pas_top[[]*_soft_reset*",    10),
     ("*test_pas_top[[]tx_len_err_cut_*", 10),
+    ("*clock_tests:*",                    5),
     ("*test_pas_top[[]*",                 7),
 )
 # The long runs of make test-long, in seconds at about 100 cycles a second,

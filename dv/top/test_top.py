@@ -108,6 +108,11 @@ BUILD_CI_TESTS = [
     "build_tests:apb_reset",
     "build_tests:rx_soft_reset",
     "build_tests:tx_soft_reset",
+    "clock_tests:stopped_clock_wait",
+    "clock_tests:stopped_clock_reset/delay=0",
+    "clock_tests:stopped_clock_reset/delay=1",
+    "clock_tests:stopped_clock_reset/delay=2",
+    "clock_tests:stopped_clock_reset/delay=3",
 ]
 BUILD_LONG_TESTS = [
     "build_tests:latency/chmap=1",
@@ -151,6 +156,8 @@ SYNC_MODEL = ROOT / "dv" / "sim" / "asb_sync.sv"
 
 # known failures, kept in the lists and expected to fail until the issue is closed
 KNOWN_FAILURES = {
+    "clock_tests:stopped_clock_wait":  "known issue: a_complete fails while the core clock is stopped",
+    "clock_tests:stopped_clock_reset": "known issue: a_clean_ok fails on the closed-crossing PSLVERR",
 }
 
 # tests that need a map other than 1x400G, left out of the single-channel build
