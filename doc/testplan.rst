@@ -480,7 +480,8 @@ that need a map other than 1x400G.
    ============  ===================================================================
 
 The reset tests are ``core_reset``, ``apb_reset``, ``rx_soft_reset`` and
-``tx_soft_reset``. In the test lists the tests of this section carry the
+``tx_soft_reset``. Every build also runs the stopped-clock tests of section
+16.5. In the test lists the tests of this section carry the
 prefix ``build_tests:`` and a map the suffix ``/chmap=N`` (0 for 1x400G, 1
 for 2x200G, 2 for 1x200G+2x100G, 3 for 4x100G).
 
@@ -1605,7 +1606,44 @@ offset and times, both resets are then applied, and the sweep goes on, so a
 run lists every failing access. The cases of a run are written to
 ``cases.json`` in its build folder.
 
-16.5 Results
+16.5 Stopped core clock
+-----------------------
+
+The Interface document lets the core clock stop. An access then waits with
+PREADY low until the clock runs again, and an access that finds the
+crossing closed ends with PSLVERR after 32 pclk cycles and is not applied.
+The tests below drive ``asb_top`` with a core clock that the testbench can
+stop and restart low, at the pclk period of 7.3 ns, with the checkers of
+``asb_csr`` bound as in ``make test``. They stand in
+``dv/top/clock_tests.py``, carry the prefix ``clock_tests:`` in the test
+lists, and run in every build.
+
+.. table:: Stopped-clock tests
+
+   ==========================  ============================================================  ====
+   Test                        Stimulus and check                                            List
+   ==========================  ============================================================  ====
+   ``stopped_clock_wait``      a read of SCALE completes, then the core clock stops for      CI
+                               100 pclk cycles while a write of SCALE waits; PREADY stays
+                               low through the stop, and the write then ends OKAY and
+                               SCALE reads the written value
+   ``stopped_clock_reset``     both resets for 4 core cycles, the core clock stopped 0 to    CI
+                               3 core edges after their release (``/delay=N``, one run
+                               each) and a write of SCALE set up once the APB reset has
+                               ended, with the clock stopped for 100 pclk cycles; the
+                               write either ends with PSLVERR in access cycle 32 to 34
+                               while the clock is stopped and SCALE keeps its reset
+                               value, or waits, ends OKAY after the clock runs again and
+                               is applied
+   ==========================  ============================================================  ====
+
+In both tests a write and a read of SCALE and of SYNC follow once the clock
+runs again, and each must end OKAY with the written value. An access is
+applied exactly once where it ends OKAY, which the ports cannot show for a
+write of SCALE, so that part of the rule is left to ``a_okay_once`` and
+``a_at_most``.
+
+16.6 Results
 ------------
 
 The runs below were made with the RTL assertions and the bound checkers of
@@ -2161,3 +2199,41 @@ the three unbounded tasks at a load average near 70 timed out after 1,185
 s of wall time with 2 to 3 s of user CPU, because the machine was short of
 memory. The four tasks add about 121 s of CPU to ``make formal``. They
 have not yet been run within a whole ``make formal`` or ``make ci``.
+
+18.4 Length errors cut by a soft reset
+--------------------------------------
+
+The tests below check that TX_LEN_ERR counts every transmit packet of wrong
+length that was accepted, also where a soft reset drops the packet before
+its frame issues a group. They stand in ``dv/pas/top/pas_tests.py``. Every
+packet is one client beat, so it is accepted whole or not at all, and the
+settings keep ``B`` below 80 bytes so that a long packet fits one beat. A
+round queues the packets, clears the TX_LEN_ERR event, takes a snapshot,
+sets SOFT_RESET and releases the line output. Once STATUS shows the path
+cleared, the frames that left are compared in order with the model for the
+number of groups each issued, the last one possibly completed with fill.
+The counts of the round must equal the model's counts for those frames plus
+one TX_LEN_ERR for each dropped packet of wrong length. INT_RAW must hold
+TX_RESET_DONE and, where length errors were due after the snapshot,
+TX_LEN_ERR, and ``o_irq`` must be high with that event enabled. A beat
+presented when SOFT_RESET is set stays presented and starts the first frame
+after the soft reset.
+
+.. table:: Length-error tests with a soft reset
+
+   ==========================  ============================================================  ====
+   Test                        Stimulus and check                                            List
+   ==========================  ============================================================  ====
+   ``tx_len_err_cut_short``    W 1, FRAME_GROUPS 13 (``B`` = 57), 20-byte packets with the   CI
+                               line output held until the client beat has waited 1,052
+                               cycles (four transmit latencies), then one round as above;
+                               two more packets after the soft reset
+   ``tx_len_err_cut_long``     the same with 70-byte packets                                 CI
+   ``tx_len_err_cut_mixed``    ten rounds at settings drawn from the seed among six with     CI
+                               ``B`` from 50 to 79 bytes, packets of the right length,
+                               short or long, drawn in the ratio 4 to 3 to 3; every third
+                               round holds the output and queues ``FIFO_DEPTH / m`` plus
+                               2 to 12 packets, the others run 4 to 60 packets under
+                               random TREADY and set SOFT_RESET 0 to 1,500 cycles after
+                               queueing them
+   ==========================  ============================================================  ====
