@@ -17,6 +17,8 @@ LAST_CYCLE     = 34            # latest PREADY cycle of that answer
 ACCESS_LIMIT   = 100           # pclk cycles an access may take with the clock running
 WATCHDOG_NS    = 200_000
 
+log = logging.getLogger("cocotb.clock_tests")
+
 
 # -----------------------------------------------------------------------------
 # Clocks, resets and APB accesses
@@ -142,16 +144,14 @@ async def stopped_clock_wait(dut):
     assert got == 0x3132, f"SCALE reads {got:#x}"
 
     await bench.stop_core_clock()
-    write = cocotb.start_soon(bench.access(REGS["SCALE"], True, 0x4142))
+    write = cocotb.start_soon(bench.access(REGS["SCALE"], True, 0x4142, STOP_CYCLES + ACCESS_LIMIT))
     await ClockCycles(dut.i_pclk, STOP_CYCLES)
     problems = []
     if write.done():
         problems.append(f"write ended with the core clock stopped: {write.result()}")
     bench.run_core_clock()
     result = await write
-    logging.getLogger("cocotb.clock_tests").info(
-        f"write set up {STOP_CYCLES} pclk cycles before the clock ran again ended {result} "
-        f"(PRDATA, PSLVERR, access cycles)")
+    log.info(f"write that waited on the stopped clock ended {result} (PRDATA, PSLVERR, access cycles)")
     if result is None or result[1]:
         problems.append(f"write that waited on the stopped clock ended with {result}, expected OKAY")
     got = await bench.okay(REGS["SCALE"], what="read of SCALE after the wait")
@@ -180,7 +180,7 @@ async def stopped_clock_reset(dut, delay):
     else:
         bench.halt()
     await bench.apb_reset_ended()
-    write = cocotb.start_soon(bench.access(REGS["SCALE"], True, 0x4142))
+    write = cocotb.start_soon(bench.access(REGS["SCALE"], True, 0x4142, STOP_CYCLES + ACCESS_LIMIT))
     await ClockCycles(dut.i_pclk, STOP_CYCLES)
     problems = []
     early = write.result() if write.done() else None
@@ -204,7 +204,6 @@ async def stopped_clock_reset(dut, delay):
     got = await bench.okay(REGS["SCALE"], what="read of SCALE after the clock ran again")
     if got != want:
         problems.append(f"SCALE reads {got:#x} after the write ({result}), expected {want:#x}")
-    logging.getLogger("cocotb.clock_tests").info(f"stop {delay} core edges after the resets: write ended {result} "
-                    f"(PRDATA, PSLVERR, access cycles)")
+    log.info(f"stop {delay} core edges after the resets: write ended {result} (PRDATA, PSLVERR, access cycles)")
     problems += await after_restart(bench, RESET_VALUES["SCALE"])
     assert not problems, "; ".join(problems)
