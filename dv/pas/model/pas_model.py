@@ -151,13 +151,19 @@ class TxFrame:
     length_error: bool
     counters: dict = field(default_factory=dict)
 
+    @property
+    def events(self):
+        return {"TX_LEN_ERR"} if self.length_error else set()
+
 
 def tx_frame(config, beats, complete=True, issued=None):
     """Amplitude beats of one transmit frame.
 
     beats are the client beats accepted for the frame, the last with TLAST
     unless complete is False. issued, when given, is the number of groups
-    issued before a soft reset, and the rest of the frame is fill.
+    issued before a soft reset, and the rest of the frame is fill. With no
+    group issued nothing leaves, but an accepted packet of wrong length is
+    still counted and raises its event.
     """
     beat_bytes = config.beat_bytes
     frame_bytes = config.frame_bytes
@@ -178,7 +184,9 @@ def tx_frame(config, beats, complete=True, issued=None):
     bits &= mask(config.frame_bits)
 
     # long is known at the beat that brings byte B without TLAST
-    if complete:
+    if not beats:
+        length_error = False
+    elif complete:
         length_error = received_total != frame_bytes
     else:
         length_error = received_total >= frame_bytes
@@ -188,7 +196,7 @@ def tx_frame(config, beats, complete=True, issued=None):
     if not 0 <= issued <= config.m:
         raise ValueError(f"{issued} groups issued of {config.m}")
     if issued == 0:
-        return TxFrame([], False, {"TX_FRAMES": 0, "TX_GROUPS": 0, "TX_LEN_ERR": 0})
+        return TxFrame([], length_error, {"TX_FRAMES": 0, "TX_GROUPS": 0, "TX_LEN_ERR": int(length_error)})
     filled = issued < config.m
 
     out = []

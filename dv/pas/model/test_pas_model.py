@@ -228,6 +228,40 @@ def test_soft_reset_fill(bypass):
     assert rx.counters["RX_GROUPS"] == 8 and rx.counters["RX_LEN_ERR"] == 0
 
 
+@pytest.mark.parametrize("w, m, nbytes, complete, error", [
+    (1, 13, 20, True, True),
+    (1, 13, 70, True, True),
+    (1, 13, 57, True, False),
+    (1, 13, 80, False, True),
+    (7, 8, 160, False, False),
+    (7, 8, 240, False, True),
+])
+def test_soft_reset_drops_packet(w, m, nbytes, complete, error):
+    config = PasConfig(128, 640, w, m)
+    rng = random.Random(SEED + nbytes)
+    beats = packet_beats(bytes(rng.getrandbits(8) for _ in range(nbytes)))
+
+    # a cut packet has no TLAST, so each of its beats is whole
+    if not complete:
+        beats[-1] = ClientBeat(beats[-1].tdata, mask(config.beat_bytes))
+
+    tx = tx_frame(config, beats, complete=complete, issued=0)
+    assert tx.beats == [] and tx.length_error == error
+    assert tx.counters == {"TX_FRAMES": 0, "TX_GROUPS": 0, "TX_LEN_ERR": int(error)}
+    assert tx.events == ({"TX_LEN_ERR"} if error else set())
+
+    # counted once, whether or not the frame issued a group
+    issued = tx_frame(config, beats, complete=complete, issued=1)
+    assert issued.counters["TX_LEN_ERR"] == int(error) and issued.events == tx.events
+
+
+def test_soft_reset_with_nothing_accepted():
+    config = PasConfig(128, 640, 1, 13)
+    for complete in (True, False):
+        tx = tx_frame(config, [], complete=complete, issued=0)
+        assert tx.counters == {"TX_FRAMES": 0, "TX_GROUPS": 0, "TX_LEN_ERR": 0} and not tx.events
+
+
 def pack_fill(config):
     return sum(((1 << config.w) - 1) << (config.n * lane) for lane in range(config.lanes))
 
