@@ -757,11 +757,10 @@ async def cut_round(bench, cfg, sizes, hold=False, ready_chance=1.0, settle=0):
         else:
             expected.update(want.counters)
 
-    # The model counts a packet once a group of its frame is issued, and the
-    # Interface counts every transmit packet of wrong length, so the packets
-    # dropped before their first group are added here.
+    # packets dropped before their first group
     dropped = accepted[len(left):]
-    expected["TX_LEN_ERR"] += sum(len(model.packet_bytes(p.beats)) != cfg.frame_bytes for p in dropped)
+    for packet in dropped:
+        expected.update(model.tx_frame(cfg, packet.beats, issued=0).counters)
     sink.flush()
     bench.log.info(f"cut round {label(cfg)}: {len(accepted)} packets accepted ({wrong} of wrong length), "
                    f"{len(left)} frames left, {len(dropped)} dropped, TX_LEN_ERR {before['TX_LEN_ERR']} "
