@@ -59,9 +59,6 @@ LONG_TESTS = [
 
 # known failures, kept in the lists and expected to fail until the case is fixed
 KNOWN_FAILURES = {
-    "tx_len_err_cut_short": "known issue: TX_LEN_ERR misses packets dropped by a soft reset",
-    "tx_len_err_cut_long":  "known issue: TX_LEN_ERR misses packets dropped by a soft reset",
-    "tx_len_err_cut_mixed": "known issue: TX_LEN_ERR misses packets dropped by a soft reset",
 }
 
 
