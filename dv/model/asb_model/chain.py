@@ -355,6 +355,7 @@ class RxModel:
         sf_base = (t0 - first_marker) // SF_TICKS
         last_required = None
         n_optional = 0
+        done = None
         if t1 is not None:
             # blocks whose event fell before the stop; B(k) is read out while
             # B(k + 7) arrives
@@ -383,7 +384,10 @@ class RxModel:
             groups = line.deinterleave(info.reshape(-1, GRP_TICKS, HAM_WORDS, HAM_K))
             rows = groups.reshape(-1, ROW_BITS)
             for b in range(SF_BLOCKS):
-                exit_block = dec.push_block(rows[b * BLK_ROWS:(b + 1) * BLK_ROWS])
+                # a stopped chain runs no program after an event it never reached
+                evented = done is None or SF_BLOCKS * s + b < done
+                exit_block = dec.push_block(rows[b * BLK_ROWS:(b + 1) * BLK_ROWS],
+                                            program=evented)
                 if exit_block is not None:
                     result.readouts.append((seg_no, exit_block.index,
                                             exit_block.corrected_rows()))

@@ -46,7 +46,9 @@ class StaircaseDecoder:
 
     push_block() performs the block event of the arriving block, runs the
     program of the following block interval and returns the block that
-    leaves the window at that event, if any. With unlimited=True the program
+    leaves the window at that event, if any. A block pushed with
+    program=False only gives its exit block and its syndromes, for the
+    block event that a stopped chain never reaches. With unlimited=True the program
     repeats passes until the state at the end of a pass has been seen before,
     which is a fixed point or, counted in stats["cycles"], a longer cycle.
     """
@@ -74,7 +76,7 @@ class StaircaseDecoder:
                       "frozen_update": 0, "fin_update": 0, "exit_uncorrectable": 0}
 
     # ------------------------------------------------------------------
-    def push_block(self, block):
+    def push_block(self, block, program=True):
         k = self.newest + 1
         block = np.array(block, dtype=np.uint8)
         self.raw[k] = block.copy()
@@ -95,7 +97,8 @@ class StaircaseDecoder:
                 self.cover["exit_uncorrectable"] += int(flag)
             del self.blocks[j], self.raw[j], self.syn[j], self.flip_count[j]
         self.newest = k
-        self._program(k)
+        if program:
+            self._program(k)
         if self.check_invariant:
             self.verify_syndromes()
         return exit_block
