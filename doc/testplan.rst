@@ -928,6 +928,12 @@ default build of ``make test`` (about 10 minutes), and ``late_reject``
                         operation, LATE_REJECT of channel 1 is above zero in a
                         loaded run and agrees with its event and ``o_irq``, and
                         channel 0 has no late rejection or abandoned program
+   ``admission_skew``   4x100G at sigma 14.1, SCALE 0x235F, SYNC THR 5, LOCK 1      CI
+                        and UNLOCK 3, rotation 150, superframe starts drawn up to
+                        120 ticks apart, two superframes; LATE_REJECT of every
+                        channel is zero, as in the model, with no event, and
+                        SLOT_USED and the other counters, every block and every
+                        beat's cycle equal the model's
    ===================  ==========================================================  ======
 
 Both runs of ``tx_underrun`` start from a core reset. Zero-filled rows are
@@ -958,6 +964,16 @@ blocked codeword in six is miscorrected instead of failing, which the model
 follows. The drain chain forces late rejections on seed 1. The saturated row
 groups fill the flip-path share of channel 1 but have forced none, so the
 test requires a late rejection from either stimulus and not from each.
+
+``admission_skew`` ends its line a few ticks past whole superframes of every
+channel, after the event of block 6 and before that of block 0, so the design
+has run the same programs as the model, and its counters are compared with
+the model's after the flip path has settled. Each beat of a packet equal to
+the model's must leave 33 cycles after the input cycle of the tick that
+launches it (Specification, End to end). PREFEC may count the ticks of a
+channel ahead of its first lock or not, because the Interface document
+leaves that open. The test fails on release 1.0 and is listed as a known
+failure.
 
 13 Fault injection
 ==================

@@ -118,6 +118,7 @@ RUN_SECONDS = (
     ("*target_tests:sizing_1x400g*",    230),
     ("*latency/chmap=*",                220),
     ("*build_tests:rx_soft_reset*",     220),
+    ("*fault_tests:admission_skew*",    200),
     ("*test_inv.py::test_clean_*",      190),
     ("*test_syn.py::test_syn_ch4*",     190),
     ("*smoke_1x400g*",                  190),

@@ -1,8 +1,9 @@
 # =============================================================================
-# fault_tests.py : transmit underrun and late rejection at the top level
+# fault_tests.py : fault scenarios of asb_top against the model
 # =============================================================================
 
 import os
+from functools import lru_cache
 
 import cocotb
 import numpy as np
@@ -10,13 +11,16 @@ from cocotb.triggers import ClockCycles
 
 import asb_stim as stim
 from asb_env import record_result, sim_cycle, target_make
-from asb_model import channel, line, transmit
-from asb_model.params import (BLK_ROWS, MAP_NAMES, SF_BLOCKS, SF_TICKS, SLOTS, channels,
-                              weight)
+from asb_model import channel, line, receive, transmit
+from asb_model.chain import BEAT_OFFSET_CYCLES, RxConfig, RxModel, beat_launch_ticks
+from asb_model.params import (BLK_ROWS, CALENDAR, HAM_WORDS, LINE_BITS, MAP_NAMES, SF_BLOCKS,
+                              SF_TICKS, SLOTS, SYMS, channels, first_slot, weight)
 from asb_regs import COUNTERS, int_bit, sync_value
 from asb_scoreboard import check_beats, compare_channel, required_packets
+from build_tests import RxBeatCycles, rows_read_out
 from target_tests import (LATE_REJECT, Loopback, TxClients, beat_record, check_channel_line,
-                          exact_or_flagged, first_difference, own_cycles, read_counters)
+                          exact_or_flagged, first_difference, own_cycles, read_counters,
+                          watchdog_ns)
 from top_tests import FAST_SYNC, WATCHDOG_NS, bring_up, dump_packets, expect
 
 SEED = int(os.environ.get("ASB_SEED", "1"))
@@ -383,3 +387,272 @@ async def late_reject(dut):
                   + "; ".join(figures) + f" ({target_make()})")
     assert not problems, "; ".join(problems[:8])
     assert rejected > 0, "no variant forced a late rejection"
+
+
+# ---------------------------------------------------------------------------
+# Runs checked whole against the model
+# ---------------------------------------------------------------------------
+# These lines end a set number of ticks past whole superframes of every
+# channel, after the event of block 6 and before that of block 0, so that the
+# design has run exactly the programs the model has run.
+TAIL_TICKS      = 100
+SETTLE_CYCLES   = 2000
+MODEL_COUNTERS  = ["PREFEC", "CORR", "UNCORR", "DEC_FAIL", "TAIL_REJECT", "SLOT_USED",
+                   "LATE_REJECT", "ABANDON", "EGR_DROP"]
+LOSS_EVENTS     = ("ABANDON", "LATE_REJECT", "EGR_CUT", "STALE")
+
+
+@lru_cache(maxsize=None)
+def launch_ticks():
+    return beat_launch_ticks()
+
+
+def launch_tick(index, beat):
+    """Launching tick of a beat of block `index`, counted from the restart.
+
+    The schedule repeats every superframe. It is read in its third
+    superframe, because the first one it holds lacks the beats of the block
+    before and launches block 7 a tick early.
+    """
+    steady = 2 * SF_BLOCKS + index % SF_BLOCKS
+    return launch_ticks()[(steady, beat)] - SF_TICKS * ((steady - index) // SF_BLOCKS)
+
+
+class ModelRun:
+    """Model of a run and the input cycle of every tick of each channel."""
+
+    def __init__(self, s, chmap, build, scale=(0x20, 0x20), sync=FAST_SYNC):
+        cfg = RxConfig(chmap=chmap, scale_x=scale[0], scale_y=scale[1], sync_thr=sync[0],
+                       sync_lock=sync[1], sync_unlock=sync[2], chase=build.get("chase", True))
+        self.cfg = cfg
+        self.chmap = chmap
+        self.model = RxModel(cfg)
+        self.results = self.model.run(s.samples)
+        assert self.model.alignment is not None, "the model finds no marker on the line"
+        pos, ch0 = self.model.alignment
+        # the aligner holds the last input cycle, so the last aligned cycle is
+        # the one that input completes
+        presented = (s.samples.shape[0] * SYMS - pos - 1) // SYMS
+        owners = np.array(CALENDAR[chmap])[(first_slot(chmap, ch0) + np.arange(presented))
+                                           % SLOTS]
+        llr = receive.demap(s.samples, scale[0], scale[1]).reshape(-1, 8)
+        self.llr = llr[pos:pos + presented * SYMS].reshape(presented, LINE_BITS)
+        self.own = {ch: np.nonzero(owners == ch)[0] for ch in channels(chmap)}
+        self.first = pos // SYMS
+
+    def input_cycle(self, ch, tick):
+        """Stimulus cycle that carries the start of own tick `tick` of a channel."""
+        return self.first + int(self.own[ch][tick])
+
+    def launch_input(self, ch, packet, beat):
+        """Stimulus cycle of the tick that launches a beat."""
+        restart = self.results[ch].segments[packet.segment][0]
+        return self.input_cycle(ch, restart + launch_tick(packet.index, beat))
+
+    def counters(self, ch, delivered):
+        """Counters of one channel at the end of the line, each a (low, high) range.
+
+        delivered is the number of required model packets whose last beat has
+        left. The Interface document does not say whether the inner decoder
+        counts the ticks of a channel ahead of its first lock, so PREFEC ranges
+        from the count of the ticks from the restart to that of every aligned
+        tick. UNCORR may count the packet in delivery.
+        """
+        result = self.results[ch]
+        words = self.llr[self.own[ch]].reshape(-1, HAM_WORDS, LINE_BITS // HAM_WORDS)
+        _, changed = receive.chase(words, enable=self.cfg.chase)
+        changed = changed.reshape(len(self.own[ch]), -1).sum(axis=1)
+        restart = result.segments[0][0]
+        stats = [result.stats[k] for k in sorted(result.stats)]
+        corr = 0
+        for seg, (start, stop) in enumerate(result.segments):
+            end = len(self.own[ch]) if stop is None else stop
+            rows = {index: toggles for number, index, toggles in result.readouts
+                    if number == seg}
+            corr += sum(int(rows[k - SF_BLOCKS][r]) for k, r in rows_read_out(end - start)
+                        if k >= SF_BLOCKS and k - SF_BLOCKS in rows)
+        required = [p for p in result.packets if not p.optional]
+        uncorr = sum(int(p.tuser) for p in required[:delivered])
+        following = required[delivered:delivered + 1]
+        exact = {"CORR": corr, "DEC_FAIL": sum(x["failed"] for x in stats),
+                 "TAIL_REJECT": sum(x["rejected"] for x in stats),
+                 "SLOT_USED": sum(x["issue_cycles"] for x in stats),
+                 "LATE_REJECT": 0, "ABANDON": 0, "EGR_DROP": 0}
+        ranges = {name: (value, value) for name, value in exact.items()}
+        ranges["PREFEC"] = (int(changed[restart:].sum()), int(changed.sum()))
+        ranges["UNCORR"] = (uncorr, uncorr + int(bool(following and following[0].tuser)))
+        return ranges
+
+
+def whole_line(chmap, superframes, seed, sigma=None, starts=None, rotation=0, tail=TAIL_TICKS):
+    """Model line of whole superframes of every channel and `tail` ticks more.
+
+    starts gives the own tick at which each channel's first superframe
+    begins. The ticks ahead of it carry random levels.
+    """
+    starts = starts or {}
+    rng = np.random.default_rng(seed)
+    tx = transmit.LineTx(chmap)
+    transmit.feed_random(tx, rng, superframes + 2)
+    per = SLOTS // min(weight(chmap, ch) for ch in channels(chmap))
+    lead = max(starts.values(), default=0)
+    n = per * (SF_TICKS * superframes + tail + lead)
+    bits, meta = tx.cycles(n)
+    clean = line.map_bits(bits)
+    levels = np.array([-96, -32, 32, 96], dtype=np.int8)
+    for ch, start in starts.items():
+        if not start:
+            continue
+        own = np.nonzero(meta["ch"] == ch)[0]
+        keep = own.size - start
+        clean[own[start:]] = clean[own[:keep]]
+        clean[own[:start]] = levels[rng.integers(0, 4, (start, SYMS, 4))]
+        for key in ("sf", "sf_pos"):
+            meta[key][own[start:]] = meta[key][own[:keep]]
+            meta[key][own[:start]] = -1
+    noisy = clean if sigma is None else channel.awgn(clean, sigma, seed * 100 + 7)
+    s = stim.LineStimulus(chmap, noisy, clean, meta, tx)
+    return stim.offset(s, 0, rotation, seed)
+
+
+async def drive_and_check(env, s, run, need, what):
+    """Drive a line, let the programs and the flip path finish, and check
+    packets, beat cycles, counters and events against the model.
+
+    need gives the required model packets per channel whose last beat must
+    leave. The problems found are returned, with the counters for the record.
+    """
+    chs = channels(run.chmap)
+    beats = RxBeatCycles(env.dut)
+    first_sent = len(env.rx.sent_cycles)
+    env.rx.load(s.packed)
+    # every needed beat launches before the line ends, so a short count is
+    # reported rather than waited for
+    await env.run_until(lambda: not env.rx.pending(), len(s.packed) + 4000, what=what)
+    await ClockCycles(env.dut.i_clk, SETTLE_CYCLES)
+    problems = check_beats(env.sink.beats, chs) + list(env.sink.protocol_errors)
+
+    # packets in order
+    for ch in chs:
+        expected = run.results[ch].packets
+        score = compare_channel(ch, env.sink.packets[ch], expected)
+        if score.errors:
+            dump_packets(what, ch, env.sink.packets[ch], expected)
+        problems += [f"channel {ch}: {e}" for e in score.errors[:3]]
+        if env.sink.packet_count(ch) < need[ch]:
+            problems.append(f"channel {ch}: {env.sink.packet_count(ch)} packets, "
+                            f"{need[ch]} expected")
+
+    # every beat of every packet that equals the model's, at its launch cycle
+    if abs(len(beats.cycles) - len(env.sink.beats)) > 1:
+        problems.append(f"{len(beats.cycles)} beats seen mid-cycle, {len(env.sink.beats)} "
+                        f"by the sink")
+    cycle_of = {id(b): c for b, c in zip(env.sink.beats, beats.cycles)}
+    run.cycle_of, run.first_sent = cycle_of, first_sent
+    for ch in chs:
+        late = []
+        for pkt, exp in matched_packets(env.sink.packets[ch], run.results[ch].packets):
+            for k, beat in enumerate(pkt.beats):
+                want = env.rx.sent_cycles[first_sent + run.launch_input(ch, exp, k)] \
+                    + BEAT_OFFSET_CYCLES
+                got = cycle_of.get(id(beat))
+                if got != want:
+                    late.append(f"block {exp.index} beat {k} in cycle {got}, expected {want}")
+        problems += [f"channel {ch}: {e}" for e in late[:3]]
+
+    # counters and events
+    values = await env.regs.counters(chs, list(COUNTERS))
+    status = await env.regs.read("INT_STATUS")
+    figures = {}
+    for ch in chs:
+        got = dict(values[ch])
+        got["PREFEC"] = got["PREFEC_LO"] | (got["PREFEC_HI"] << 32)
+        got["CORR"] = got["CORR_LO"] | (got["CORR_HI"] << 32)
+        want = run.counters(ch, need[ch])
+        figures[ch] = {name: (got[name], want[name]) for name in MODEL_COUNTERS}
+        for name in MODEL_COUNTERS:
+            low, high = want[name]
+            if not low <= got[name] <= high:
+                problems.append(f"channel {ch} {name} {got[name]}, model "
+                                + (f"{low}" if low == high else f"{low} to {high}"))
+        raised = [e for e in LOSS_EVENTS if status & int_bit(ch, e)]
+        if raised:
+            problems.append(f"channel {ch}: INT_STATUS {status:#x} holds {', '.join(raised)}")
+    return problems, figures, status
+
+
+def matched_packets(received, expected):
+    """(received, expected) pairs of the packets equal to the model's, in order.
+
+    A received packet equal to no later model packet is passed over.
+    """
+    pairs = []
+    k = 0
+    for pkt in received:
+        j = next((j for j in range(k, len(expected))
+                  if (pkt.data, pkt.tuser) == (expected[j].data, expected[j].tuser)), None)
+        if j is None:
+            continue
+        pairs.append((pkt, expected[j]))
+        k = j + 1
+    return pairs
+
+
+def counter_text(figures):
+    def one(name, got, low, high):
+        if low <= got <= high:
+            return f"{name} {got}"
+        return f"{name} {got} (model " + (f"{low})" if low == high else f"{low} to {high})")
+
+    return "; ".join(f"ch{ch} " + ", ".join(one(name, got, *want)
+                                            for name, (got, want) in values.items())
+                     for ch, values in figures.items())
+
+
+# ---------------------------------------------------------------------------
+# Admission at full-budget noise with skewed superframes
+# ---------------------------------------------------------------------------
+# Every channel of 4x100G at sigma 14.1 with the polarization scales apart.
+# The superframes of the channels start up to ADMISSION_SKEW ticks apart, and
+# the line runs two superframes, 14 block times. Rejections on such lines are
+# rare, so the seed is fixed.
+ADMISSION_MAP    = 3
+ADMISSION_SIGMA  = 14.1
+ADMISSION_SCALE  = (0x5F, 0x23)
+ADMISSION_SYNC   = (5, 1, 3)
+ADMISSION_SKEW   = 120
+ADMISSION_ROTATE = 150
+ADMISSION_SF     = 2
+ADMISSION_TAIL   = 60
+ADMISSION_SEED   = SEED + 3000
+
+
+@cocotb.test(timeout_time=watchdog_ns(stim.cycles_for(ADMISSION_MAP, ADMISSION_SF + 1)),
+             timeout_unit="ns")
+async def admission_skew(dut):
+    """4x100G at sigma 14.1 with skewed superframe starts: no late rejection,
+    SLOT_USED and the other counters equal to the model's, and every block
+    bit-exact at its launch cycle."""
+    chmap = ADMISSION_MAP
+    rng = np.random.default_rng(ADMISSION_SEED)
+    skew = rng.integers(0, ADMISSION_SKEW + 1, len(channels(chmap)))
+    starts = {ch: int(d) for ch, d in zip(channels(chmap), skew - skew.min())}
+    s = whole_line(chmap, ADMISSION_SF, ADMISSION_SEED, sigma=ADMISSION_SIGMA, starts=starts,
+                   rotation=ADMISSION_ROTATE, tail=ADMISSION_TAIL)
+    scale = ADMISSION_SCALE[0] | (ADMISSION_SCALE[1] << 8)
+    env = await bring_up(dut, chmap, sync=ADMISSION_SYNC)
+    await env.regs.write("SCALE", scale)
+    await env.regs.write("INT_ENABLE", sum(int_bit(ch, "LATE_REJECT") for ch in channels(chmap)))
+    run = ModelRun(s, chmap, env.build, ADMISSION_SCALE, ADMISSION_SYNC)
+    # the last block is read out only in part
+    need = {ch: sum(1 for p in run.results[ch].packets if not p.optional) - 1
+            for ch in channels(chmap)}
+    problems, figures, status = await drive_and_check(env, s, run, need, "admission")
+    irq = int(dut.o_irq.value)
+    if irq:
+        problems.append(f"o_irq high, INT_STATUS {status:#x}")
+    record_result("admission_skew", f"seed {ADMISSION_SEED}, superframe starts {starts}, "
+                  f"{sum(need.values())} blocks; {counter_text(figures)}; INT_STATUS "
+                  f"{status:#x} ({target_make()})")
+    assert not problems, "; ".join(problems[:8])
+

@@ -128,7 +128,8 @@ BUILD_TESTS = {
     "default": CI_TESTS + BUILD_CI_TESTS + ["build_tests:latency/chmap=1",
                                             "build_tests:counters/chmap=0",
                                             "build_tests:corr_counter/chmap=0",
-                                            "fault_tests:tx_underrun"],
+                                            "fault_tests:tx_underrun",
+                                            "fault_tests:admission_skew"],
     "no_chase": ["smoke_1x400g", "build_tests:awgn_hard_1x400g"] + BUILD_CI_TESTS
                 + ["build_tests:counters/chmap=0"],
     "no_hist": ["smoke_1x400g"] + BUILD_CI_TESTS,
@@ -151,12 +152,14 @@ SYNC_MODEL = ROOT / "dv" / "sim" / "asb_sync.sv"
 
 # known failures, kept in the lists and expected to fail until the issue is closed
 KNOWN_FAILURES = {
+    "fault_tests:admission_skew": "known issue: the flip-path admission rejects results "
+                                  "that would land in time",
 }
 
 # tests that need a map other than 1x400G, left out of the single-channel build
 MULTI_CHANNEL = ("awgn_4x100g", "chmap=1", "chmap=2", "chmap=3", "saturated_burst",
                  "rx_reset_one_channel", "target_isolation", "target_fairness",
-                 "tx_underrun", "late_reject", "uncorr_snapshot")
+                 "tx_underrun", "late_reject", "uncorr_snapshot", "admission_skew")
 
 
 def selected_tests(build):
