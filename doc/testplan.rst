@@ -934,6 +934,13 @@ default build of ``make test`` (about 10 minutes), and ``late_reject``
                         channel is zero, as in the model, with no event, and
                         SLOT_USED and the other counters, every block and every
                         beat's cycle equal the model's
+   ``relock_drain``     1x400G noiseless, SYNC LOCK 1 and UNLOCK 1, one cycle of    CI
+                        random levels inserted at channel position 1,490 to
+                        1,499 of the fourth superframe, so the next marker is
+                        missed and found in the following cycle; the block in
+                        delivery ends bit-exact, each beat in its launch cycle,
+                        and the new chain's first block follows as a packet of
+                        its own
    ===================  ==========================================================  ======
 
 Both runs of ``tx_underrun`` start from a core reset. Zero-filled rows are
@@ -965,15 +972,17 @@ follows. The drain chain forces late rejections on seed 1. The saturated row
 groups fill the flip-path share of channel 1 but have forced none, so the
 test requires a late rejection from either stimulus and not from each.
 
-``admission_skew`` ends its line a few ticks past whole superframes of every
-channel, after the event of block 6 and before that of block 0, so the design
-has run the same programs as the model, and its counters are compared with
-the model's after the flip path has settled. Each beat of a packet equal to
-the model's must leave 33 cycles after the input cycle of the tick that
-launches it (Specification, End to end). PREFEC may count the ticks of a
-channel ahead of its first lock or not, because the Interface document
-leaves that open. The test fails on release 1.0 and is listed as a known
-failure.
+``admission_skew`` and ``relock_drain`` end their lines a few ticks past
+whole superframes of every channel, after the event of block 6 and before
+that of block 0, so the design has run the same programs as the model, and
+their counters are compared with the model's after the flip path has
+settled. Each beat of a packet equal to the model's must leave 33 cycles
+after the input cycle of the tick that launches it (Specification, End to
+end). PREFEC may count the ticks of a channel ahead of its first lock or
+not, because the Interface document leaves that open. ``relock_drain`` also
+follows the block in delivery beat by beat. The model runs no decode program
+after a block event that a chain stopped by a loss of frame never reaches.
+Both tests fail on release 1.0 and are listed as known failures.
 
 13 Fault injection
 ==================

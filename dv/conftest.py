@@ -127,6 +127,7 @@ RUN_SECONDS = (
     ("*test_inv.py::test_epoch_*",      150),
     ("*test_pas_dematch.py::*[[]n16[]]", 150),
     ("*test_inv.py::test_inflight_*",   115),
+    ("*fault_tests:relock_drain*",      110),
     ("*test_syn.py::test_syn_ch1*",      85),
     ("*test_budget.py::test_unlimited*", 80),
     ("*test_tx.py::test_tx_1ch*",        65),

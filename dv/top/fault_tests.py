@@ -11,7 +11,7 @@ from cocotb.triggers import ClockCycles
 
 import asb_stim as stim
 from asb_env import record_result, sim_cycle, target_make
-from asb_model import channel, line, receive, transmit
+from asb_model import channel, framing, line, receive, transmit
 from asb_model.chain import BEAT_OFFSET_CYCLES, RxConfig, RxModel, beat_launch_ticks
 from asb_model.params import (BLK_ROWS, CALENDAR, HAM_WORDS, LINE_BITS, MAP_NAMES, SF_BLOCKS,
                               SF_TICKS, SLOTS, SYMS, channels, first_slot, weight)
@@ -653,6 +653,92 @@ async def admission_skew(dut):
         problems.append(f"o_irq high, INT_STATUS {status:#x}")
     record_result("admission_skew", f"seed {ADMISSION_SEED}, superframe starts {starts}, "
                   f"{sum(need.values())} blocks; {counter_text(figures)}; INT_STATUS "
+                  f"{status:#x} ({target_make()})")
+    assert not problems, "; ".join(problems[:8])
+
+
+# ---------------------------------------------------------------------------
+# Relock while the block in delivery drains
+# ---------------------------------------------------------------------------
+# A noiseless 1x400G line on which one extra cycle of random levels late in a
+# superframe shifts the next marker by one cycle. With UNLOCK 1 that marker is
+# missed and the channel loses frame, and with LOCK 1 the hunt finds the marker
+# in the very next cycle, while the block in delivery still has its last row
+# to read out.
+RELOCK_SYNC   = (4, 1, 1)
+RELOCK_SF     = 3              # superframe of the extra cycle, counted from the lock
+RELOCK_POS    = (1490, 1499)   # channel positions at which it may go
+RELOCK_AFTER  = 2              # whole superframes of the new chain
+
+
+def relock_line(seed):
+    """Line with one extra cycle, and the stimulus cycle at which it stands."""
+    s = whole_line(0, RELOCK_SF + 1 + RELOCK_AFTER, seed)
+    rng = np.random.default_rng(seed + 1)
+    place = SF_TICKS * RELOCK_SF + int(rng.integers(RELOCK_POS[0], RELOCK_POS[1] + 1))
+    levels = np.array([-96, -32, 32, 96], dtype=np.int8)
+    extra = levels[rng.integers(0, 4, (1, SYMS, 4))]
+    s.samples = np.concatenate([s.samples[:place], extra, s.samples[place:]])
+    s.packed = line.pack_cycles(s.samples)
+    return s, place
+
+
+@cocotb.test(timeout_time=watchdog_ns(stim.cycles_for(0, RELOCK_SF + 2 + RELOCK_AFTER)),
+             timeout_unit="ns")
+async def relock_drain(dut):
+    """A loss of frame followed at once by a lock: the block in delivery
+    finishes bit-exact with its last beats at their launch cycles, and the new
+    chain's first block follows as a packet of its own."""
+    s, place = relock_line(SEED + 3100)
+    env = await bring_up(dut, 0, sync=RELOCK_SYNC)
+    run = ModelRun(s, 0, env.build, sync=RELOCK_SYNC)
+    result = run.results[0]
+    kinds = [e.kind for e in result.events]
+    assert kinds == ["lock", "lof", "lock"], f"model lock events {kinds}"
+    lost = result.segments[0][1]
+    assert result.segments[1][0] == lost + 1, f"model segments {result.segments}"
+    draining = [p for p in result.packets if p.segment == 0 and not p.optional][-1]
+    fresh = next(p for p in result.packets if p.segment == 1)
+
+    # the new chain's last block is read out only in part
+    need = {0: sum(1 for p in result.packets if not p.optional) - 1}
+    problems, figures, status = await drive_and_check(env, s, run, need, "relock_drain")
+
+    # the draining block beat by beat, and the packet after it
+    cycle_of, first_sent = run.cycle_of, run.first_sent
+    want = framing.packet_beats(draining.data)
+    head = want[0][0]
+    received = env.sink.packets[0]
+    at = next((k for k, p in enumerate(received) if p.beats[0].data == head), None)
+    drain_text = "not found"
+    if at is None:
+        problems.append(f"no packet starts with the first beat of block {draining.index}")
+    else:
+        pkt = received[at]
+        for k, (data, _) in enumerate(want):
+            if k >= len(pkt.beats):
+                problems.append(f"block {draining.index}: {len(pkt.beats)} beats, "
+                                f"{len(want)} expected")
+                break
+            beat = pkt.beats[k]
+            cycle = env.rx.sent_cycles[first_sent + run.launch_input(0, draining, k)] \
+                + BEAT_OFFSET_CYCLES
+            last = k == len(want) - 1
+            seen = (beat.data, beat.last, beat.user, cycle_of.get(id(beat)))
+            if seen != (data, last, draining.tuser, cycle):
+                diff = int.from_bytes(beat.data, "little") ^ int.from_bytes(data, "little")
+                problems.append(f"block {draining.index} beat {k}: cycle {seen[3]} against "
+                                f"{cycle}, {bin(diff).count('1')} bits differ, TLAST "
+                                f"{int(beat.last)} against {int(last)}, TUSER "
+                                f"{int(beat.user)} against {int(draining.tuser)}")
+                break
+        drain_text = (f"block {draining.index} in delivery: {len(pkt.beats)} beats, last in "
+                      f"cycle {cycle_of.get(id(pkt.beats[-1]))}")
+        follower = next((p for p in received[at + 1:] if p.data == fresh.data), None)
+        if follower is None:
+            problems.append(f"no packet equal to block {fresh.index} of the new chain")
+    record_result("relock_drain", f"extra cycle at line cycle {place}, loss of frame at "
+                  f"tick {lost}; {drain_text}; {counter_text(figures)}; INT_STATUS "
                   f"{status:#x} ({target_make()})")
     assert not problems, "; ".join(problems[:8])
 

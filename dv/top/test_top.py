@@ -129,7 +129,8 @@ BUILD_TESTS = {
                                             "build_tests:counters/chmap=0",
                                             "build_tests:corr_counter/chmap=0",
                                             "fault_tests:tx_underrun",
-                                            "fault_tests:admission_skew"],
+                                            "fault_tests:admission_skew",
+                                            "fault_tests:relock_drain"],
     "no_chase": ["smoke_1x400g", "build_tests:awgn_hard_1x400g"] + BUILD_CI_TESTS
                 + ["build_tests:counters/chmap=0"],
     "no_hist": ["smoke_1x400g"] + BUILD_CI_TESTS,
@@ -154,6 +155,7 @@ SYNC_MODEL = ROOT / "dv" / "sim" / "asb_sync.sv"
 KNOWN_FAILURES = {
     "fault_tests:admission_skew": "known issue: the flip-path admission rejects results "
                                   "that would land in time",
+    "fault_tests:relock_drain": "known issue: a lock in the drain cuts the block in delivery",
 }
 
 # tests that need a map other than 1x400G, left out of the single-channel build
