@@ -941,6 +941,12 @@ default build of ``make test`` (about 10 minutes), and ``late_reject``
                         delivery ends bit-exact, each beat in its launch cycle,
                         and the new chain's first block follows as a packet of
                         its own
+   ``crowded_bank``     1x400G at sigma 12.4, SYNC LOCK 1; from the second          CI
+                        superframe, two hard decisions of every Hamming word
+                        inverted among its information bits in rows ``r`` with
+                        ``r mod 48 = 13``, in every row group but group 0; no
+                        assertion fires, and blocks, beat cycles and counters
+                        equal the model's
    ===================  ==========================================================  ======
 
 Both runs of ``tx_underrun`` start from a core reset. Zero-filled rows are
@@ -972,17 +978,18 @@ follows. The drain chain forces late rejections on seed 1. The saturated row
 groups fill the flip-path share of channel 1 but have forced none, so the
 test requires a late rejection from either stimulus and not from each.
 
-``admission_skew`` and ``relock_drain`` end their lines a few ticks past
-whole superframes of every channel, after the event of block 6 and before
-that of block 0, so the design has run the same programs as the model, and
-their counters are compared with the model's after the flip path has
-settled. Each beat of a packet equal to the model's must leave 33 cycles
+``admission_skew``, ``relock_drain`` and ``crowded_bank`` end their lines a
+few ticks past whole superframes of every channel, after the event of block
+6 and before that of block 0, so the design has run the same programs as the
+model, and their counters are compared with the model's after the flip path
+has settled. Each beat of a packet equal to the model's must leave 33 cycles
 after the input cycle of the tick that launches it (Specification, End to
 end). PREFEC may count the ticks of a channel ahead of its first lock or
 not, because the Interface document leaves that open. ``relock_drain`` also
 follows the block in delivery beat by beat. The model runs no decode program
 after a block event that a chain stopped by a loss of frame never reaches.
-Both tests fail on release 1.0 and are listed as known failures.
+The three tests fail on release 1.0 and are listed as known
+failures.
 
 13 Fault injection
 ==================

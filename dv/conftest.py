@@ -137,6 +137,7 @@ RUN_SECONDS = (
     ("*test_egress.py::*",               40),
     ("*test_pas_dematch.py::*",          35),
     ("*test_pas_match.py::*",            30),
+    ("*fault_tests:crowded_bank*",       25),
     ("*test_chase.py::test_chase[[]*",   20),
     ("*test_codes.py::*",                15),
     ("*test_flip.py::*",                 15),

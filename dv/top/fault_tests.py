@@ -13,7 +13,8 @@ import asb_stim as stim
 from asb_env import record_result, sim_cycle, target_make
 from asb_model import channel, framing, line, receive, transmit
 from asb_model.chain import BEAT_OFFSET_CYCLES, RxConfig, RxModel, beat_launch_ticks
-from asb_model.params import (BLK_ROWS, CALENDAR, HAM_WORDS, LINE_BITS, MAP_NAMES, SF_BLOCKS,
+from asb_model.params import (BLK_ROWS, CALENDAR, GRP_ROWS, GRP_TICKS, HAM_K, HAM_N,
+                              HAM_WORDS, LINE_BITS, MAP_NAMES, ROW_BITS, SF_BLOCKS,
                               SF_TICKS, SLOTS, SYMS, channels, first_slot, weight)
 from asb_regs import COUNTERS, int_bit, sync_value
 from asb_scoreboard import check_beats, compare_channel, required_packets
@@ -742,3 +743,76 @@ async def relock_drain(dut):
                   f"{status:#x} ({target_make()})")
     assert not problems, "; ".join(problems[:8])
 
+
+# ---------------------------------------------------------------------------
+# Corrections crowded into one toggle bank
+# ---------------------------------------------------------------------------
+# 1x400G at sigma 12.4. From the second superframe on, two hard decisions of
+# every Hamming word are inverted, chosen among its information bits in rows r
+# with r mod 48 = CROWD_BANK, in every row group but the first. The outer
+# decoder then corrects mostly rows of that toggle bank.
+CROWD_SIGMA  = 12.4
+CROWD_SYNC   = (4, 1, 3)
+TOGGLE_BANKS = 48
+CROWD_BANK   = 13
+CROWD_SF     = 3
+CROWD_ERRORS = 2
+# row in its group of every information bit of a group, [cycle, word, bit]
+GROUP_ROWS   = (line.GROUP_INDEX // ROW_BITS).reshape(GRP_TICKS, HAM_WORDS, HAM_K)
+
+
+@lru_cache(maxsize=None)
+def decision_table(scale):
+    """Hard decisions of both labels of every axis sample, [sample + 128, label]."""
+    values = np.broadcast_to(np.arange(-128, 128, dtype=np.int8)[:, None, None], (256, SYMS, 4))
+    return receive.hard(receive.demap(values, scale, scale))[:, :2]
+
+
+def invert_decisions(samples, cycle, bits, scale=0x20):
+    """Invert the hard decisions of line bits of one cycle, each by the nearest
+    sample that keeps the decision of the other label of its axis."""
+    table = decision_table(scale)
+    values = np.arange(-128, 128)
+    for b in bits:
+        symbol, field = divmod(int(b), 8)
+        axis, label = divmod(field, 2)
+        v = int(samples[cycle, symbol, axis])
+        now = table[v + 128]
+        target = now.copy()
+        target[label] ^= 1
+        fits = values[np.all(table == target, axis=1)]
+        mirror = -v if label == 0 else int(np.sign(v) or 1) * (128 - abs(v))
+        samples[cycle, symbol, axis] = np.int8(fits[np.argmin(np.abs(fits - mirror))])
+
+
+def crowd_line(seed):
+    s = whole_line(0, CROWD_SF, seed, sigma=CROWD_SIGMA)
+    rng = np.random.default_rng(seed + 1)
+    for c in np.nonzero(s.meta["sf"] >= 1)[0]:
+        group, tick = divmod(int(s.meta["sf_pos"][c]), GRP_TICKS)
+        if group == 0:
+            continue
+        block_rows = (GRP_ROWS * group + GROUP_ROWS[tick]) % BLK_ROWS
+        bits = []
+        for w in range(HAM_WORDS):
+            chosen = np.nonzero(block_rows[w] % TOGGLE_BANKS == CROWD_BANK)[0]
+            if chosen.size >= CROWD_ERRORS:
+                bits += [HAM_N * w + int(j) for j in rng.choice(chosen, CROWD_ERRORS,
+                                                                replace=False)]
+        invert_decisions(s.samples, c, bits)
+    s.packed = line.pack_cycles(s.samples)
+    return s
+
+
+@cocotb.test(timeout_time=watchdog_ns(stim.cycles_for(0, CROWD_SF + 1)), timeout_unit="ns")
+async def crowded_bank(dut):
+    """Corrections crowded into toggle bank 13 of 1x400G: no assertion fires,
+    and every block, beat cycle and counter equals the model's."""
+    s = crowd_line(SEED + 3200)
+    env = await bring_up(dut, 0, sync=CROWD_SYNC)
+    run = ModelRun(s, 0, env.build, sync=CROWD_SYNC)
+    need = {0: len(run.results[0].packets) - 1}
+    problems, figures, status = await drive_and_check(env, s, run, need, "crowded_bank")
+    record_result("crowded_bank", f"{need[0]} blocks; {counter_text(figures)}; INT_STATUS "
+                  f"{status:#x} ({target_make()})")
+    assert not problems, "; ".join(problems[:8])

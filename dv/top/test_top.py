@@ -130,7 +130,8 @@ BUILD_TESTS = {
                                             "build_tests:corr_counter/chmap=0",
                                             "fault_tests:tx_underrun",
                                             "fault_tests:admission_skew",
-                                            "fault_tests:relock_drain"],
+                                            "fault_tests:relock_drain",
+                                            "fault_tests:crowded_bank"],
     "no_chase": ["smoke_1x400g", "build_tests:awgn_hard_1x400g"] + BUILD_CI_TESTS
                 + ["build_tests:counters/chmap=0"],
     "no_hist": ["smoke_1x400g"] + BUILD_CI_TESTS,
@@ -156,6 +157,8 @@ KNOWN_FAILURES = {
     "fault_tests:admission_skew": "known issue: the flip-path admission rejects results "
                                   "that would land in time",
     "fault_tests:relock_drain": "known issue: a lock in the drain cuts the block in delivery",
+    "fault_tests:crowded_bank": "known issue: the all-bank bounds of the admission fall one "
+                                "cycle short",
 }
 
 # tests that need a map other than 1x400G, left out of the single-channel build
