@@ -106,8 +106,13 @@ module asb_syn_emit
   logic                                         continue_tick;
   logic                                         drain_tick;
   logic                                         live_tick;
+  logic                                         owed;
+  logic                                         fresh;
+  logic                                         chain_ends;
   logic      [            1:0]                  cycle;
   logic                                         group_parity;
+  logic      [            1:0]                  emit_cycle;
+  logic                                         emit_parity;
   logic      [       PEND_W:0]                  pending;
   logic      [      ROW_W-1:0]                  first_row;
   logic      [     SLOT_W-1:0]                  arr_blk;
@@ -161,37 +166,61 @@ module asb_syn_emit
     end
   end
 
+  // The banks of the rows are found from the stored next row, ahead of the
+  // restart decision, to keep the division off the path from the tag.
+  logic [MAX_ROWS_TICK-1:0][    ROW_W-1:0] next_rows;
+  logic [MAX_ROWS_TICK-1:0][  CW_HI_W-1:0] next_hi;
+  logic [MAX_ROWS_TICK-1:0][CW_BANK_W-1:0] next_bank;
+
+  always_comb begin
+    for (int k = 0; k < MAX_ROWS_TICK; k++) begin
+      next_rows[k] = ch_next_row + ROW_W'(k);
+      next_hi[k]   = div48(next_rows[k]);
+      next_bank[k] = CW_BANK_W'(next_rows[k] - ROW_W'(next_hi[k]) * ROW_W'(BANKS));
+    end
+  end
+
   always_comb begin
     // verilog_format: off
     restart       = in_valid_r && in_tag_r.live && (in_tag_r.sf_pos == '0) && !ch_rst
                     && (!ch_chain || (in_tag_r.epoch != ch_chain_epoch));
     continue_tick = in_valid_r && !restart && ch_chain && in_tag_r.live
                     && (in_tag_r.epoch == ch_chain_epoch) && !ch_rst;
-    drain_tick    = in_valid_r && !restart && !continue_tick && !ch_rst
-                    && (ch_drain || (ch_chain && (ch_arr_cnt >= ARR_CNT_W'(DELIVER_FROM))));
+    owed          = ch_drain || (ch_chain && (ch_arr_cnt >= ARR_CNT_W'(DELIVER_FROM)));
+    drain_tick    = in_valid_r && !continue_tick && !ch_rst && owed;
     live_tick     = restart || continue_tick;
+    fresh         = restart && !owed;
 
     // schedule, a function of the channel cycle count alone
     cycle        = restart ? 2'd0 : ch_cycle;
     group_parity = restart ? 1'b0 : ch_group_parity;
-    pending      = {1'b0, (restart ? PEND_W'(0) : ch_pending)} + ((cycle == 2'd2) ? (PEND_W+1)'(GRP_ROWS) : '0);
-    first_row    = restart ? '0 : ch_next_row;
-    arr_blk      = restart ? '0 : ch_arr_blk;
+    // verilog_format: on
+
+    // A restart that meets the drain leaves the emission on the old schedule
+    // for this tick, so the block in delivery still gets its last rows. The new
+    // chain has no complete row group before its third tick.
+    // verilog_format: off
+    emit_cycle   = fresh ? 2'd0 : ch_cycle;
+    emit_parity  = fresh ? 1'b0 : ch_group_parity;
+    pending      = {1'b0, (fresh ? PEND_W'(0) : ch_pending)} + ((emit_cycle == 2'd2) ? (PEND_W+1)'(GRP_ROWS) : '0);
+    first_row    = fresh ? '0 : ch_next_row;
+    arr_blk      = fresh ? '0 : ch_arr_blk;
     rows_left    = (ROW_W+1)'(BLK_ROWS) - {1'b0, first_row};
     tick_rows    = 2'(MAX_ROWS_TICK);
     if (pending < (PEND_W+1)'(tick_rows)) tick_rows = 2'(pending);
     if (rows_left < (ROW_W+1)'(tick_rows)) tick_rows = 2'(rows_left);
     ends         = (tick_rows != 2'd0) && (rows_left == (ROW_W+1)'(tick_rows));
     group_pos    = ROW_POS_W'((PEND_W+1)'(GRP_ROWS) - pending);
-    read_buffer  = (cycle == 2'd2) ? group_parity : !group_parity;
+    read_buffer  = (emit_cycle == 2'd2) ? emit_parity : !emit_parity;
     arr_blk_nxt  = ends ? slot_add(arr_blk, SLOT_W'(1)) : arr_blk;
     deliver      = drain_tick || (live_tick && (ch_arr_cnt >= ARR_CNT_W'(DELIVER_FROM)));
+    chain_ends   = ends && live_tick && !drain_tick;
     // verilog_format: on
 
     sf_cnt_nxt = restart ? 2'd0 : ((ends && (arr_blk == SLOT_W'(WIN_SLOTS - 1))) ? ch_sf_cnt + 2'd1 : ch_sf_cnt);
 
     arr_cnt_nxt = restart ? '0 : ch_arr_cnt;
-    if (ends && live_tick && (arr_cnt_nxt != '1)) arr_cnt_nxt = arr_cnt_nxt + 1'b1;
+    if (chain_ends && (arr_cnt_nxt != '1)) arr_cnt_nxt = arr_cnt_nxt + 1'b1;
 
     if (restart) evt_ticks_nxt = EVT_TICKS_W'(FIRST_TICKS);
     else if (ends) evt_ticks_nxt = BLK_TICKS[arr_blk_nxt];
@@ -199,7 +228,7 @@ module asb_syn_emit
 
     // the exiting block's row codewords are in FROZEN, its column codewords in G1
     uncorr_nxt = ch_uncorr;
-    if (ends && live_tick) begin
+    if (chain_ends) begin
       uncorr_nxt = 1'b0;
       for (int s = 0; s < WIN_SLOTS; s++) begin
         // verilog_format: off
@@ -218,20 +247,20 @@ module asb_syn_emit
     tick1.slot  = arr_blk;
     for (int k = 0; k < MAX_ROWS_TICK; k++) begin
       tick1.row_valid[k] = (k < int'(tick_rows)) && (live_tick || drain_tick);
-      tick1.row[k]       = first_row + ROW_W'(k);
-      tick1.hi[k]        = div48(tick1.row[k]);
-      tick1.bank[k]      = CW_BANK_W'(tick1.row[k] - ROW_W'(tick1.hi[k]) * ROW_W'(BANKS));
+      tick1.row[k]       = fresh ? ROW_W'(k) : next_rows[k];
+      tick1.hi[k]        = fresh ? '0 : next_hi[k];
+      tick1.bank[k]      = fresh ? CW_BANK_W'(k) : next_bank[k];
     end
-    tick1.wr          = live_tick;
+    tick1.wr          = live_tick && !drain_tick;
     tick1.rd          = live_tick || drain_tick;
     tick1.tag.blk     = arr_blk;
     tick1.tag.deliver = deliver;
     tick1.tag.uncorr  = ch_uncorr;
-    tick1.tag.epoch   = restart ? in_tag_r.epoch : ch_chain_epoch;
-    tick1.evt         = ends && live_tick;
+    tick1.tag.epoch   = fresh ? in_tag_r.epoch : ch_chain_epoch;
+    tick1.evt         = chain_ends;
     tick1.wipe        = restart;
     tick1.live        = live_tick;
-    tick1.arr_blk     = arr_blk_nxt;
+    tick1.arr_blk     = restart ? '0 : arr_blk_nxt;
     tick1.sf_cnt      = sf_cnt_nxt;
     tick1.nblk        = live_tick ? ((arr_cnt_nxt > ARR_CNT_W'(7)) ? 3'd7 : 3'(arr_cnt_nxt)) : 3'd0;
     tick1.epoch       = in_tag_r.epoch;
@@ -256,13 +285,13 @@ module asb_syn_emit
       for (int c = 0; c < NUM_CH; c++) begin
         if (in_valid_r && ch_sel[c]) begin
           chain_r[c]        <= live_tick;
-          drain_r[c]        <= drain_tick && !ends;
+          drain_r[c]        <= drain_tick && !ends && !restart;
           chain_epoch_r[c]  <= restart ? in_tag_r.epoch : ch_chain_epoch;
           cycle_r[c]        <= (cycle == 2'd2) ? 2'd0 : cycle + 2'd1;
           group_parity_r[c] <= (cycle == 2'd2) ? !group_parity : group_parity;
-          pending_r[c]      <= PEND_W'(pending - (PEND_W + 1)'(tick_rows));
-          next_row_r[c]     <= ends ? '0 : first_row + ROW_W'(tick_rows);
-          arr_blk_r[c]      <= arr_blk_nxt;
+          pending_r[c]      <= restart ? '0 : PEND_W'(pending - (PEND_W + 1)'(tick_rows));
+          next_row_r[c]     <= (restart || ends) ? '0 : first_row + ROW_W'(tick_rows);
+          arr_blk_r[c]      <= restart ? '0 : arr_blk_nxt;
           sf_cnt_r[c]       <= sf_cnt_nxt;
           arr_cnt_r[c]      <= arr_cnt_nxt;
           evt_ticks_r[c]    <= evt_ticks_nxt;
@@ -395,7 +424,7 @@ module asb_syn_emit
   // a row group starts with every row of the previous one emitted
   a_group_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    in_valid_r && (cycle == 2'd2) |-> (pending == (PEND_W+1)'(GRP_ROWS)));
+    in_valid_r && (emit_cycle == 2'd2) |-> (pending == (PEND_W+1)'(GRP_ROWS)));
 
   a_channel_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_valid_r |-> (int'(in_tag_r.ch) < NUM_CH));
@@ -407,6 +436,50 @@ module asb_syn_emit
   a_event_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     in_valid_r && continue_tick && ends |-> (ch_evt_ticks == EVT_TICKS_W'(1)));
+
+  // Loss of frame is taken only at a superframe start, where the block in
+  // delivery owes at most its row 509 after that tick. A restart therefore
+  // finds the drain in its last tick at the latest.
+  a_drain_ends_at_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart && drain_tick |-> ends);
+
+  // delivered rows of a channel, in order from row 0 to row 509
+  logic [NUM_CH-1:0]            dlv_open_r;
+  logic [NUM_CH-1:0][ROW_W-1:0] dlv_row_r;
+  logic                         dlv_open;
+  logic [ ROW_W-1:0]            dlv_row;
+  logic                         rd_rows;
+
+  always_comb begin
+    dlv_open = 1'b0;
+    dlv_row  = '0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (ch_sel[c]) begin
+        dlv_open = dlv_open_r[c];
+        dlv_row  = dlv_row_r[c];
+      end
+    end
+    rd_rows = tick1.valid && tick1.rd && tick1.row_valid[0];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dlv_open_r <= '0;
+      dlv_row_r  <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (rd_rows && ch_sel[c]) begin
+          dlv_open_r[c] <= deliver && !ends;
+          dlv_row_r[c]  <= first_row + ROW_W'(tick_rows);
+        end
+        if (rx_rst_r[c]) dlv_open_r[c] <= 1'b0;
+      end
+    end
+  end
+
+  // a block in delivery is read to its end before any other block of the channel
+  a_delivery_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_rows && dlv_open |-> deliver && (first_row == dlv_row));
 `endif
 
 endmodule

@@ -149,6 +149,10 @@ def emission_events():
 EVENTS = emission_events()
 
 
+def ends_block(taken):
+    return bool(taken) and taken[-1][0] % BLK_ROWS == BLK_ROWS - 1
+
+
 def ticks_to_event(sf_pos, restart):
     if restart:
         return EVENTS[0]
@@ -169,6 +173,8 @@ class Channel:
         self.chain = False
         self.chain_epoch = None
         self.drain = False
+        self.next_pos = 0
+        self.held = None
         self.narr = 0
         self.arr = 0
         self.sf_cnt = 0
@@ -218,6 +224,8 @@ class Bench:
                       "tog_beside_other": 0}
         self.errors = 0
         self.protect = {}
+        self.delivery = {}
+        self.rst_at = {}
 
     # -------------------------------------------------------------------------
     # Helpers
@@ -258,12 +266,21 @@ class Bench:
         self.stats["ticks"] += 1
         bits = int_to_bits(info, INFO_BITS)
 
+        # position of this tick on the schedule the channel had before it
+        old_pos = m.next_pos
+        m.next_pos = (sf_pos + 1) % SF_TICKS
+
         restart = live and sf_pos == 0 and (not m.chain or epoch != m.chain_epoch)
         cont = not restart and m.chain and live and epoch == m.chain_epoch
         if restart:
+            # the block in delivery finishes on its own schedule and rows
+            if m.drain or (m.chain and m.narr >= DELIVER_FROM):
+                m.held = {"queue": m.queue, "pos": old_pos, "slot": m.arr, "uncorr": m.uncorr,
+                          "epoch": m.chain_epoch}
+                self.stats["drain_restart"] = self.stats.get("drain_restart", 0) + 1
             m.chain = True
             m.chain_epoch = epoch
-            m.queue.clear()
+            m.queue = deque()
             m.narr = 0
             m.arr = 0
             m.sf_cnt = 0
@@ -274,6 +291,7 @@ class Bench:
             m.drain = m.narr >= DELIVER_FROM
         live_tick = restart or cont
         drain_tick = not live_tick and m.drain
+        held, held_rows = self.held_rows(m)
 
         # assembly and completion
         c = sf_pos % 3
@@ -289,7 +307,14 @@ class Bench:
             if taken and m.queue[0][0] // BLK_ROWS != taken[0][0] // BLK_ROWS:
                 break
             taken.append(m.queue.popleft())
-        ends = bool(taken) and taken[-1][0] % BLK_ROWS == BLK_ROWS - 1
+        if held_rows:
+            if taken:
+                self.fail(f"ch {ch}: rows of the new chain meet the last rows of the block in delivery")
+            self.held_tick(held, ch, n, held_rows)
+            if ends_block(taken):
+                self.fail(f"ch {ch}: the new chain ends a block while another drains")
+            taken = []
+        ends = ends_block(taken)
 
         deliver = drain_tick or (live_tick and m.narr >= DELIVER_FROM)
         slot = m.arr
@@ -302,8 +327,9 @@ class Bench:
 
         arr = {"ch": ch, "slot": slot, "rows": rows, "wr": live_tick, "rd": live_tick or drain_tick,
                "tag": tag, "data": [bits_to_int(b) for _, b in rows]}
-        self.at(self.expect_arr, n + LAT_ARR).append(arr)
-        self.record_accesses(ch, n + LAT_ARR, rows, arr["rd"], arr["wr"])
+        if not held_rows:
+            self.at(self.expect_arr, n + LAT_ARR).append(arr)
+            self.record_accesses(ch, n + LAT_ARR, rows, arr["rd"], arr["wr"])
 
         # readout of the exiting block, then the new rows
         rd = {"ch": ch, "rows": [], "tag": tag}
@@ -317,7 +343,8 @@ class Bench:
             if live_tick:
                 m.mem[key] = data
                 m.tog[key] = 0
-        self.at(self.expect_rd, n + LAT_RD).append(rd)
+        if not held_rows:
+            self.at(self.expect_rd, n + LAT_RD).append(rd)
         self.stats["rows"] += len(rows)
 
         # arrival syndromes, applied when the store shows them
@@ -352,6 +379,43 @@ class Bench:
                  "nblk": min(m.narr, 7) if live_tick else 0, "evt_ticks": m.evt_ticks,
                  "check_pos": live_tick or drain_tick}
         self.at(self.expect_state, n + LAT_STORE).append(state)
+
+    def held_rows(self, m):
+        """Rows of a block in delivery that a restart has overtaken, on the old schedule."""
+        h = m.held
+        if h is None:
+            return None, []
+        pos = h["pos"]
+        h["pos"] = (pos + 1) % SF_TICKS
+        if pos % 3 == 2:
+            h["queue"].extend((7 * (pos // 3) + q, None) for q in range(GRP_ROWS))
+        taken = []
+        while h["queue"] and len(taken) < 3:
+            if taken and h["queue"][0][0] // BLK_ROWS != taken[0][0] // BLK_ROWS:
+                break
+            taken.append(h["queue"].popleft())
+        if ends_block(taken):
+            m.held = None
+        return h, taken
+
+    def held_tick(self, h, ch, n, taken):
+        """Readout of the overtaken block: rows read, nothing written."""
+        m = self.chs[ch]
+        slot = h["slot"]
+        if taken[0][0] // BLK_ROWS != slot:
+            self.fail(f"ch {ch}: model drain rows outside block {slot}")
+        tag = (slot, 1, int(h["uncorr"]), h["epoch"])
+        rows = [(r % BLK_ROWS, None) for r, _ in taken]
+        self.at(self.expect_arr, n + LAT_ARR).append(
+            {"ch": ch, "slot": slot, "rows": rows, "wr": False, "rd": True, "tag": tag, "data": []})
+        self.record_accesses(ch, n + LAT_ARR, rows, True, False)
+        rd = {"ch": ch, "rows": [(row, m.mem.get((slot, row)), m.tog.get((slot, row))) for row, _ in rows],
+              "tag": tag}
+        self.at(self.expect_rd, n + LAT_RD).append(rd)
+        self.stats["drain_rows"] += len(rows)
+        self.stats["deliver_rows"] += len(rows)
+        self.stats["held_rows"] = self.stats.get("held_rows", 0) + len(rows)
+        self.stats["rows"] += len(rows)
 
     # -------------------------------------------------------------------------
     # Store model
@@ -489,6 +553,39 @@ class Bench:
                     self.stats["tog_nonzero"] += 1
                 if tog[k] != want_tog:
                     self.fail(f"ch {e['ch']} slot {e['tag'][0]} row {row} toggles differ")
+
+    def check_delivery(self):
+        """Delivered rows of a channel leave as whole blocks, row 0 to row 509 in
+        order, so that no packet can hold rows of two blocks. Only a receive soft
+        reset may end a block early."""
+        if not self.read_int("o_rd_tick"):
+            return
+        valid = self.read_int("o_rd_valid")
+        if not valid & 1:
+            return
+        ch = self.read_int("o_rd_ch")
+        blk, deliver, _, _ = self.decode_tag(self.read_int("o_rd_tag"))
+        rows = self.read_int("o_rd_row")
+        nrows = bin(valid).count("1")
+        first = rows & 0x1FF
+        last = (rows >> (9 * (nrows - 1))) & 0x1FF
+        open_block = self.delivery.get(ch)
+        if open_block is not None and self.rst_at.get(ch, -1) > open_block["since"]:
+            open_block = None
+        if open_block is not None:
+            if not deliver or blk != open_block["blk"] or first != open_block["next"]:
+                self.fail(f"ch {ch}: rows {first}..{last} of block {blk} (deliver {deliver}) read while "
+                          f"block {open_block['blk']} waits for its row {open_block['next']}")
+                open_block = None
+        elif deliver and first != 0:
+            return
+        if deliver and last != BLK_ROWS - 1:
+            since = open_block["since"] if open_block else self.cycle
+            self.delivery[ch] = {"blk": blk, "next": last + 1, "since": since}
+        else:
+            if open_block is not None:
+                self.stats["whole_blocks"] = self.stats.get("whole_blocks", 0) + 1
+            self.delivery.pop(ch, None)
 
     def check_state(self):
         evt = self.read_int("o_evt")
@@ -787,6 +884,7 @@ class Bench:
         # outputs of this cycle
         self.check_arr()
         self.check_rd()
+        self.check_delivery()
         self.check_state()
         self.check_srd()
         ready = self.read_int("o_tog_ready")
@@ -836,7 +934,9 @@ class Bench:
                     m = self.chs[ch]
                     m.chain = False
                     m.drain = False
+                    m.held = None
                     self.zero_at[ch] = n + IN_REG + 1
+                    self.rst_at[ch] = n
             self.rx_rst = rx_rst
             self.drive("i_rx_rst", rx_rst)
 
@@ -1100,6 +1200,40 @@ async def test_arrival(dut):
     assert counts["data_checked"] == num_ch * 3 * 9
 
 
+@cocotb.test()
+async def test_relock_drain(dut):
+    """Loss of frame at a superframe start while a block is delivered, and a
+    restart at the next tick of the channel, before row 509 of that block has
+    been read. The block must finish with its own rows at its own tick, and
+    the first block the new chain delivers must start afresh."""
+    num_ch = len(dut.o_evt)
+    seed = int(os.environ.get("SYN_SEED", "7"))
+    # three superframes in delivery, a missed marker, then a lock on the next tick
+    relock = [("idle", 4), ("live", 3 * SF_TICKS), ("idle", 1), ("live", 2 * SF_TICKS + 300)]
+    if num_ch == 1:
+        scripts = [Script(relock, sf_pos=0, epoch=2)]
+        weights = [1]
+        cycles = 9600
+    else:
+        # the other channels run their own chains, and take the cycles
+        # between the ticks of channel 0 at random
+        scripts = [
+            Script(relock, sf_pos=0, epoch=2),
+            Script([("idle", 30), ("live", 1700)], sf_pos=1400, epoch=5),
+            Script([("idle", 50), ("live", 600), ("idle", 1), ("live", 900)], sf_pos=1529, epoch=11),
+            Script([("idle", 70), ("live", 1200)], sf_pos=800, epoch=0),
+        ]
+        weights = [8, 1, 1, 1]
+        cycles = 15000
+    cycles = int(os.environ.get("SYN_CYCLES", cycles))
+    bench = await run_bench(dut, num_ch, scripts, weights, cycles, seed)
+    s = bench.stats
+    assert scripts[0].done, "channel 0 did not reach the end of its script"
+    assert s.get("drain_restart", 0) >= 1, "no restart met a block in delivery"
+    assert s.get("held_rows", 0) >= 1, "no row of the block in delivery was due after the restart"
+    assert s.get("whole_blocks", 0) >= 8, "too few whole blocks delivered"
+
+
 # -----------------------------------------------------------------------------
 # Runner
 # -----------------------------------------------------------------------------
@@ -1129,8 +1263,8 @@ def _results(path):
     return tests, failures
 
 
-def _run(num_ch):
-    """Build with a Verilator-compatible compiler and run the cocotb test.
+def _run(num_ch, test="test_arrival"):
+    """Build with a Verilator-compatible compiler and run one cocotb test.
 
     ASB_VERILATE names the compiler command (default verilator), and
     VERILATOR_ARGS adds options, such as --trace.
@@ -1141,7 +1275,7 @@ def _run(num_ch):
 
     compiler = shlex.split(os.environ.get("ASB_VERILATE", "verilator"))
     tag = "_".join(Path(word).name for word in compiler)
-    work = build_dir(f"syn/{tag}_ch{num_ch}")
+    work = build_dir(f"syn/{tag}_ch{num_ch}" + ("" if test == "test_arrival" else f"_{test}"))
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
@@ -1149,6 +1283,7 @@ def _run(num_ch):
     env = dict(os.environ)
     env.update({
         "COCOTB_TEST_MODULES": "test_syn",
+        "COCOTB_TEST_FILTER": f"{test}$",
         "COCOTB_TOPLEVEL": "tb_syn",
         "TOPLEVEL_LANG": "verilog",
         "COCOTB_RESULTS_FILE": str(work / "results.xml"),
@@ -1188,3 +1323,11 @@ def test_syn_ch1():
 
 def test_syn_ch4():
     _run(4)
+
+
+def test_syn_relock_ch1():
+    _run(1, "test_relock_drain")
+
+
+def test_syn_relock_ch4():
+    _run(4, "test_relock_drain")
