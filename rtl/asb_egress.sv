@@ -337,9 +337,14 @@ module asb_egress
   logic                                                      tick;
   logic                                                      flush_tick;
   logic                                                      start;
+  logic                                                      abandon;
   logic                                                      act_now;
   logic                                                      accept;
   logic                                                      uncorr_now;
+  logic  [      SEQ_W-1:0]                                   wseq_base;
+  logic  [      SEQ_W-1:0]                                   lseq_base;
+  logic                                                      close_now;
+  logic                                                      cut_now;
   logic  [      SEQ_W-1:0]                                   wseq_after;
   logic                                                      ready;
   logic  [      STG_W-1:0]                                   head;
@@ -414,11 +419,20 @@ module asb_egress
   assign act_now    = start ? s5_ctl_r.deliver : act_cur;
   assign accept     = tick && !flush_tick && s5_ctl_r.rows && act_now;
   assign uncorr_now = start ? s5_ctl_r.uncorr : uncorr_cur;
-  assign wseq_after = accept ? s5_ctl_r.cc[SEQ_W-1:0] : wseq_cur;
+
+  // A block that starts before the last one has reached its row 509 ends the
+  // open packet with a closing beat and drops the unlaunched beats, so that
+  // the new block gets a packet of its own.
+  assign abandon    = tick && !flush_tick && start && act_cur;
+  assign wseq_base  = abandon ? '0 : wseq_cur;
+  assign lseq_base  = abandon ? '0 : lseq_cur;
+  assign close_now  = close_cur || (abandon && open_cur);
+  assign cut_now    = cut_cur && !abandon;
+  assign wseq_after = accept ? s5_ctl_r.cc[SEQ_W-1:0] : wseq_base;
 
   // head beat of the channel, merged with this tick's words
-  assign ready      = tick && !flush_tick && (wseq_after != lseq_cur);
-  assign head       = lseq_cur[STG_W-1:0];
+  assign ready      = tick && !flush_tick && (wseq_after != lseq_base);
+  assign head       = lseq_base[STG_W-1:0];
   assign head_touch = accept && (s5_slot_wmask[head] != '0);
   assign head_last  = head_touch ? s5_slot_last[head] : stg_last_cur[head];
   assign head_keep  = head_touch ? s5_slot_keep[head] : stg_keep_cur[head];
@@ -463,18 +477,25 @@ module asb_egress
     if (tick && s5_ctl_r.rows && !flush_tick) begin
       act_nxt[ch]    = act_now && !s5_ctl_r.last_row;
       uncorr_nxt[ch] = uncorr_now;
-      if (accept) wseq_nxt[ch] = wseq_after;
+      wseq_nxt[ch]   = wseq_after;
+    end
+
+    if (abandon) begin
+      lseq_nxt[ch]  = '0;
+      open_nxt[ch]  = 1'b0;
+      cut_nxt[ch]   = 1'b0;
+      close_nxt[ch] = close_now;
     end
 
     // launch of the head beat
     if (ready) begin
-      if (close_cur) begin
-        // the closing beat of the reset packet goes first and the launch waits
+      if (close_now) begin
+        // the closing beat of a cut packet goes first and the launch waits
         push          = 1'b1;
         close_nxt[ch] = 1'b0;
       end else begin
-        lseq_nxt[ch] = lseq_cur + SEQ_W'(1);
-        if (cut_cur) begin
+        lseq_nxt[ch] = lseq_base + SEQ_W'(1);
+        if (cut_now) begin
           cut_nxt[ch] = !head_last;
         end else if (used_r < USED_W'(DATA_LIMIT)) begin
           push         = 1'b1;
@@ -630,7 +651,7 @@ module asb_egress
   // verilog_format: off
 `ifndef SYNTHESIS
   logic [SEQ_W-1:0] backlog;
-  assign backlog = wseq_after - lseq_cur;
+  assign backlog = wseq_after - lseq_base;
 
   property p_rows_prefix;
     @(posedge i_clk) disable iff (!i_rst_n)
@@ -662,12 +683,39 @@ module asb_egress
   endproperty
   a_staging_room: assert property (p_staging_room);
 
-  // every block starts at its row 0 once the last one has ended
-  property p_block_order;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      (accept && start) |-> !act_cur;
+  // blocks started per channel, and the block of each staged beat and open packet
+  logic [NUM_CH-1:0][3:0]                blk_seq_r;
+  logic [NUM_CH-1:0][STG_SLOTS-1:0][3:0] stg_blk_r;
+  logic [NUM_CH-1:0][3:0]                pkt_blk_r;
+  logic [3:0]                            blk_now;
+  logic [3:0]                            head_blk;
+  logic                                  data_push;
+
+  assign blk_now   = blk_seq_r[ch] + 4'(start);
+  assign head_blk  = head_touch ? blk_now : stg_blk_r[ch][head];
+  assign data_push = ready && !close_now && !cut_now && (used_r < USED_W'(DATA_LIMIT));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blk_seq_r <= '0;
+      stg_blk_r <= '0;
+      pkt_blk_r <= '0;
+    end else begin
+      if (tick && s5_ctl_r.rows && !flush_tick) blk_seq_r[ch] <= blk_now;
+      if (accept) begin
+        for (int s = 0; s < STG_SLOTS; s++) begin
+          if (s5_slot_wmask[s] != '0) stg_blk_r[ch][s] <= blk_now;
+        end
+      end
+      if (data_push) pkt_blk_r[ch] <= head_blk;
+    end
+  end
+
+  // no packet holds beats of two blocks
+  property p_one_block;
+    @(posedge i_clk) disable iff (!i_rst_n) data_push && open_cur |-> (head_blk == pkt_blk_r[ch]);
   endproperty
-  a_block_order: assert property (p_block_order);
+  a_one_block: assert property (p_one_block);
 
   property p_fifo_room;
     @(posedge i_clk) disable iff (!i_rst_n) push |-> (used_r < USED_W'(FIFO_DEPTH));

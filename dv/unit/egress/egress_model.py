@@ -139,12 +139,16 @@ class ChannelModel:
         self.corrected = []         # (tick cycle, count)
         self.uncorr_blocks = 0
         self.next_pkt = 0
+        self.stream = []            # finished and cut packets, in output order
+        self.closing = False        # a closing beat waits for the next launch
 
     def tick(self, cycle, blk, rows, deliver, uncorr):
         """rows: list of (row, data, tog) of one block."""
         count = 0
         if rows:
             if rows[0][0] == 0:
+                if self.active is not None:
+                    self.cut_active()
                 self.active = None
                 if deliver:
                     self.active = {"blk": blk, "rows": [], "uncorr": uncorr,
@@ -165,18 +169,31 @@ class ChannelModel:
                     pkt = self.active
                     pkt["beats"] = packet_beats(pkt["blk"], pkt["rows"], pkt["uncorr"])
                     self.packets.append(pkt)
+                    self.stream.append(pkt)
                     self.active = None
         self.corrected.append((cycle, count))
 
-        # launch of at most one complete beat
+        # launch of at most one complete beat, after a waiting closing beat
+        closing = self.closing
+        self.closing = False
         if self.launch_q:
             pkt = self.launch_q[0]
             complete = PKT_BEATS if pkt["done"] else pkt["bits"] // BEAT_BITS
-            if pkt["launched"] < complete:
+            if pkt["launched"] < complete and not closing:
                 self.launches.append((cycle, pkt["index"], pkt["launched"]))
                 pkt["launched"] += 1
                 if pkt["launched"] == PKT_BEATS:
                     self.launch_q.popleft()
+
+    def cut_active(self):
+        """A block that starts before the last one ended: the open packet keeps
+        its launched beats and gets a closing beat, the rest is dropped."""
+        pkt = self.active
+        self.launch_q = deque(p for p in self.launch_q if p is not pkt)
+        pkt["cut"] = True
+        if pkt["launched"]:
+            self.closing = True
+            self.stream.append(pkt)
 
     def flush(self):
         """Receive soft reset: the staged block and unlaunched beats leave."""

@@ -114,6 +114,7 @@ class Harness:
         self.slot = 0
         self.force = {}          # cycle -> channel whose tick must occur
         self.cut = {c: [] for c in self.channels}
+        self.skip = {c: set() for c in self.channels}   # rows never read out
         self.base = cycle_now()
 
     def block_info(self, ch, absblk):
@@ -147,7 +148,7 @@ class Harness:
         if ch not in self.channels:
             self.idle()
             return None
-        rows = self.emit[ch].next()
+        rows = [r for r in self.emit[ch].next() if r not in self.skip[ch]]
         in_reset = bool((self.rx_rst >> ch) & 1)
         blk = 0
         deliver = uncorr = False
@@ -599,6 +600,46 @@ async def test_rx_reset(dut):
     assert len(rest) == len(after) and after and after[0]["blk"] == 3
     for n, (rx, pkt) in enumerate(zip(rest, after)):
         check_packet(rx, pkt["beats"], f"victim packet after reset {n}")
+
+
+@cocotb.test()
+async def test_cut_block(dut):
+    """Row 509 of a delivered block never read out, then row 0 of the next
+    block: the open packet ends with a closing beat, and the next block,
+    delivered or not, never joins it."""
+    sink = await setup(dut, 0)
+    h = Harness(dut, 0, seed=71, start_pos={0: 0}, uncorr_p=0.0)
+    # blocks 2 and 4 lose their last row, block 3 follows a cut packet and
+    # block 5, not delivered, follows the other; block 7 is left out so the
+    # run ends between packets
+    for absblk in (2, 3, 4, 6):
+        h.blocks[0][absblk] = (True, False)
+    h.blocks[0][5] = (False, False)
+    h.blocks[0][7] = (False, False)
+    h.skip[0] = {2 * BLK_ROWS + BLK_ROWS - 1, 4 * BLK_ROWS + BLK_ROWS - 1}
+    await h.run(7 * 219 + 120)
+    h.idle()
+    for _ in range(60):
+        await RisingEdge(dut.i_clk)
+
+    model = h.models[0]
+    packets, partial = split_packets(sink.beats, 0)
+    expected = [p for p in model.stream if p.get("cut") or p["launched"] == PKT_BEATS]
+    blks = [(p["index"], p["blk"], p.get("cut", False)) for p in expected]
+    assert [b[1:] for b in blks if b[2]] == [(2, True), (4, True)], f"packets expected {blks}"
+    assert len(packets) == len(expected), f"{len(packets)} packets, expected {blks}"
+    assert not partial, f"{len(partial)} beats after the last TLAST"
+    for n, (rx, pkt) in enumerate(zip(packets, expected)):
+        where = f"packet {n} (block {pkt['blk']})"
+        if not pkt.get("cut"):
+            check_packet(rx, pkt["beats"], where)
+            continue
+        beats = packet_beats(pkt["blk"], pkt["rows"], pkt["uncorr"])[:pkt["launched"]]
+        assert len(rx) == len(beats) + 1, f"{where}: {len(rx)} beats, expected {len(beats)} and a closing beat"
+        for i, (b, e) in enumerate(zip(rx, beats)):
+            assert (b[0], b[1], b[2], b[3]) == (e[0], e[1], 0, 0), f"{where} beat {i} differs"
+        close = rx[-1]
+        assert close[:4] == (0, 0, 1, 1), f"{where}: closing beat {close[1:4]}"
 
 
 @cocotb.test()
