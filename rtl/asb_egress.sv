@@ -342,9 +342,6 @@ module asb_egress
   logic                                                      accept;
   logic                                                      uncorr_now;
   logic  [      SEQ_W-1:0]                                   wseq_base;
-  logic  [      SEQ_W-1:0]                                   lseq_base;
-  logic                                                      close_now;
-  logic                                                      cut_now;
   logic  [      SEQ_W-1:0]                                   wseq_after;
   logic                                                      ready;
   logic  [      STG_W-1:0]                                   head;
@@ -422,17 +419,15 @@ module asb_egress
 
   // A block that starts before the last one has reached its row 509 ends the
   // open packet with a closing beat and drops the unlaunched beats, so that
-  // the new block gets a packet of its own.
+  // the new block gets a packet of its own. Nothing is launched at that tick,
+  // which keeps the restart of the sequence off the select of the head beat.
   assign abandon    = tick && !flush_tick && start && act_cur;
   assign wseq_base  = abandon ? '0 : wseq_cur;
-  assign lseq_base  = abandon ? '0 : lseq_cur;
-  assign close_now  = close_cur || (abandon && open_cur);
-  assign cut_now    = cut_cur && !abandon;
   assign wseq_after = accept ? s5_ctl_r.cc[SEQ_W-1:0] : wseq_base;
 
   // head beat of the channel, merged with this tick's words
-  assign ready      = tick && !flush_tick && (wseq_after != lseq_base);
-  assign head       = lseq_base[STG_W-1:0];
+  assign ready      = tick && !flush_tick && !abandon && (wseq_after != lseq_cur);
+  assign head       = lseq_cur[STG_W-1:0];
   assign head_touch = accept && (s5_slot_wmask[head] != '0);
   assign head_last  = head_touch ? s5_slot_last[head] : stg_last_cur[head];
   assign head_keep  = head_touch ? s5_slot_keep[head] : stg_keep_cur[head];
@@ -484,18 +479,18 @@ module asb_egress
       lseq_nxt[ch]  = '0;
       open_nxt[ch]  = 1'b0;
       cut_nxt[ch]   = 1'b0;
-      close_nxt[ch] = close_now;
+      close_nxt[ch] = close_cur || open_cur;
     end
 
     // launch of the head beat
     if (ready) begin
-      if (close_now) begin
+      if (close_cur) begin
         // the closing beat of a cut packet goes first and the launch waits
         push          = 1'b1;
         close_nxt[ch] = 1'b0;
       end else begin
-        lseq_nxt[ch] = lseq_base + SEQ_W'(1);
-        if (cut_now) begin
+        lseq_nxt[ch] = lseq_cur + SEQ_W'(1);
+        if (cut_cur) begin
           cut_nxt[ch] = !head_last;
         end else if (used_r < USED_W'(DATA_LIMIT)) begin
           push         = 1'b1;
@@ -651,7 +646,7 @@ module asb_egress
   // verilog_format: off
 `ifndef SYNTHESIS
   logic [SEQ_W-1:0] backlog;
-  assign backlog = wseq_after - lseq_base;
+  assign backlog = wseq_after - (abandon ? SEQ_W'(0) : lseq_cur);
 
   property p_rows_prefix;
     @(posedge i_clk) disable iff (!i_rst_n)
@@ -693,7 +688,7 @@ module asb_egress
 
   assign blk_now   = blk_seq_r[ch] + 4'(start);
   assign head_blk  = head_touch ? blk_now : stg_blk_r[ch][head];
-  assign data_push = ready && !close_now && !cut_now && (used_r < USED_W'(DATA_LIMIT));
+  assign data_push = ready && !close_cur && !cut_cur && (used_r < USED_W'(DATA_LIMIT));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

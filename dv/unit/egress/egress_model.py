@@ -140,7 +140,7 @@ class ChannelModel:
         self.uncorr_blocks = 0
         self.next_pkt = 0
         self.stream = []            # finished and cut packets, in output order
-        self.closing = False        # a closing beat waits for the next launch
+        self.hold = False           # no launch at the tick that cuts a packet
 
     def tick(self, cycle, blk, rows, deliver, uncorr):
         """rows: list of (row, data, tog) of one block."""
@@ -173,13 +173,13 @@ class ChannelModel:
                     self.active = None
         self.corrected.append((cycle, count))
 
-        # launch of at most one complete beat, after a waiting closing beat
-        closing = self.closing
-        self.closing = False
-        if self.launch_q:
+        # launch of at most one complete beat
+        hold = self.hold
+        self.hold = False
+        if self.launch_q and not hold:
             pkt = self.launch_q[0]
             complete = PKT_BEATS if pkt["done"] else pkt["bits"] // BEAT_BITS
-            if pkt["launched"] < complete and not closing:
+            if pkt["launched"] < complete:
                 self.launches.append((cycle, pkt["index"], pkt["launched"]))
                 pkt["launched"] += 1
                 if pkt["launched"] == PKT_BEATS:
@@ -191,8 +191,8 @@ class ChannelModel:
         pkt = self.active
         self.launch_q = deque(p for p in self.launch_q if p is not pkt)
         pkt["cut"] = True
+        self.hold = True
         if pkt["launched"]:
-            self.closing = True
             self.stream.append(pkt)
 
     def flush(self):
