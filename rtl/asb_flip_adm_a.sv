@@ -147,6 +147,8 @@ module asb_flip_adm_a
   end
 
   // record maxima by thermometer
+  localparam int TURN_MAX = (NKEY_MAX + 2) / 2;
+
   logic [TURN_W-1:0] a_turns_max;
   logic [NKEY_W-1:0] a_nt_max;
   logic [NKEY_W-1:0] a_nu_max;
@@ -156,20 +158,24 @@ module asb_flip_adm_a
     a_nt_max    = '0;
     a_nu_max    = '0;
     for (int k = 1; k <= NKEY_MAX; k++) begin
-      logic ge_turns;
       logic ge_nt;
       logic ge_nu;
-      ge_turns = 1'b0;
-      ge_nt    = 1'b0;
-      ge_nu    = 1'b0;
+      ge_nt = 1'b0;
+      ge_nu = 1'b0;
       for (int b = 0; b < BANKS; b++) begin
-        ge_turns |= (a_turns[b] >= TURN_W'(k));
         ge_nt |= (a_nt[b] >= NKEY_W'(k));
         ge_nu |= (a_nu[b] >= NKEY_W'(k));
       end
-      if (ge_turns) a_turns_max = TURN_W'(k);
       if (ge_nt) a_nt_max = NKEY_W'(k);
       if (ge_nu) a_nu_max = NKEY_W'(k);
+    end
+
+    // Turns are counted to TURN_MAX only, so that TURN_W'(k) never wraps.
+    for (int k = 1; k <= TURN_MAX; k++) begin
+      logic ge_turns;
+      ge_turns = 1'b0;
+      for (int b = 0; b < BANKS; b++) ge_turns |= (a_turns[b] >= TURN_W'(k));
+      if (ge_turns) a_turns_max = TURN_W'(k);
     end
   end
 

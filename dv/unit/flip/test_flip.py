@@ -934,6 +934,77 @@ async def test_drain_worst(dut):
     assert sum(n for (_, _, n) in tb.late_log) == tb.late[ch] == 11 * len(tb.late_log)
 
 
+# -----------------------------------------------------------------------------
+# Bounds over all banks
+# -----------------------------------------------------------------------------
+CROWD_BANK = 13
+
+
+def crowd_result(iss, cols, rows, hi=2):
+    """Column keys at rows 13 + 48 h for h in cols and row keys at codewords
+    13 + 48 h for h in rows, all in bank 13 and one position a lane."""
+    lanes = {}
+    for k, h in enumerate(cols):
+        lanes.setdefault(k, []).append(CROWD_BANK + LANES * h)
+    for k, h in enumerate(rows):
+        lanes.setdefault(k, []).append(ROW_BITS + CROWD_BANK + LANES * h)
+    return Result(iss, {l: Lane(hi, pos=pos) for l, pos in lanes.items()})
+
+
+@cocotb.test()
+async def test_bound_crowded(dut):
+    """Pairs of records issued in consecutive cycles, each with eleven column
+    and three row keys in bank 13, seven merge turns there. The second of each
+    pair may wait for the bank's toggle and update shares. The bounds over all
+    banks must cover the bank horizons in every cycle (a_gh_bound,
+    a_uh_bound), and with no block event near every record lands."""
+    tb = await setup(dut, map_code=0)
+    ch = 0
+    tb.arr[ch] = 3
+    slot = slot_sub(tb.arr[ch], 3)
+    for pair in range(4):
+        for k in range(2):
+            iss = Iss(ch, slot, 3, 0, 0, tb.arr[ch])
+            tb.submit_at(20 + 60 * pair + k, crowd_result(iss, range(11), [pair, 4 + k, 8]))
+    await tb.drain()
+    tb.check_scoreboard()
+    pairs = [t for (t, r) in tb.issued]
+    assert len(pairs) == 8 and all(b - a == 1 for a, b in zip(pairs[::2], pairs[1::2])), \
+        f"records issued at {pairs}, not in consecutive pairs"
+    assert sum(tb.late) == 0, f"late rejections {tb.late} with no block event near"
+
+
+@cocotb.test()
+async def test_bound_crowded_random(dut):
+    """Bursts of records with random column and row keys in bank 13 and a few
+    elsewhere, issued back to back on every channel of 4x100G (1x400G in the
+    one-channel build) against toggle engines that accept at random. The
+    small shares of weight 1 make most records wait or exceed a share. The
+    bounds over all banks hold in every cycle, and every operation of an
+    admitted record lands."""
+    rng = random.Random(int(os.environ.get("ASB_FLIP_SEED", "11")) + 13)
+    tb = await setup(dut, map_code=3 if NUM_CH == 4 else 0)
+    tb.rmw_busy = True
+    tb.ready_fn = lambda c, b, t: rng.random() < 0.6
+    for c in range(NUM_CH):
+        tb.arr[c] = 3
+    for burst in range(10):
+        for ch in range(NUM_CH):
+            role = rng.choice([2, 3, 4])
+            slot = slot_sub(tb.arr[ch], role)
+            for _ in range(rng.randint(2, 4)):
+                cols = rng.sample(range(11), rng.randint(0, 11))
+                rows = rng.sample(range(10), rng.randint(0, 10))
+                res = crowd_result(Iss(ch, slot, role, 0, 0, tb.arr[ch]), cols, rows, hi=rng.randrange(10))
+                for l in range(20, 20 + rng.randint(0, 6)):
+                    res.lanes[l] = Lane(rng.randrange(10), pos=[rng.randrange(2 * ROW_BITS)])
+                tb.submit(res)
+        await tb.cycles(rng.randint(10, 80))
+    await tb.drain()
+    tb.check_scoreboard()
+    dut._log.info(f"late rejections per channel {tb.late} (codewords)")
+
+
 @cocotb.test()
 async def test_evt_assertion(dut):
     """A block event forced while G2 column updates into the G1 slot are still
@@ -1162,6 +1233,7 @@ def run_groups(select):
             ("main", main, []),
             ("gen", ["test_generation_discard"], ["+asb_flip_stale_ok"]),
             ("drain", ["test_drain_bound", "test_drain_worst"], []),
+            ("bound", ["test_bound_crowded", "test_bound_crowded_random"], []),
             ("nolate", ["test_random_no_late"], []),
             ("evt", ["test_evt_assertion"], []),
         )
@@ -1211,6 +1283,11 @@ def test_flip():
 
 def test_flip_drain():
     failures = run_groups(("drain",))
+    assert not failures, "; ".join(failures)
+
+
+def test_flip_bound():
+    failures = run_groups(("bound",))
     assert not failures, "; ".join(failures)
 
 
