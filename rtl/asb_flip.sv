@@ -255,6 +255,7 @@ module asb_flip
   logic [ BANKS-1:0][   NUM_CH-1:0] tog_pop;
   logic [ BANKS-1:0][   NUM_CH-1:0] syn_pop;
   logic [NUM_CH-1:0]                cv_free;
+  logic [NUM_CH-1:0]                merged;
   logic [NUM_CH-1:0][  STALE_W-1:0] flush_ops;
 
   asb_flip_adm #(
@@ -278,6 +279,7 @@ module asb_flip
     .i_tog_pop    (tog_pop),
     .i_syn_pop    (syn_pop),
     .i_cv_free    (cv_free),
+    .i_merged     (merged),
     .o_acc        (adm_acc),
     .o_rej        (adm_rej),
     .o_late_reject(o_late_reject),
@@ -398,7 +400,8 @@ module asb_flip
     .i_cv_pop    (cv_pop),
     .i_cv_pop_idx(cv_pop_idx),
     .o_cv_free   (cv_free),
-    .o_busy      (merge_busy)
+    .o_busy      (merge_busy),
+    .o_merged    (merged)
   );
 
   logic [BANKS-1:0][NUM_CH-1:0]               dec_valid;

@@ -30,6 +30,7 @@ module asb_flip_adm
   input logic [ BANKS-1:0][NUM_CH-1:0] i_tog_pop,
   input logic [ BANKS-1:0][NUM_CH-1:0] i_syn_pop,
   input logic [NUM_CH-1:0]             i_cv_free,
+  input logic [NUM_CH-1:0]             i_merged,
 
   // decision, registered
   output logic                          o_acc,
@@ -132,6 +133,7 @@ module asb_flip_adm
     .i_tog_pop    (i_tog_pop),
     .i_syn_pop    (i_syn_pop),
     .i_cv_free    (i_cv_free),
+    .i_merged     (i_merged),
     .o_acc        (o_acc),
     .o_rej        (o_rej),
     .o_late_reject(o_late_reject),

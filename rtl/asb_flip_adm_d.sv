@@ -47,6 +47,7 @@ module asb_flip_adm_d
   input logic [ BANKS-1:0][NUM_CH-1:0] i_tog_pop,
   input logic [ BANKS-1:0][NUM_CH-1:0] i_syn_pop,
   input logic [NUM_CH-1:0]             i_cv_free,
+  input logic [NUM_CH-1:0]             i_merged,
 
   // decision, registered
   output logic                          o_acc,
@@ -488,6 +489,33 @@ module asb_flip_adm_d
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Bank horizons capped by the queued entries
+  // ---------------------------------------------------------------------------
+  // Once every admitted record of a channel has been merged, its entries sit
+  // in the queues, so a bank's horizons need be no later than the service of
+  // what it holds plus the request or update already taken out. A bank with no
+  // admitted entry has at most that one left, whether or not the merge is done.
+  logic [NUM_CH-1:0]                        settled;
+  logic [NUM_CH-1:0][BANKS-1:0]             cap_t;
+  logic [NUM_CH-1:0][BANKS-1:0]             cap_u;
+  logic [NUM_CH-1:0][BANKS-1:0][TIME_W-1:0] ht_cap;
+  logic [NUM_CH-1:0][BANKS-1:0][TIME_W-1:0] hu_cap;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      settled[c] = i_merged[c] && !took_r[c];
+      for (int b = 0; b < BANKS; b++) begin
+        logic [TIME_W-1:0] n;
+        n            = TIME_W'(blt_r[c][b]) + 1'b1;
+        cap_t[c][b]  = settled[c] || (blt_r[c][b] == '0);
+        cap_u[c][b]  = settled[c] || (blu_r[c][b] == '0);
+        ht_cap[c][b] = TIME_W'(TOG_LAT) + (((n << 2) + n + 1'b1) >> 1);
+        hu_cap[c][b] = TIME_W'(blu_r[c][b]) + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Backlog state
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
@@ -508,12 +536,16 @@ module asb_flip_adm_d
         logic take;
         take = accept && d_ops_r && (d_ch_r == CHX_W'(c));
         for (int b = 0; b < BANKS; b++) begin
-          ht_r[c][b]  <= (take && d_chk_r[b].tv) ? clip(ht_new[b]) : dec_sat(ht_r[c][b]);
-          hu_r[c][b]  <= (take && d_chk_r[b].uv) ? clip(hu_new[b]) : dec_sat(hu_r[c][b]);
+          // verilog_format: off
+          ht_r[c][b]  <= (take && d_chk_r[b].tv) ? clip(ht_new[b])
+                         : cap_t[c][b] ? tmin(dec_sat(ht_r[c][b]), ht_cap[c][b]) : dec_sat(ht_r[c][b]);
+          hu_r[c][b]  <= (take && d_chk_r[b].uv) ? clip(hu_new[b])
+                         : cap_u[c][b] ? tmin(dec_sat(hu_r[c][b]), hu_cap[c][b]) : dec_sat(hu_r[c][b]);
+          // verilog_format: on
           blt_r[c][b] <= blt_r[c][b] + (take ? BL_W'(d_chk_r[b].nt) : '0) - BL_W'(i_tog_pop[b][c]);
           blu_r[c][b] <= blu_r[c][b] + (take ? BL_W'(d_chk_r[b].nu) : '0) - BL_W'(i_syn_pop[b][c]);
         end
-        mh_r[c] <= take ? clip(mh_new) : dec_sat(mh_r[c]);
+        mh_r[c] <= take ? clip(mh_new) : settled[c] ? '0 : dec_sat(mh_r[c]);
         // verilog_format: off
         gh_r[c]  <= take ? clip(gh_new) : tog_empty[c] ? tmin(dec_sat(clip(ht_bound[c])), GH_EMPTY)
                                                       : dec_sat(clip(ht_bound[c]));

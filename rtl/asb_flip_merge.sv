@@ -50,7 +50,8 @@ module asb_flip_merge
   input  logic [   BANKS-1:0][    NUM_CH-1:0]              i_cv_pop,
   input  logic [   BANKS-1:0][    NUM_CH-1:0][   CV_W-1:0] i_cv_pop_idx,
   output logic [  NUM_CH-1:0]                              o_cv_free,
-  output logic [  NUM_CH-1:0]                              o_busy
+  output logic [  NUM_CH-1:0]                              o_busy,
+  output logic [  NUM_CH-1:0]                              o_merged
 );
 
   localparam int CHX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
@@ -537,6 +538,7 @@ module asb_flip_merge
       oldest       = cv_base[c] + cv_head_r[c];
       o_cv_free[c] = (cv_cnt_r[c] != '0) && cv_done_r[oldest] && (cv_bcnt_r[oldest] == '0) && !i_flush[c];
       o_busy[c]    = (rs_cnt_r[c] != '0) || (cv_cnt_r[c] != '0);
+      o_merged[c]  = (rs_cnt_r[c] == '0);
     end
   end
 

@@ -934,6 +934,39 @@ async def test_drain_worst(dut):
     assert sum(n for (_, _, n) in tb.late_log) == tb.late[ch] == 11 * len(tb.late_log)
 
 
+@cocotb.test()
+async def test_drain_settled(dut):
+    """Two records of twelve toggle entries in bank 0 drain through an engine
+    that accepts every cycle, much faster than the guaranteed rate that their
+    horizons were charged. A tail decode into bank 0, decided 20 cycles of
+    deadline before the event once both records have merged and left the
+    queue, can land in time and is admitted, and it lands before its
+    deadline."""
+    tb = await setup(dut, map_code=0)
+    ch = 0
+    tb.arr[ch] = 6
+    tb.evt[ch] = 96
+    tb.ticking[ch] = True
+    fill_slot = slot_sub(tb.arr[ch], 1)
+    for k in range(2):
+        tb.submit_at(10 + k, bank0_result(Iss(ch, fill_slot, 1, 0, 0, tb.arr[ch]), k))
+    tail_slot = slot_sub(tb.arr[ch], ROLE_G1)
+    tail = Result(Iss(ch, tail_slot, ROLE_G1, 0, 0, tb.arr[ch]), {1: Lane(0, pos=[96])})
+    tb.submit_at(60, tail)
+    await tb.drain()
+    while not tb.events[ch]:
+        await tb.cycles(1)
+    tb.check_scoreboard()
+    t_res = [t for (t, r, _) in tb.results_in if r is tail][0]
+    fill_done = max(r[0] for r in tb.rmw if r[2] == slot_sub(fill_slot, 1))
+    dut._log.info(f"fill toggles accepted by {fill_done - tb.reset_cycle}, tail result at "
+                  f"{t_res - tb.reset_cycle}, events {tb.events[ch]}, rejected {tb.late_log}")
+    assert fill_done < t_res, "the fill records had not drained when the tail arrived"
+    assert t_res not in tb.rejected, "the tail record was rejected although it can land in time"
+    assert tb.late[ch] == 0
+    assert len(tb.events[ch]) == 1
+
+
 # -----------------------------------------------------------------------------
 # Bounds over all banks
 # -----------------------------------------------------------------------------
@@ -1232,7 +1265,7 @@ def run_groups(select):
         groups = (
             ("main", main, []),
             ("gen", ["test_generation_discard"], ["+asb_flip_stale_ok"]),
-            ("drain", ["test_drain_bound", "test_drain_worst"], []),
+            ("drain", ["test_drain_bound", "test_drain_worst", "test_drain_settled"], []),
             ("bound", ["test_bound_crowded", "test_bound_crowded_random"], []),
             ("nolate", ["test_random_no_late"], []),
             ("evt", ["test_evt_assertion"], []),
