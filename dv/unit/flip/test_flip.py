@@ -967,6 +967,69 @@ async def test_drain_settled(dut):
     assert len(tb.events[ch]) == 1
 
 
+async def program_case(dut, tail_ticks=40, lead=20):
+    """4x100G with the four block events within 18 ticks of each other. About
+    60 ticks before the events every channel decodes a newest group at the
+    acceptance BER and three smaller groups, and 20 ticks later a tail decode
+    of G1 and G2, against the slowest toggle engine that the memory
+    guarantees. Every operation of an admitted record lands before its
+    deadline. Returns the late rejections per channel."""
+    rng = random.Random(1)
+    tb = await setup(dut, map_code=3)
+    chans = list(range(NUM_CH))
+    tb.rmw_busy = True
+    tb.ready_fn = readout_ready
+    for c in chans:
+        tb.arr[c] = 6
+        tb.evt[c] = 150 - 6 * c
+        tb.ticking[c] = True
+    spread = 6 * (NUM_CH - 1)
+
+    # newest group and the second pass
+    while min(tb.evt) > tail_ticks + lead + spread:
+        await tb.cycles(1)
+    for c in chans:
+        sizing_load(rng, tb, c, slot_sub(tb.arr[c], 2))
+    for c in chans:
+        for role in (2, 4, 3):
+            for res in group_results(rng, tb, c, role, 4, density=0.3):
+                tb.submit(res)
+
+    # tail decodes
+    while min(tb.evt) > tail_ticks + spread:
+        await tb.cycles(1)
+    for c in chans:
+        for res in group_results(rng, tb, c, ROLE_G1, 6, density=0.15):
+            tb.submit(res)
+        for res in group_results(rng, tb, c, 4, 3, density=0.15):
+            tb.submit(res)
+
+    await tb.drain()
+    while not all(tb.events):
+        await tb.cycles(1)
+    tb.check_scoreboard()
+    dut._log.info(f"late rejections per channel {tb.late} (codewords) in {len(tb.late_log)} records")
+    return tb.late
+
+
+@cocotb.test()
+async def test_program_4x100g(dut):
+    """The program load of program_case: every admitted record lands in time."""
+    if NUM_CH == 1:
+        return
+    await program_case(dut)
+
+
+@cocotb.test()
+async def test_program_4x100g_no_late(dut):
+    """The same load, run with every record forced in, landed every operation
+    before its deadline, so the admission must reject nothing."""
+    if NUM_CH == 1:
+        return
+    late = await program_case(dut)
+    assert sum(late) == 0, f"late rejections {late} of records that can land"
+
+
 # -----------------------------------------------------------------------------
 # Bounds over all banks
 # -----------------------------------------------------------------------------
@@ -1267,6 +1330,8 @@ def run_groups(select):
             ("gen", ["test_generation_discard"], ["+asb_flip_stale_ok"]),
             ("drain", ["test_drain_bound", "test_drain_worst", "test_drain_settled"], []),
             ("bound", ["test_bound_crowded", "test_bound_crowded_random"], []),
+            ("program", ["test_program_4x100g"], []),
+            ("program_nolate", ["test_program_4x100g_no_late"], []),
             ("nolate", ["test_random_no_late"], []),
             ("evt", ["test_evt_assertion"], []),
         )
@@ -1321,6 +1386,20 @@ def test_flip_drain():
 
 def test_flip_bound():
     failures = run_groups(("bound",))
+    assert not failures, "; ".join(failures)
+
+
+def test_flip_program():
+    failures = run_groups(("program",))
+    assert not failures, "; ".join(failures)
+
+
+# Known to fail: the admission still rejects a record of this load that lands
+# in time, because a record held by a full share or by the column vectors is
+# timed from the largest horizon of all banks of its channel.
+@pytest.mark.xfail(strict=True, reason="the shares' waits are timed from the largest bank horizon")
+def test_flip_program_no_late():
+    failures = run_groups(("program_nolate",))
     assert not failures, "; ".join(failures)
 
 
