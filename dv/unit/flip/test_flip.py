@@ -935,6 +935,173 @@ async def test_drain_worst(dut):
 
 
 @cocotb.test()
+async def test_drain_settled(dut):
+    """Two records of twelve toggle entries in bank 0 drain through an engine
+    that accepts every cycle, much faster than the guaranteed rate that their
+    horizons were charged. A tail decode into bank 0, decided 20 cycles of
+    deadline before the event once both records have merged and left the
+    queue, can land in time and is admitted, and it lands before its
+    deadline."""
+    tb = await setup(dut, map_code=0)
+    ch = 0
+    tb.arr[ch] = 6
+    tb.evt[ch] = 96
+    tb.ticking[ch] = True
+    fill_slot = slot_sub(tb.arr[ch], 1)
+    for k in range(2):
+        tb.submit_at(10 + k, bank0_result(Iss(ch, fill_slot, 1, 0, 0, tb.arr[ch]), k))
+    tail_slot = slot_sub(tb.arr[ch], ROLE_G1)
+    tail = Result(Iss(ch, tail_slot, ROLE_G1, 0, 0, tb.arr[ch]), {1: Lane(0, pos=[96])})
+    tb.submit_at(60, tail)
+    await tb.drain()
+    while not tb.events[ch]:
+        await tb.cycles(1)
+    tb.check_scoreboard()
+    t_res = [t for (t, r, _) in tb.results_in if r is tail][0]
+    fill_done = max(r[0] for r in tb.rmw if r[2] == slot_sub(fill_slot, 1))
+    dut._log.info(f"fill toggles accepted by {fill_done - tb.reset_cycle}, tail result at "
+                  f"{t_res - tb.reset_cycle}, events {tb.events[ch]}, rejected {tb.late_log}")
+    assert fill_done < t_res, "the fill records had not drained when the tail arrived"
+    assert t_res not in tb.rejected, "the tail record was rejected although it can land in time"
+    assert tb.late[ch] == 0
+    assert len(tb.events[ch]) == 1
+
+
+async def program_case(dut, tail_ticks=40, lead=20):
+    """4x100G with the four block events within 18 ticks of each other. About
+    60 ticks before the events every channel decodes a newest group at the
+    acceptance BER and three smaller groups, and 20 ticks later a tail decode
+    of G1 and G2, against the slowest toggle engine that the memory
+    guarantees. Every operation of an admitted record lands before its
+    deadline. Returns the late rejections per channel."""
+    rng = random.Random(1)
+    tb = await setup(dut, map_code=3)
+    chans = list(range(NUM_CH))
+    tb.rmw_busy = True
+    tb.ready_fn = readout_ready
+    for c in chans:
+        tb.arr[c] = 6
+        tb.evt[c] = 150 - 6 * c
+        tb.ticking[c] = True
+    spread = 6 * (NUM_CH - 1)
+
+    # newest group and the second pass
+    while min(tb.evt) > tail_ticks + lead + spread:
+        await tb.cycles(1)
+    for c in chans:
+        sizing_load(rng, tb, c, slot_sub(tb.arr[c], 2))
+    for c in chans:
+        for role in (2, 4, 3):
+            for res in group_results(rng, tb, c, role, 4, density=0.3):
+                tb.submit(res)
+
+    # tail decodes
+    while min(tb.evt) > tail_ticks + spread:
+        await tb.cycles(1)
+    for c in chans:
+        for res in group_results(rng, tb, c, ROLE_G1, 6, density=0.15):
+            tb.submit(res)
+        for res in group_results(rng, tb, c, 4, 3, density=0.15):
+            tb.submit(res)
+
+    await tb.drain()
+    while not all(tb.events):
+        await tb.cycles(1)
+    tb.check_scoreboard()
+    dut._log.info(f"late rejections per channel {tb.late} (codewords) in {len(tb.late_log)} records")
+    return tb.late
+
+
+@cocotb.test()
+async def test_program_4x100g(dut):
+    """The program load of program_case: every admitted record lands in time."""
+    if NUM_CH == 1:
+        return
+    await program_case(dut)
+
+
+@cocotb.test()
+async def test_program_4x100g_no_late(dut):
+    """The same load, run with every record forced in, landed every operation
+    before its deadline, so the admission must reject nothing."""
+    if NUM_CH == 1:
+        return
+    late = await program_case(dut)
+    assert sum(late) == 0, f"late rejections {late} of records that can land"
+
+
+# -----------------------------------------------------------------------------
+# Bounds over all banks
+# -----------------------------------------------------------------------------
+CROWD_BANK = 13
+
+
+def crowd_result(iss, cols, rows, hi=2):
+    """Column keys at rows 13 + 48 h for h in cols and row keys at codewords
+    13 + 48 h for h in rows, all in bank 13 and one position a lane."""
+    lanes = {}
+    for k, h in enumerate(cols):
+        lanes.setdefault(k, []).append(CROWD_BANK + LANES * h)
+    for k, h in enumerate(rows):
+        lanes.setdefault(k, []).append(ROW_BITS + CROWD_BANK + LANES * h)
+    return Result(iss, {l: Lane(hi, pos=pos) for l, pos in lanes.items()})
+
+
+@cocotb.test()
+async def test_bound_crowded(dut):
+    """Pairs of records issued in consecutive cycles, each with eleven column
+    and three row keys in bank 13, seven merge turns there. The second of each
+    pair may wait for the bank's toggle and update shares. The bounds over all
+    banks must cover the bank horizons in every cycle (a_gh_bound,
+    a_uh_bound), and with no block event near every record lands."""
+    tb = await setup(dut, map_code=0)
+    ch = 0
+    tb.arr[ch] = 3
+    slot = slot_sub(tb.arr[ch], 3)
+    for pair in range(4):
+        for k in range(2):
+            iss = Iss(ch, slot, 3, 0, 0, tb.arr[ch])
+            tb.submit_at(20 + 60 * pair + k, crowd_result(iss, range(11), [pair, 4 + k, 8]))
+    await tb.drain()
+    tb.check_scoreboard()
+    pairs = [t for (t, r) in tb.issued]
+    assert len(pairs) == 8 and all(b - a == 1 for a, b in zip(pairs[::2], pairs[1::2])), \
+        f"records issued at {pairs}, not in consecutive pairs"
+    assert sum(tb.late) == 0, f"late rejections {tb.late} with no block event near"
+
+
+@cocotb.test()
+async def test_bound_crowded_random(dut):
+    """Bursts of records with random column and row keys in bank 13 and a few
+    elsewhere, issued back to back on every channel of 4x100G (1x400G in the
+    one-channel build) against toggle engines that accept at random. The
+    small shares of weight 1 make most records wait or exceed a share. The
+    bounds over all banks hold in every cycle, and every operation of an
+    admitted record lands."""
+    rng = random.Random(int(os.environ.get("ASB_FLIP_SEED", "11")) + 13)
+    tb = await setup(dut, map_code=3 if NUM_CH == 4 else 0)
+    tb.rmw_busy = True
+    tb.ready_fn = lambda c, b, t: rng.random() < 0.6
+    for c in range(NUM_CH):
+        tb.arr[c] = 3
+    for burst in range(10):
+        for ch in range(NUM_CH):
+            role = rng.choice([2, 3, 4])
+            slot = slot_sub(tb.arr[ch], role)
+            for _ in range(rng.randint(2, 4)):
+                cols = rng.sample(range(11), rng.randint(0, 11))
+                rows = rng.sample(range(10), rng.randint(0, 10))
+                res = crowd_result(Iss(ch, slot, role, 0, 0, tb.arr[ch]), cols, rows, hi=rng.randrange(10))
+                for l in range(20, 20 + rng.randint(0, 6)):
+                    res.lanes[l] = Lane(rng.randrange(10), pos=[rng.randrange(2 * ROW_BITS)])
+                tb.submit(res)
+        await tb.cycles(rng.randint(10, 80))
+    await tb.drain()
+    tb.check_scoreboard()
+    dut._log.info(f"late rejections per channel {tb.late} (codewords)")
+
+
+@cocotb.test()
 async def test_evt_assertion(dut):
     """A block event forced while G2 column updates into the G1 slot are still
     queued in syndrome bank 0 must fire the block-event assertion. The run is
@@ -1161,7 +1328,10 @@ def run_groups(select):
         groups = (
             ("main", main, []),
             ("gen", ["test_generation_discard"], ["+asb_flip_stale_ok"]),
-            ("drain", ["test_drain_bound", "test_drain_worst"], []),
+            ("drain", ["test_drain_bound", "test_drain_worst", "test_drain_settled"], []),
+            ("bound", ["test_bound_crowded", "test_bound_crowded_random"], []),
+            ("program", ["test_program_4x100g"], []),
+            ("program_nolate", ["test_program_4x100g_no_late"], []),
             ("nolate", ["test_random_no_late"], []),
             ("evt", ["test_evt_assertion"], []),
         )
@@ -1211,6 +1381,25 @@ def test_flip():
 
 def test_flip_drain():
     failures = run_groups(("drain",))
+    assert not failures, "; ".join(failures)
+
+
+def test_flip_bound():
+    failures = run_groups(("bound",))
+    assert not failures, "; ".join(failures)
+
+
+def test_flip_program():
+    failures = run_groups(("program",))
+    assert not failures, "; ".join(failures)
+
+
+# Known to fail: the admission still rejects a record of this load that lands
+# in time, because a record held by a full share or by the column vectors is
+# timed from the largest horizon of all banks of its channel.
+@pytest.mark.xfail(strict=True, reason="the shares' waits are timed from the largest bank horizon")
+def test_flip_program_no_late():
+    failures = run_groups(("program_nolate",))
     assert not failures, "; ".join(failures)
 
 
