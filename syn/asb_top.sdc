@@ -3,7 +3,7 @@
 # =============================================================================
 
 set core_period 2500
-set apb_period  10000
+set apb_period  1250
 set port_share  0.30
 set port_min    50
 
@@ -13,8 +13,35 @@ set port_min    50
 create_clock -name core_clk -period $core_period [get_ports i_clk]
 create_clock -name apb_clk  -period $apb_period  [get_ports i_pclk]
 
-# The two domains meet only through the synchronizer wrappers.
-set_clock_groups -asynchronous -group {core_clk} -group {apb_clk}
+# -----------------------------------------------------------------------------
+# Register crossing
+# -----------------------------------------------------------------------------
+# The APB clock has no phase relation to the core clock. Only the first flop
+# of each synchronizer wrapper samples the other clock, so the paths into the
+# wrappers are left untimed.
+set sync_core [get_cells -quiet -hierarchical {*u_crossing.u_sync.stage_r*}]
+set sync_apb  [get_cells -quiet -hierarchical {*u_crossing.u_apb.u_sync.stage_r*}]
+if {[llength $sync_core] != 0} {
+  set_false_path -from [get_clocks apb_clk]  -to $sync_core
+  set_false_path -from [get_clocks core_clk] -to $sync_apb
+}
+
+# The request payload and the answer word cross without synchronizers. Each
+# is held from one move of the request toggle or the acknowledge to the next,
+# and the far side reads it once that move has passed a synchronizer, two of
+# its own cycles or more later. The paths are held to one period of the
+# capturing clock without clock latency, and have no hold check because the
+# clocks have no phase relation.
+set payload [get_cells -quiet -hierarchical {*u_crossing.u_apb.o_tag* *u_crossing.u_apb.o_write*
+                                             *u_crossing.u_apb.o_addr* *u_crossing.u_apb.o_wdata*
+                                             *u_crossing.u_apb.o_strb*}]
+set answer  [get_cells -quiet -hierarchical {*u_crossing.resp_*}]
+if {[llength $payload] != 0} {
+  set_max_delay -ignore_clock_latency $core_period -from $payload -to [get_clocks core_clk]
+  set_max_delay -ignore_clock_latency $apb_period  -from $answer  -to [get_clocks apb_clk]
+  set_false_path -hold -from $payload -to [get_clocks core_clk]
+  set_false_path -hold -from $answer  -to [get_clocks apb_clk]
+}
 
 # -----------------------------------------------------------------------------
 # Port delays
