@@ -4,7 +4,9 @@
 
 // The two clocks are free inputs, allowed at most three core edges between
 // two APB edges and at most two APB edges between two core edges, which
-// every APB period from 1.3 ns to 7.3 ns meets against 2.5 ns. The
+// every APB period from 1.3 ns to 7.3 ns meets against 2.5 ns. The second
+// limit is the running core clock of the simulation checker, so these
+// properties, like its bounds, say nothing of a stopped core clock. The
 // synchronizers are the model of two or three cycles. The payload is
 // narrowed to a mapped and an unmapped address and one data bit, because the
 // crossing never looks at it, and every write strobes all bytes.

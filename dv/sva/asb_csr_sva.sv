@@ -3,9 +3,10 @@
 // =============================================================================
 
 module asb_csr_sva #(
-  parameter int DONE_BOUND  = 48,                        // APB cycles from access to PREADY
-  parameter int HUNG_BOUND  = 48,                        // APB cycles with the crossing closed
-  parameter int RESET_BOUND = 34                         // APB cycles of an access in core reset
+  parameter int DONE_BOUND   = 48,                       // APB cycles from access to PREADY
+  parameter int HUNG_BOUND   = 48,                       // APB cycles with the crossing closed
+  parameter int RESET_BOUND  = 34,                       // APB cycles of an access in core reset
+  parameter int APB_PER_CORE = 2                         // APB edges per core cycle while it runs
 ) (
   input  logic       i_clk,
   input  logic       i_rst_n,
@@ -20,6 +21,34 @@ module asb_csr_sva #(
   input  logic       apb_ready,
   input  logic       exec
 );
+
+  // ---------------------------------------------------------------------------
+  // Core clock seen from the APB side
+  // ---------------------------------------------------------------------------
+  // The core clock counts as running while a new core edge is seen within
+  // APB_PER_CORE pclk edges, which holds for every allowed pair of clocks
+  // (core period at most twice the pclk period). The completion bounds and
+  // the reopening after a reset need core edges, so the checks that rest on
+  // them hold only while the clock runs, and a_clean_ok and a_reset_wait
+  // only for an access during which it ran throughout. The formal harness
+  // assumes the same limit on the clocks.
+  logic       core_mark_r  = 1'b0;
+  logic       core_seen_r  = 1'b0;
+  logic [1:0] core_quiet_r = '1;
+  logic       core_running;
+  logic       core_stalled_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    core_mark_r <= !core_mark_r;
+  end
+
+  always_ff @(posedge i_pclk) begin
+    core_seen_r <= core_mark_r;
+    if (core_seen_r != core_mark_r) core_quiet_r <= '0;
+    else if (core_quiet_r != '1) core_quiet_r <= core_quiet_r + 1'b1;
+  end
+
+  assign core_running = (core_quiet_r < 2'(APB_PER_CORE));
 
   // ---------------------------------------------------------------------------
   // Requests sent against accesses applied
@@ -99,12 +128,17 @@ module asb_csr_sva #(
     else if (held && (held_wait_r != '1)) held_wait_r <= held_wait_r + 1'b1;
   end
 
+  // the core clock stopped at a pclk edge since the setup phase
+  always_ff @(posedge i_pclk) begin
+    core_stalled_r <= (core_stalled_r && !setup) || !core_running;
+  end
+
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
-  a_complete   : assert property (@(posedge i_pclk) disable iff (!i_rst_n || !i_presetn)
+  a_complete   : assert property (@(posedge i_pclk) disable iff (!i_rst_n || !i_presetn || !core_running)
     i_psel && i_penable |-> ##[0:DONE_BOUND] o_pready);
-  a_not_hung   : assert property (@(posedge i_pclk) disable iff (!i_rst_n || !i_presetn)
+  a_not_hung   : assert property (@(posedge i_pclk) disable iff (!i_rst_n || !i_presetn || !core_running)
     !apb_ready |-> ##[0:HUNG_BOUND] apb_ready);
   a_at_most    : assert property (@(posedge i_clk) req_since <= 4'd1);
   a_okay_once  : assert property (@(posedge i_pclk) disable iff (!i_presetn)
@@ -114,9 +148,9 @@ module asb_csr_sva #(
   a_error_once : assert property (@(posedge i_pclk) disable iff (!i_presetn)
     o_pready && o_pslverr && ok_r |-> (acc_since == 4'd1));
   a_clean_ok   : assert property (@(posedge i_pclk) disable iff (!i_presetn)
-    o_pready && clean |-> ok_r);
+    o_pready && clean && !core_stalled_r && core_running |-> ok_r);
   a_reset_wait : assert property (@(posedge i_pclk) disable iff (!i_presetn)
-    held_wait_r < 6'(RESET_BOUND));
+    !core_stalled_r && core_running |-> held_wait_r < 6'(RESET_BOUND));
   a_reset_err  : assert property (@(posedge i_pclk) disable iff (!i_presetn)
     o_pready && held |-> o_pslverr && !ok_r);
 
