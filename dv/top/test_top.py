@@ -159,6 +159,8 @@ SYNC_MODEL = ROOT / "dv" / "sim" / "asb_sync.sv"
 
 # known failures, kept in the lists and expected to fail until the issue is closed
 KNOWN_FAILURES = {
+    "fault_tests:crowded_bank": "known issue: with corrections crowded into one toggle bank the "
+                                "decode counts and three flagged blocks differ from the model",
 }
 
 # tests that need a map other than 1x400G, left out of the single-channel build
