@@ -723,6 +723,16 @@ table above. The same rules give the last-beat figures below, and the
 reference model computes both tables from them. Both tables hold for a line
 without invalid input cycles.
 
+After a loss of frame the block in delivery keeps its row schedule, counted
+in ticks of its channel, whatever the lock machine does meanwhile. Loss of
+frame is taken at superframe position 0, whose tick reads rows 506 to 508 of
+that block, and row 509 is read at the next tick of the channel, which is
+the restart tick when the channel locks again there. When a global match has
+moved the rotation and the calendar phase, the ticks of the channel are
+those of the new calendar. Beat 190 is launched at that next tick and beat
+191 at the tick after it, and each leaves at the offset given above. The
+first block that the new chain delivers is a packet of its own.
+
 .. table:: End-to-end latency by channel rate, last beat
 
    ======  =====  =====  =====  =====  =====  =====  =====
