@@ -1364,9 +1364,8 @@ that the checkers are on, so it cannot pass in this run.
 
 Code is excluded only where it cannot be reached, and every entry of
 ``dv/linecov/exclusions.txt`` gives its reason. The entries are the
-assertion regions (```ifndef SYNTHESIS``), the functions evaluated only at
-elaboration and the reset arm of a synchronizer whose reset input is tied
-high. Cover points are never excluded.
+assertion regions (```ifndef SYNTHESIS``) and the functions evaluated only
+at elaboration. Cover points are never excluded.
 
 15.4 Cover points
 -----------------

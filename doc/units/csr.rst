@@ -371,6 +371,10 @@ Every run executes every test below.
                                access: at most one application, defaults restored, an
                                access in the first APB cycle after both end
    ``test_regs_header``        the C header against the register map
+   ``test_clock_stop``         the core clock stopped while a write waits (OKAY once it
+                               runs), and stopped 0 to 3 core edges after both resets end
+                               (PSLVERR after 32 pclk cycles, not applied), with the
+                               checker's bounds held only while the core clock runs
    ==========================  ===========================================================
 
 Run it with ``python -m pytest dv/unit/csr`` from the repository root, in

@@ -260,6 +260,9 @@ listed below.
    ``test_core_reset``          core reset in mid-traffic, row 0 in the first cycle after
    ``test_reset_quiet``         core reset with random readout fields: quiet outputs, a
                                 block joined part way is ignored, the next one delivered
+   ``test_cut_block``           a block that starts before the open packet reached row 509:
+                                the open packet closed by a closing beat, the new block in a
+                                packet of its own, no beat launched at the cutting tick
    ===========================  =============================================================
 
 Run it with ``python -m pytest dv/unit/egress`` from the repository root. The

@@ -385,18 +385,21 @@ listed below.
 
 .. table:: Unit tests
 
-   ===================  =================================================================
-   Test                 Covers
-   ===================  =================================================================
-   ``test_syn_ch1``     one channel, ticks in 9 of 10 cycles: ten blocks, delivered
-                        readout with toggles, loss of frame in mid-block with a drain,
-                        restart at a new marker reading stale blocks, ``B(0)`` and
-                        ``B(1)`` undelivered, ``B(9)`` delivered, receive soft reset
-   ``test_syn_ch4``     four channels with random interleaving (weights 6, 2, 2, 2):
-                        channel 0 to delivery, restarts and a loss of frame on channel 1,
-                        a receive soft reset on channel 2 while the others run, store
-                        and memory isolation between channels
-   ===================  =================================================================
+   =======================  =================================================================
+   Test                     Covers
+   =======================  =================================================================
+   ``test_syn_ch1``         one channel, ticks in 9 of 10 cycles: ten blocks, delivered
+                            readout with toggles, loss of frame in mid-block with a drain,
+                            restart at a new marker reading stale blocks, ``B(0)`` and
+                            ``B(1)`` undelivered, ``B(9)`` delivered, receive soft reset
+   ``test_syn_ch4``         four channels with random interleaving (weights 6, 2, 2, 2):
+                            channel 0 to delivery, restarts and a loss of frame on channel 1,
+                            a receive soft reset on channel 2 while the others run, store
+                            and memory isolation between channels
+   ``test_relock_drain``    one and four channels, a restart at the channel tick that owes
+                            row 509 of the block in delivery: every delivered block read from
+                            row 0 to row 509 in order, the restart tick reading the last row
+   =======================  =================================================================
 
 Both tests check the uncorrectable flag set and clear (the test clears the
 FROZEN and G1 slots before some events), the event timing and
