@@ -226,6 +226,11 @@ results are given in the table below.
 | Zero input drops at the full-budget BER | 300 blocks a channel at sigma 14.2 in 1x400G, 2x200G, 1x200G+2x100G    | `make test-long`, run alone |
 |                                         | and 4x100G: none dropped, LATE_REJECT 0 and ABANDON 0 in every channel |               |
 |                                         | 1x400G, 12 blocks, default and single-channel builds: the same         | `make test`   |
+|                                         | After the admission repair: 1x400G, 12 blocks, as above; 4x100G at     | `make test`   |
+|                                         | sigma 14.1 with superframe starts up to 71 ticks apart, 14 block times |               |
+|                                         | (`fault_tests:admission_skew`): LATE_REJECT 0 in every channel, every  |               |
+|                                         | block and counter equal to the model. The 300-block runs of the four   |               |
+|                                         | maps were not repeated on the repaired RTL (K20)                       |               |
 |                                         | Residual bit errors at 300 blocks: none in 1x400G, 2 bits in `B(2)` of | `make test-long`, run alone |
 |                                         | each 2x200G channel, 6 in `B(2)` of channel 2 of 1x200G+2x100G, 3 in   |               |
 |                                         | `B(2)` of channels 1 and 2 of 4x100G, all flagged with TUSER and equal |               |
@@ -305,7 +310,7 @@ used in all 48 places.
 | asb_sched    | 83,710    | 9,179     | 4,306     |                                              | -147.9     | 0            |
 | asb_egress   | 127,408   | 25,934    | 39,670    | 21 fakeregfile_64x64, 4,816 um2              | -368.8     | +210         |
 | asb_tx       | 1,107,758 | 163,528   | 238,682   |                                              | -353.6     | +29          |
-| asb_csr      | 31,540    | 4,694     | 8,433     |                                              | +54.6      | +130         |
+| asb_csr      | 31,676    | 4,730     | 8,433     |                                              | +43.8      | +28          |
 | asb_flip     | 2,044,146 | 281,278   | 192,868   | 49 fakeregfile_64x64, 11,237 um2             | -10,149.9  | -230         |
 | top logic    | 94        | 11        | 24        |                                              |            | +415         |
 | Total        | 9,173,598 | 2,757,930 | 1,255,954 | 958 macros, 1,511,650 um2                    | not timed  |              |
@@ -320,33 +325,52 @@ fanout that layout buffers (K56). `make synth` joins the netlists after a
 check of their ports and then stops with an error, because it does not
 time a joined netlist above 4 million cells (K41).
 
+The asb_csr row comes from the `synth-units` rule of that unit alone, run
+after the APB clock was constrained at 1.25 ns, the shortest pclk period of
+the Interface. Its worst APB path has +315 ps. The other rows come from the
+release run. The repaired emitter of asb_syn and the repaired egress meet
+2.5 ns alone by the estimate (`make synth-module`: asb_syn_emit +170 ps at
+four channels, asb_egress +112 ps), and the full-size runs of those units and
+of asb_flip were not repeated.
+
+Only the paths into the first flop of each synchronizer wrapper are left
+untimed between the core and APB clocks. The request payload and the
+answer word of the register crossing, which cross without a synchronizer,
+are held to one period of the capturing clock without clock latency and
+have no hold check. The router and the synthesis tool take no
+`-datapath_only` option, so `-ignore_clock_latency` stands for it.
+
 ### 7.3 Layout
 
 The layout figures below are worst slacks in ps at the slow (WC) and fast
 (BC) corners, each unit at its size of section 6 from the same
 configuration and constraints, with every net routed and no router DRC
-violation (`make pnr`, `make equiv`). Every unit was laid out in this
-release's runs, and each routed netlist was proved equivalent to the
-released RTL.
+violation (`make pnr`, `make equiv`). asb_syn, asb_egress, asb_flip and
+asb_csr were laid out again after the repairs of their RTL and of the
+register crossing's constraints, the others in the release 1.0 runs, whose
+RTL and constraints have not changed since. Each routed netlist was proved
+equivalent to the RTL of this repository. The asb_csr figures cover both
+clocks, the APB clock at 1.25 ns.
 
 | Unit                    | Cells   | WC setup / hold | BC setup / hold | Hold buffers | Equivalence |
 |-------------------------|---------|-----------------|-----------------|--------------|-------------|
 | asb_frm_rx              | 221,166 | +637.3 / +23.5  | +1194.4 / +18.6 | 1,379        | equivalent  |
 | asb_chase               | 58,631  | +856.4 / +29.0  | +1314.9 / +18.9 | 21           | equivalent  |
-| asb_egress              | 142,483 | +832.6 / +27.3  | +1312.2 / +5.4  | 1,466        | equivalent  |
+| asb_egress              | 144,826 | +822.2 / +22.3  | +1292.6 / +3.8  | 2,302        | equivalent  |
 | asb_tx                  | 255,018 | +607.7 / +47.6  | +812.4 / +21.2  | 164          | equivalent  |
 | asb_tx_rem              | 12,781  | +1284.0 / +67.3 | +1521.1 / +33.5 | 0            | equivalent  |
-| asb_csr                 | 33,260  | +719.8 / +53.2  | +1323.5 / +25.6 | 0            | equivalent  |
+| asb_csr                 | 33,543  | +420.5 / +52.9  | +459.0 / +25.2  | 0            | equivalent  |
 | asb_demap               | 164,397 | +536.7 / +26.6  | +1530.9 / +34.3 | 136          | equivalent  |
 | asb_bch_pool            | 47,684  | +373.0 / +59.5  | +1098.3 / +33.7 | 0            | equivalent  |
-| asb_syn                 | 147,076 | +775.3 / +22.4  | +1363.8 / +22.2 | 1,183        | equivalent  |
+| asb_syn                 | 146,967 | +964.3 / +28.4  | +1400.9 / +25.3 | 1,210        | equivalent  |
 | asb_blk_mem             | 40,413  | +851.0 / +21.7  | +1314.8 / +19.1 | 1,008        | equivalent  |
 | asb_sched               | 111,980 | +97.7 / +64.3   | +917.2 / +34.9  | 0            | equivalent  |
-| asb_flip                | 213,676 | +218.0 / +47.1  | +606.6 / +25.0  | 2,748        | equivalent  |
+| asb_flip                | 210,967 | +123.0 / +34.3  | +561.4 / +16.3  | 916          | equivalent  |
 
 Each equivalence takes an x of the RTL as don't care where the RTL has one
 (K45). The layouts ran two threads each, from 136 s (asb_tx_rem) to 5,126 s
-(asb_demap), several at once beside other work.
+(asb_demap), several at once beside other work. The four repeated layouts
+took 95 s (asb_csr) to 653 s (asb_egress).
 
 ### 7.4 Gate-level simulation
 
