@@ -53,13 +53,23 @@ crossing are listed below.
    K10   A false marker match while all channels search holds the    The rotation is held from PRESYNC on. The odds are about
          rotation for one superframe of that channel and delays the  1e-3 per cycle at ``SYNC.THR`` 15 and negligible at 4.
          acquisition of the other channels.
-   K15   The flip-path admission is conservative. At the             Its bounds charge every toggle at the memory's guaranteed
-         full-budget noise it rejects nothing in the runs of ``make  rate of 5 cycles per 2 entries, and a record held by a full
-         test`` and in the 300-block 1x400G zero-drop run, but it    share or by the column vectors is timed from the release of
-         was tuned on the runs of ``make test``: with eight column   the whole share. A rejected record is flagged with TUSER,
-         vectors a channel, 40 codewords of a 12-block 1x400G run    never silently wrong.
-         were rejected. Its deadline margin grew from 8 to 9 cycles
-         when stage A took its event inputs from the result cycle.
+   K15   The flip-path admission is still conservative. In the flip  A record held by a full share or by the column vectors is
+         unit's 4x100G program load                                  timed from the largest horizon of all banks, not from its
+         (``test_program_4x100g_no_late``, marked as an expected     own banks. The bank horizons are capped by the queued
+         failure) one record of 5 codewords is rejected in channel   entries, but that wait is not yet bounded per bank. A
+         2, although a copy that admits every live result lands      rejected record is counted in LATE_REJECT and flagged with
+         every operation of the load in time. At the full-budget     TUSER, never silently wrong.
+         noise it rejects nothing in ``make test``, in
+         ``fault_tests:admission_skew`` (4x100G, sigma 14.1) and in
+         the 300-block 1x400G run on the earlier design.
+   K94   ``fault_tests:crowded_bank`` fails (marked as an expected   Seen once the bound assertions no longer fired on this line.
+         failure). With two hard decisions of every Hamming word of  The cause of the difference from the model has not been
+         1x400G at sigma 12.4 inverted in rows 13 mod 48, toggle     traced. The stalls of the full bank queues, which the model
+         bank 13 is crowded. No assertion fires, but three blocks    does not reproduce, are the likely one.
+         that the design and the model both flag with TUSER differ
+         in 8 to 21 bits, and the decode counts differ (DEC_FAIL
+         8,336 against 29,857, TAIL_REJECT 546 against 2,467, CORR
+         5,050 against 5,179).
    K18   A burst of 1,530 errors into the 11 rows of one toggle      The flips of the burst need more than a block time of one
          bank abandons one program (``test_inflight_at_event``).     bank. Found by the invariant checkers' directed run.
    K54   ``TX_UNDERRUN`` is checked only to lie between one and the  The counter counts the transmit cycles with zero-filled
@@ -114,7 +124,9 @@ The open items of the testbenches and checks are listed below.
          corrected-count runs of the builds without Chase and
          without histograms in 2x200G, 1x200G+2x100G and 4x100G
          (every counter equal to the model). Its other top-level
-         runs had not run.
+         runs had not run. None of the 300-block runs was repeated
+         after the repairs of the emitter, the egress and the
+         flip-path admission.
    K26   ``make test`` checks the last beat of every block against   Time. The last-beat figures also rest on a launch-to-output
          the Specification in 1x400G and 2x200G of the default       offset of 32 cycles from the next valid input cycle, which
          build and in 1x400G of the reduced builds. The 100G maps    reproduces all 21 first-beat figures but is not a stage
