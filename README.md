@@ -491,6 +491,13 @@ lists every open item of the block.
   it ended (section 7.6, K38).
 - asb_flip misses 2.5 ns at full size by the synthesis estimate, by 230 ps
   from the epoch input to the flush of its toggle banks (K41).
+- The flip-path admission still rejects one record of the flip unit's
+  4x100G program load that would have landed in time (K15).
+- With corrections crowded into one toggle bank, three flagged blocks and
+  the decode counts differ from the model, and the cause has not been traced
+  (`fault_tests:crowded_bank`, K94).
+- The 300-block runs of `make test-long` were not repeated after the
+  repairs of the emitter, the egress and the flip-path admission (K20).
 - The joined netlist is not timed as a whole, because reading it back
   passed 9.3 GB while still parsing, and `make synth` stops with an error
   after the join (K41).
