@@ -384,6 +384,10 @@ asb_frm_rx (both sizes, 2 of 9 unit tests and a short lock test, 893 s),
 asb_syn (1 channel, 4 banks, a short arrival and readout test, 271 s) and
 asb_flip (1 channel, 4 banks, 10 of 14 one-channel tests, 198 s).
 
+After the repairs `make gls-unit` was run again on the netlists of the
+repeated layouts: asb_syn (the same test, 230 s), asb_egress (8 tests,
+3,507 s, without the new `test_cut_block`) and asb_csr (6 tests) passed.
+
 ### 7.5 Checks of make ci
 
 The checks of `make ci` gave the figures below, from one run of `.ci/run`
