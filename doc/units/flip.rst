@@ -488,6 +488,16 @@ can hold its entries, except through the two waits above. The check runs
 once per record in arrival order, so its state is never stale. Section 7.4
 gives its timing.
 
+A horizon counts down from the bound of the record that set it, so after a
+backlog drains through an engine faster than its guaranteed rate it would
+keep the old charge. Where a bank holds no admitted entry, or every admitted
+record of the channel has been merged (the merge reports an empty result
+space per channel), the toggle horizon of the bank is therefore capped at
+5 + ceil(5 (n + 1) / 2) for the n entries in its queue, and its update
+horizon at n + 1. The merge horizon is then zero. A record held by a full
+share or by the column vectors is still timed from the largest toggle
+horizon of all banks.
+
 A tail record with one bank of 12 toggle entries at weight 4 needs about 45
 cycles before the event on an empty flip path. The whole G1 decode of the
 drain case (11 such records) needs more than 300 toggle cycles in one bank,
@@ -640,49 +650,64 @@ The unit tests are listed below.
 
 .. table:: Unit tests
 
-   ============================  ====================================================
-   Test                          Checks
-   ============================  ====================================================
-   ``test_random_ops``           random results on every channel, random toggle
-                                 back-pressure, decoder failures and rejections
-   ``test_random_no_late``       the same load draws no late rejection
-   ``test_cv_wait``              back-to-back records of the slowest channel, each
-                                 with a six-lane column key in bank 5, whose engine
-                                 accepts one request in eight cycles: records
-                                 wait for a column vector and none is rejected,
-                                 and the next group is never flagged pending
-   ``test_row_burst``            48 lanes flipping one row in each of 11 issue
-                                 cycles: one RMW and one update per issue cycle
-   ``test_ready_stall``          channel 0's engines never ready on half the banks:
-                                 that channel stalls, channel 1 issues all its work
-   ``test_epoch_discard``        flush at an epoch change, every discarded result
-                                 and operation counted against the model, new
-                                 epoch exact, idle within two cycles
-   ``test_generation_discard``   queued tail toggles discarded at a forced block
-                                 event
-   ``test_busy_pend_timing``     single codewords, update landing 5 cycles after
-                                 the result
-   ``test_sizing_drain``         the sizing load, readout one bank cycle in ten
-   ``test_sizing_drain_rmw``     the same with the two-cycle read-modify-write
-   ``test_sizing_drain_bound``   the same against the slowest guaranteed engine
-   ``test_drain_bound``          a tail record behind 22 toggle entries of its
-                                 bank, 45 ticks before the event: rejected whole
-   ``test_drain_worst``          a whole G1 decode of 12 entries per record in one
-                                 bank, alone and behind 16 G4 records: the records
-                                 that cannot land are rejected, the rest land in time
-   ``test_port_channels``        1x200G+2x100G, three channels backlogged in bank
-                                 0: own ports only, each engine at its own rate
-   ``test_isolation_200g``       2x200G, channel 0's backlog at its maximum:
-                                 channel 1's updates, toggles and clears at the
-                                 same cycles as with channel 0 idle
-   ``test_isolation_4x100g``     the same in 4x100G, channel 2 backlogged,
-                                 channel 1 compared
-   ``test_upd_order``            1x400G, three records into syndrome bank 0: the
-                                 port applies them in merge order, one a cycle
-   ``test_upd_order_200g``       the same for both channels of 2x200G at once
-   ``test_evt_assertion``        a block event forced with G1 updates queued: the
-                                 block-event assertion must stop the run
-   ============================  ====================================================
+   ===============================  ====================================================
+   Test                             Checks
+   ===============================  ====================================================
+   ``test_random_ops``              random results on every channel, random toggle
+                                    back-pressure, decoder failures and rejections
+   ``test_random_no_late``          the same load draws no late rejection
+   ``test_cv_wait``                 back-to-back records of the slowest channel, each
+                                    with a six-lane column key in bank 5, whose engine
+                                    accepts one request in eight cycles: records
+                                    wait for a column vector and none is rejected,
+                                    and the next group is never flagged pending
+   ``test_row_burst``               48 lanes flipping one row in each of 11 issue
+                                    cycles: one RMW and one update per issue cycle
+   ``test_ready_stall``             channel 0's engines never ready on half the banks:
+                                    that channel stalls, channel 1 issues all its work
+   ``test_epoch_discard``           flush at an epoch change, every discarded result
+                                    and operation counted against the model, new
+                                    epoch exact, idle within two cycles
+   ``test_generation_discard``      queued tail toggles discarded at a forced block
+                                    event
+   ``test_busy_pend_timing``        single codewords, update landing 5 cycles after
+                                    the result
+   ``test_sizing_drain``            the sizing load, readout one bank cycle in ten
+   ``test_sizing_drain_rmw``        the same with the two-cycle read-modify-write
+   ``test_sizing_drain_bound``      the same against the slowest guaranteed engine
+   ``test_drain_bound``             a tail record behind 22 toggle entries of its
+                                    bank, 45 ticks before the event: rejected whole
+   ``test_drain_worst``             a whole G1 decode of 12 entries per record in one
+                                    bank, alone and behind 16 G4 records: the records
+                                    that cannot land are rejected, the rest land in time
+   ``test_port_channels``           1x200G+2x100G, three channels backlogged in bank
+                                    0: own ports only, each engine at its own rate
+   ``test_isolation_200g``          2x200G, channel 0's backlog at its maximum:
+                                    channel 1's updates, toggles and clears at the
+                                    same cycles as with channel 0 idle
+   ``test_isolation_4x100g``        the same in 4x100G, channel 2 backlogged,
+                                    channel 1 compared
+   ``test_upd_order``               1x400G, three records into syndrome bank 0: the
+                                    port applies them in merge order, one a cycle
+   ``test_upd_order_200g``          the same for both channels of 2x200G at once
+   ``test_evt_assertion``           a block event forced with G1 updates queued: the
+                                    block-event assertion must stop the run
+   ``test_bound_crowded``           records of eleven column and three row keys in
+                                    bank 13 admitted in consecutive cycles, the
+                                    second of each pair waiting for the shares: the
+                                    bounds over all banks never below a bank horizon
+   ``test_bound_crowded_random``    random crowded bursts on every channel of 4x100G,
+                                    the same check
+   ``test_drain_settled``           a tail decode 20 cycles of deadline before its
+                                    event, after two records of twelve toggle entries
+                                    in bank 0 have drained: admitted, lands in time
+   ``test_program_4x100g``          every channel decodes a newest group at the
+                                    acceptance BER, three smaller groups and a tail
+                                    decode, the four events within 18 ticks: every
+                                    admitted operation lands in time
+   ``test_program_4x100g_no_late``  the same load with no late rejection (expected
+                                    failure, one record rejected)
+   ===============================  ====================================================
 
 The measured figures are given in the table below. They were read from the
 logs of the flip unit tests (``make test`` with ``TEST_ARGS="-k flip"``) in
