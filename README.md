@@ -231,6 +231,8 @@ results are given in the table below.
 |                                         | (`fault_tests:admission_skew`): LATE_REJECT 0 in every channel, every  |               |
 |                                         | block and counter equal to the model. The 300-block runs of the four   |               |
 |                                         | maps were not repeated on the repaired RTL (K20)                       |               |
+|                                         | After the admission repair, 12 blocks at sigma 14.2 in 2x200G,         | `make test`, run alone |
+|                                         | 1x200G+2x100G and 4x100G: LATE_REJECT 0 and ABANDON 0 in every channel |               |
 |                                         | Residual bit errors at 300 blocks: none in 1x400G, 2 bits in `B(2)` of | `make test-long`, run alone |
 |                                         | each 2x200G channel, 6 in `B(2)` of channel 2 of 1x200G+2x100G, 3 in   |               |
 |                                         | `B(2)` of channels 1 and 2 of 4x100G, all flagged with TUSER and equal |               |
@@ -330,8 +332,10 @@ after the APB clock was constrained at 1.25 ns, the shortest pclk period of
 the Interface. Its worst APB path has +315 ps. The other rows come from the
 release run. The repaired emitter of asb_syn and the repaired egress meet
 2.5 ns alone by the estimate (`make synth-module`: asb_syn_emit +170 ps at
-four channels, asb_egress +112 ps), and the full-size runs of those units and
-of asb_flip were not repeated.
+four channels, asb_egress +112 ps), and so do the repaired modules of
+asb_flip (asb_flip_adm_d +2 ps, asb_flip_adm +34 ps, asb_flip_merge +17 ps).
+The full-size runs of those three units were not repeated, so the asb_flip
+row and its miss (K41) are those of the release.
 
 Only the paths into the first flop of each synchronizer wrapper are left
 untimed between the core and APB clocks. The request payload and the
@@ -386,7 +390,8 @@ asb_flip (1 channel, 4 banks, 10 of 14 one-channel tests, 198 s).
 
 After the repairs `make gls-unit` was run again on the netlists of the
 repeated layouts: asb_syn (the same test, 230 s), asb_egress (8 tests,
-3,507 s, without the new `test_cut_block`) and asb_csr (6 tests) passed.
+3,507 s, without the new `test_cut_block`), asb_flip (11 tests, 179 s)
+and asb_csr (6 tests) passed.
 
 ### 7.5 Checks of make ci
 
