@@ -397,19 +397,20 @@ and asb_csr (6 tests) passed.
 
 The checks of `make ci` gave the figures below, from one run of `.ci/run`
 on a clean clone on 8 cores, with Assabet-PAS in every step. The run took
-2,160 s; the test step set the time (2,043 s, 7,228 s of CPU), and the
-second lane ran coverage (1,274 s), the fault runs (492 s), lint (321 s),
-the proofs (117 s) and elaboration (30 s). Only documents changed after it.
+1,835 s; the test step set the time (1,768 s, 5,145 s of CPU), and the
+second lane ran coverage (1,092 s), the fault runs (372 s), lint (331 s),
+the proofs (67 s) and elaboration (21 s). Only documents changed after it.
 
 | Check                                   | Result                                                                 | Make target     |
 |-----------------------------------------|------------------------------------------------------------------------|-----------------|
-| Unit, model, invariant and top-level    | 206 passed, 11 skipped, every cover point of the test plan hit but     | `make test`     |
-| tests of both blocks                    | tolerated miss (K79)                                                   |                 |
+| Unit, model, invariant and top-level    | 247 passed, 11 skipped, 2 expected failures (K15, K94), every cover    | `make test`     |
+| tests of both blocks                    | point of the test plan hit but tolerated miss (K79)                    |                 |
 | Fault injection, 99 one-line faults     | 94 killed by their tests, 3 proved equivalent, 2 waived                | `make mutants`  |
 | Formal proofs                           | 8 proved unbounded or by induction, 3 bounded at depth 48 (K47), the   | `make formal`   |
 |                                         | transmit frame order of Assabet-PAS bounded at depth 22                |                 |
-| Line and branch coverage of the unit    | 99.2% of lines and 98.3% of branches, every unit of Assabet-FEC at     | `make coverage` |
-| testbenches                             | 95.8% or more of both                                                  |                 |
+| Line and branch coverage of the unit    | 99.3% of lines and 98.7% of branches, every unit of Assabet-FEC at     | `make coverage` |
+| testbenches                             | 97.0% or more of both, the shared library 33 of 33 lines and 14 of 14  |                 |
+|                                         | branches                                                               |                 |
 | Lint and elaboration                    | no warning or finding in any of the four builds or in Assabet-PAS at   | `make lint`,    |
 |                                         | either size                                                            | `make elab`     |
 
