@@ -329,7 +329,7 @@ same file.
                   or histograms
    =============  ======================================  ==========  ===============
 
-Every run executes every test below.
+Every run executes every test below but the last two, which name their own runs.
 
 .. table:: Unit tests
 
@@ -374,7 +374,13 @@ Every run executes every test below.
    ``test_clock_stop``         the core clock stopped while a write waits (OKAY once it
                                runs), and stopped 0 to 3 core edges after both resets end
                                (PSLVERR after 32 pclk cycles, not applied), with the
-                               checker's bounds held only while the core clock runs
+                               checker's bounds held only while the core clock runs; run
+                               on the full build at APB periods of 7.3, 5, 10 and 1.3 ns
+                               and on the single-channel build at 1.9 ns
+   ``test_checker_catches``    a copy of the APB slave with PREADY held low, a deliberate
+                               test bug never applied to the product, at APB periods of
+                               5 and 10 ns with the core clock running: the run must stop
+                               on ``a_complete``
    ==========================  ===========================================================
 
 Run it with ``python -m pytest dv/unit/csr`` from the repository root, in

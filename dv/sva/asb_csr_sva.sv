@@ -25,26 +25,30 @@ module asb_csr_sva #(
   // ---------------------------------------------------------------------------
   // Core clock seen from the APB side
   // ---------------------------------------------------------------------------
-  // The core clock counts as running while a new core edge is seen within
-  // APB_PER_CORE pclk edges, which holds for every allowed pair of clocks
-  // (core period at most twice the pclk period). The completion bounds and
-  // the reopening after a reset need core edges, so the checks that rest on
-  // them hold only while the clock runs, and a_clean_ok and a_reset_wait
-  // only for an access during which it ran throughout. The formal harness
-  // assumes the same limit on the clocks.
-  logic       core_mark_r  = 1'b0;
-  logic       core_seen_r  = 1'b0;
-  logic [1:0] core_quiet_r = '1;
-  logic       core_running;
-  logic       core_stalled_r = 1'b1;
+  // The core side counts its edges and the APB side compares the count at
+  // every pclk edge with the one it saw at the last. The core clock counts
+  // as running while a change is seen within APB_PER_CORE pclk edges, which
+  // holds for every allowed pair of clocks (core period at most twice the
+  // pclk period) and for any number of core edges between two pclk edges:
+  // the count, not its parity, is compared, and 32 bits wrap only after
+  // 2^32 core edges. The completion bounds and the reopening after a reset
+  // need core edges, so the checks that rest on them hold only while the
+  // clock runs, and a_clean_ok and a_reset_wait only for an access during
+  // which it ran throughout. The formal harness assumes the same limit on
+  // the clocks.
+  logic [31:0] core_edges_r = '0;
+  logic [31:0] core_seen_r  = '0;
+  logic [1:0]  core_quiet_r = '1;
+  logic        core_running;
+  logic        core_stalled_r = 1'b1;
 
   always_ff @(posedge i_clk) begin
-    core_mark_r <= !core_mark_r;
+    core_edges_r <= core_edges_r + 32'd1;
   end
 
   always_ff @(posedge i_pclk) begin
-    core_seen_r <= core_mark_r;
-    if (core_seen_r != core_mark_r) core_quiet_r <= '0;
+    core_seen_r <= core_edges_r;
+    if (core_seen_r != core_edges_r) core_quiet_r <= '0;
     else if (core_quiet_r != '1) core_quiet_r <= core_quiet_r + 1'b1;
   end
 

@@ -230,6 +230,17 @@ async def test_stop_after_resets(dut):
     assert errors, "no write found the crossing closed"
 
 
+@cocotb.test()
+async def test_held_pready(dut):
+    """Run only on a copy with PREADY held low (HELD_PREADY below). A write
+    is set up with the core clock running throughout, and the bench waits
+    for PREADY longer than the checker's bound of 48 APB cycles. a_complete
+    must stop the run before the wait ends."""
+    b = await setup(dut)
+    await b.access(True, SCALE, 0x1234)
+    raise AssertionError("the write ended although PREADY is held low")
+
+
 # -----------------------------------------------------------------------------
 # Runner
 # -----------------------------------------------------------------------------
@@ -241,7 +252,22 @@ SINGLE = {"NUM_CH": 1, "CHASE_EN": 0, "SCHED_EN": 0, "HIST_EN": 0}
 RUNS = {
     "full": (FULL, 7.3),
     "full_1to2": (FULL, 1.3),
+    "full_5ns": (FULL, 5.0),
+    "full_10ns": (FULL, 10.0),
     "single": (SINGLE, 1.9),
+}
+CLOCK_STOP_TESTS = ["test_stop_while_waiting", "test_stop_after_resets"]
+
+# Deliberate test bug, applied to a copy of the APB slave in the run's own
+# folder and never to the product: PREADY is held low. The checker's
+# a_complete must catch it while the core clock runs, at APB periods of two
+# and four core periods.
+HELD_PREADY = ("lib/asb_csr_apb.sv",
+               "assign o_pready = i_presetn && pready_r;",
+               "assign o_pready = 1'b0;")
+FAULT_RUNS = {
+    "held_pready_5ns": 5.0,
+    "held_pready_10ns": 10.0,
 }
 
 # known failures, kept in the list and expected to fail until the design is fixed
@@ -286,9 +312,73 @@ def test_clock_stop(name):
         test_dir=test_dir,
         build_dir=build_dir,
         results_xml=str(test_dir / "results.xml"),
+        testcase=CLOCK_STOP_TESTS,
         extra_env=env,
         seed=seed,
         plusargs=["+verilator+rand+reset+2", "+verilator+seed+11", f"+asb_sync_random={seed}",
                   f"+verilator+coverage+file+{test_dir / 'coverage_csr.dat'}"],
     )
     asb_paths.check_results(test_dir / "results.xml", f"clock stop run {name}")
+
+
+@pytest.mark.parametrize("name", [case_param(n) for n in FAULT_RUNS])
+def test_checker_catches(name):
+    """The held-PREADY copy fails its run through a_complete, not through the
+    bench's own wait."""
+    from cocotb_tools.runner import get_runner
+
+    import asb_paths
+
+    sys.path.insert(0, str(Path(__file__).resolve().parent))
+    import test_csr
+
+    test_dir = asb_paths.build_dir("csr") / f"checker_{name}"
+    build_dir = test_dir / "build"
+    build_dir.mkdir(parents=True, exist_ok=True)
+    rel, old, new = HELD_PREADY
+    product = asb_paths.rtl_dir() / rel
+    text = product.read_text()
+    assert text.count(old) == 1, f"{rel}: the line of the test bug is not found once"
+    copy = test_dir / Path(rel).name
+    copy.write_text(text.replace(old, new))
+    sources = [copy if Path(f) == product else f for f in test_csr.csr_sources()]
+    assert copy in sources, f"{rel} is not among the register unit's sources"
+
+    runner = get_runner("verilator")
+    runner.build(
+        sources=sources,
+        hdl_toplevel="asb_csr",
+        parameters=FULL,
+        build_args=test_csr.BUILD_ARGS,
+        build_dir=build_dir,
+        timescale=("1ns", "1ps"),
+    )
+    env = {f"ASB_{k}": str(v) for k, v in FULL.items()}
+    env["ASB_PCLK_NS"] = str(FAULT_RUNS[name])
+    log = test_dir / "sim.log"
+    results = test_dir / "results.xml"
+    results.unlink(missing_ok=True)
+    # the run is to fail: the runner ends a failed test with SystemExit, and
+    # a run stopped by an assertion with RuntimeError
+    try:
+        runner.test(
+            hdl_toplevel="asb_csr",
+            test_module="test_clock_stop",
+            testcase="test_held_pready",
+            test_dir=test_dir,
+            build_dir=build_dir,
+            results_xml=str(results),
+            extra_env=env,
+            seed=1,
+            plusargs=["+verilator+rand+reset+2", "+verilator+seed+11", "+asb_sync_random=1"],
+            log_file=log,
+        )
+    except (SystemExit, RuntimeError):
+        pass
+    assert log.is_file(), f"{name}: no simulation log"
+    passed, failed, _ = asb_paths.read_results(results)
+    assert failed == 1 and passed == 0, f"{name}: {passed} passed, {failed} failed, see {results}"
+    text = log.read_text(errors="replace")
+    fired = [line for line in text.splitlines() if "a_complete" in line]
+    assert fired, f"{name}: a_complete did not fire on held PREADY, see {log}"
+    assert "hung" not in text, f"{name}: the bench's wait ended before a_complete fired, see {log}"
