@@ -549,10 +549,11 @@ overhead row), the whole row gets zero client bytes and the buffered bytes
 wait for the next row. The framer of channel 0 builds up to three rows a
 cycle, that of channel 1 two and those of channels 2 and 3 one, never across
 a row group or a block. An underrun is counted once for each such cycle with
-a zero-filled row, after the channel's first client byte since the core
-reset or its transmit soft reset. The zero bytes are scrambled like any
-other client bytes. A beat for a channel in transmit soft reset or absent
-from the map is accepted, discarded and counted.
+a zero-filled row, from the cycle that builds the channel's first row with
+client bytes since the core reset or its transmit soft reset. The zero
+bytes are scrambled like any other client bytes. A beat for a channel in
+transmit soft reset or absent from the map is accepted, discarded and
+counted.
 
 Per channel the framer inserts the overhead, the scrambler runs, and the
 staircase encoder forms the parity of each row from the column remainders

@@ -46,7 +46,7 @@ module asb_tx_frm
   logic [         2:0] grp_off_r;  // row in row group
   logic                grp_slot_r;  // group buffer slot
   rem_t                term_r;  // x^(1019 - blk_row) mod g
-  logic                seen_r;  // client data since start
+  logic                seen_r;  // a row with client bytes built since start
   logic                run_r;  // rows are being built
   logic [         7:0] wait_r;  // cycles waiting for the first data
 
@@ -118,8 +118,9 @@ module asb_tx_frm
 
   // The first row is built once the buffer holds what the framer runs ahead
   // (two row groups and the pipeline), or after 255 cycles without it so an
-  // idle client still gets a framed line. Zero rows before the first client
-  // byte are idle fill and are not counted as underrun.
+  // idle client still gets a framed line. Zero rows are counted as underrun
+  // from the cycle that builds the first row with client bytes, that cycle
+  // included; zero rows before it are idle fill.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_active) begin
       sf_row_r   <= '0;

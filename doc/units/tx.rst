@@ -143,9 +143,10 @@ still waiting to be read.
 When a chunk is built, each row takes its whole size (56 or 60 bytes) or,
 if fewer bytes are buffered, zero bytes, and the buffered bytes wait. Rows
 of a chunk are filled in order, so only its last rows can be zero filled.
-``o_underrun`` pulses once for each chunk with a zero-filled row after the
-channel's first client byte. On channel 0 one pulse therefore stands for up
-to three rows, on channel 1 for up to two.
+``o_underrun`` pulses once for each chunk with a zero-filled row, from the
+chunk that builds the channel's first row with client bytes on, that chunk
+included. On channel 0 one pulse therefore stands for up to three rows, on
+channel 1 for up to two.
 
 4.3 Overhead and scrambler
 --------------------------
@@ -211,9 +212,9 @@ fills the buffer before the first row is not underrun by the first burst.
 The framer then builds from superframe row 0 with a zero previous block,
 and the superframe starts at the channel's first slot
 (``ch_first_slot``, slot 0 in 1x400G) once its first row group is ready.
-Until then the channel's slots carry fill. Rows zero filled before the
-first client byte, which only happen after the 255-cycle wait, do not pulse
-``o_underrun``.
+Until then the channel's slots carry fill. Rows zero filled before the chunk
+that builds the channel's first row with client bytes, which only happen
+after the 255-cycle wait, do not pulse ``o_underrun``.
 
 7 Storage and timing
 ====================
