@@ -62,14 +62,17 @@ crossing are listed below.
          noise it rejects nothing in ``make test``, in
          ``fault_tests:admission_skew`` (4x100G, sigma 14.1) and in
          the 300-block 1x400G run on the earlier design.
-   K94   ``fault_tests:crowded_bank`` fails (marked as an expected   Seen once the bound assertions no longer fired on this line.
-         failure). With two hard decisions of every Hamming word of  The cause of the difference from the model has not been
-         1x400G at sigma 12.4 inverted in rows 13 mod 48, toggle     traced. The stalls of the full bank queues, which the model
-         bank 13 is crowded. No assertion fires, but three blocks    does not reproduce, are the likely one.
-         that the design and the model both flag with TUSER differ
-         in 8 to 21 bits, and the decode counts differ (DEC_FAIL
-         8,336 against 29,857, TAIL_REJECT 546 against 2,467, CORR
-         5,050 against 5,179).
+   K94   ``fault_tests:crowded_bank`` fails (marked as an expected   A run that abandons programs or rejects records late is not
+         failure). With two hard decisions of every Hamming word of  expected to match the reference model (Specification,
+         1x400G at sigma 12.4 inverted in rows 13 mod 48, toggle     section Deadline and abandonment), and abandoned programs
+         bank 13 is crowded. In ``make test`` the run abandons       decode less than the model's. The test still asks that every
+         programs and rejects records late (ABANDON 12, LATE_REJECT  block and counter equal the model's.
+         526, both raised in INT_STATUS) and no assertion fires.
+         Three blocks that the design and the model both flag with
+         TUSER differ in 8 to 21 bits, and the decode counts differ
+         (DEC_FAIL 8,336 against 29,857, TAIL_REJECT 546 against
+         2,467, CORR 5,050 against 5,179). No block delivered
+         without TUSER differs from the model.
    K18   A burst of 1,530 errors into the 11 rows of one toggle      The flips of the burst need more than a block time of one
          bank abandons one program (``test_inflight_at_event``).     bank. Found by the invariant checkers' directed run.
    K54   ``TX_UNDERRUN`` is checked only to lie between one and the  The counter counts the transmit cycles with zero-filled

@@ -504,7 +504,9 @@ lists every open item of the block.
 - The flip-path admission still rejects one record of the flip unit's
   4x100G program load that would have landed in time (K15).
 - With corrections crowded into one toggle bank, three flagged blocks and
-  the decode counts differ from the model, and the cause has not been traced
+  the decode counts differ from the model: the run abandons programs and
+  rejects records late, which the Specification exempts from matching the
+  model, and the test still asks for the model's figures
   (`fault_tests:crowded_bank`, K94).
 - The 300-block runs of `make test-long` were not repeated after the
   repairs of the emitter, the egress and the flip-path admission (K20).
