@@ -397,13 +397,13 @@ and asb_csr (6 tests) passed.
 
 The checks of `make ci` gave the figures below, from one run of `.ci/run`
 on a clean clone on 8 cores, with Assabet-PAS in every step. The run took
-1,835 s; the test step set the time (1,768 s, 5,145 s of CPU), and the
-second lane ran coverage (1,092 s), the fault runs (372 s), lint (331 s),
-the proofs (67 s) and elaboration (21 s). Only documents changed after it.
+1,179 s; the test step set the time (1,103 s, 4,148 s of CPU), and the
+second lane ran coverage (670 s), the fault runs (271 s), lint (203 s),
+the proofs (57 s) and elaboration (17 s). Only documents changed after it.
 
 | Check                                   | Result                                                                 | Make target     |
 |-----------------------------------------|------------------------------------------------------------------------|-----------------|
-| Unit, model, invariant and top-level    | 247 passed, 11 skipped, 2 expected failures (K15, K94), every cover    | `make test`     |
+| Unit, model, invariant and top-level    | 251 passed, 11 skipped, 2 expected failures (K15, K94), every cover    | `make test`     |
 | tests of both blocks                    | point of the test plan hit but tolerated miss (K79)                    |                 |
 | Fault injection, 99 one-line faults     | 94 killed by their tests, 3 proved equivalent, 2 waived                | `make mutants`  |
 | Formal proofs                           | 8 proved unbounded or by induction, 3 bounded at depth 48 (K47), the   | `make formal`   |
