@@ -212,6 +212,13 @@ The open items of the testbenches and checks are listed below.
          soft-reset tests fail a stalled line with an empty-capture  check the capture without first testing that it is empty.
          ``ValueError`` instead of a clear message.                  The other six tests fail such a stall on their cycle
                                                                      watchdog.
+   K95   The expected-failure marks (``KNOWN_FAILURES`` of the       The marks do not name the failure they expect. Inside make
+         top-level and unit test lists) accept a run that fails for  test every other top-level run of the same build fails too,
+         any cause, not only for the listed one. A top-level run     so a broken build is not missed there, but a changed failure
+         started outside ``make test`` takes the plain Verilator on  of an expected-failure test is. Found while running
+         PATH in place of the simulator wrapper and cannot reach     ``crowded_bank`` alone.
+         the top's ports; ``fault_tests:crowded_bank`` then ends at
+         0 ns and still counts as an expected failure.
    ====  ==========================================================  ============================================================
 
 4 Implementation
