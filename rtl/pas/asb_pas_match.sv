@@ -7,7 +7,7 @@ module asb_pas_match
 #(
   parameter int N     = asb_pas_pkg::N,
   parameter int LANES = asb_pas_pkg::L,
-  parameter int TAG_W = 1
+  parameter int TAG_W = $bits(pas_tx_tag_t)
 ) (
   input logic i_clk,
   input logic i_rst_n,
