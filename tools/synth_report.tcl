@@ -67,3 +67,46 @@ if {[llength $inputs] != 0} {
   report_checks -from $inputs -path_count 10 -format end >> $report
   report_checks -from $inputs                            >> $report
 }
+
+# -----------------------------------------------------------------------------
+# Paths between the units of a joined netlist
+# -----------------------------------------------------------------------------
+# SYNTH_INSTANCES names the unit instances of the top. The worst path into
+# each unit from the registers and macros of the others is listed, and the
+# worst of their slacks closes the report.
+if {[info exists ::env(SYNTH_INSTANCES)] && [llength $::env(SYNTH_INSTANCES)] > 1} {
+  set instances $::env(SYNTH_INSTANCES)
+  foreach instance $instances { set members($instance) {} }
+  foreach cell [all_registers -cells] {
+    set instance [lindex [split [get_full_name $cell] .] 0]
+    if {[info exists members($instance)]} { lappend members($instance) $cell }
+  }
+
+  set out [open $report a]
+  puts $out "paths_between_units"
+  close $out
+  foreach instance $instances {
+    set others {}
+    foreach other $instances {
+      if {$other ne $instance} { lappend others {*}$members($other) }
+    }
+    set out [open $report a]
+    puts $out "into $instance"
+    close $out
+    report_checks -from $others -to $members($instance) >> $report
+  }
+
+  set worst {}
+  set in_section 0
+  set text [open $report]
+  foreach line [split [read $text] \n] {
+    if {$line eq "paths_between_units"} { set in_section 1 }
+    if {$in_section && [regexp {^\s*(-?[0-9.]+)\s+slack} $line -> slack]} {
+      if {$worst eq "" || $slack < $worst} { set worst $slack }
+    }
+  }
+  close $text
+  set out [open $report a]
+  puts $out [format "%-14s %s" between_ws_ps [expr {$worst eq "" ? "none" : [format %.1f $worst]}]]
+  close $out
+}

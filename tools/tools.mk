@@ -81,6 +81,7 @@ synth: tools-check
 	$(MAKE) --no-print-directory synth-glue || failed="$$failed glue"; \
 	$(MAKE) --no-print-directory synth-join || failed="$$failed join"; \
 	$(MAKE) --no-print-directory synth-table; \
+	$(MAKE) --no-print-directory synth-pas || failed="$$failed $(PAS_TOP)"; \
 	[ -z "$$failed" ] || { echo "synth failed:$$failed"; exit 1; }
 
 synth-units: tools-check
@@ -209,10 +210,113 @@ synth-report:
 	@sed -n '/^summary/,/^setup_ws_ps/p' $(SYNTH_REPORT)
 
 # -----------------------------------------------------------------------------
+# Full-size synthesis of Assabet-PAS, unit by unit, joined at its top
+# -----------------------------------------------------------------------------
+# The steps of the FEC top, from the block's one layout list without its size
+# parameters. A unit whose estimate misses its clock fails the target, and so
+# does a unit, glue or join without its netlist, and a joined top without its
+# report.
+PAS_UNITS    := asb_pas_match asb_pas_dematch asb_pas_tx_in asb_pas_tx_out asb_pas_rx_in asb_pas_rx_out \
+                asb_pas_csr
+PAS_LIST      = syn/pnr/$(PAS_TOP).f
+PAS_JOINED    = $(SYNTH_DIR)/$(PAS_TOP).v
+PAS_NETLISTS  = $(foreach u,$(PAS_UNITS),$(SYNTH_DIR)/$(u)/netlist.v)
+
+.PHONY: synth-pas synth-pas-glue synth-pas-join synth-pas-table
+
+synth-pas: tools-check
+	@failed=; for u in $(PAS_UNITS); do \
+	  $(MAKE) --no-print-directory $(SYNTH_DIR)/$$u/netlist.v $(SYNTH_DIR)/$$u/timing \
+	    || { failed="$$failed $$u"; continue; }; \
+	  if grep -qE 'FLOW-040.* missed by|FLOW-042' $(SYNTH_DIR)/$$u/synth.log; then \
+	    echo "synthesis $$u: the estimate misses the clock"; failed="$$failed $$u"; fi; \
+	done; \
+	$(MAKE) --no-print-directory synth-pas-glue || failed="$$failed glue"; \
+	$(MAKE) --no-print-directory synth-pas-join || failed="$$failed join"; \
+	$(MAKE) --no-print-directory synth-pas-table; \
+	[ -z "$$failed" ] || { echo "synth $(PAS_TOP) failed:$$failed"; exit 1; }
+
+$(PAS_NETLISTS): $(SYNTH_DIR)/%/netlist.v: $(PAS_LIST) $(call synth_sources,$(PAS_TOP)) syn/asb_unit.sdc
+	@mkdir -p $(@D); rm -f $@ $(@D)/timing; start=$$(date +%s); \
+	grep -v '^-G' $(PAS_LIST) > $(@D)/sources.f; \
+	rc=0; $(GATESYN) --top $* $(SYNTH_OPTS) --sdc syn/asb_unit.sdc \
+	  --stat $(@D)/synth.stat -o $(@D)/partial.v -f $(@D)/sources.f > $(@D)/synth.log 2>&1 || rc=$$?; \
+	echo "synthesis $*: exit $$rc after $$(( $$(date +%s) - start )) s on $(THREADS) threads"; \
+	grep -h 'FLOW-04[0-6]' $(@D)/synth.log || tail -n 5 $(@D)/synth.log; \
+	[ $$rc = 0 ] && mv $(@D)/partial.v $@
+
+# the top's own logic, every unit a black box
+synth-pas-glue: tools-check
+	@d=$(SYNTH_DIR)/pas_glue; mkdir -p $$d; rm -f $$d/netlist.v; start=$$(date +%s); \
+	grep -v '^-G' $(PAS_LIST) > $$d/sources.f; \
+	rc=0; $(GATESYN) --top $(PAS_TOP) $(SYNTH_OPTS) $(foreach u,$(PAS_UNITS),--blackbox $(u)) \
+	  --sdc syn/asb_pas_top.sdc --stat $$d/synth.stat -o $$d/partial.v -f $$d/sources.f \
+	  > $$d/synth.log 2>&1 || rc=$$?; \
+	echo "synthesis $(PAS_TOP) without its units: exit $$rc after $$(( $$(date +%s) - start )) s"; \
+	grep -h 'FLOW-04[0-6]' $$d/synth.log || tail -n 5 $$d/synth.log; \
+	if grep -qE 'FLOW-040.* missed by|FLOW-042' $$d/synth.log; then rc=1; fi; \
+	[ $$rc = 0 ] && mv $$d/partial.v $$d/netlist.v
+
+# The ports of each unit at the parameters that the top gives it are checked
+# against its netlist, as for the FEC top, and the joined block is timed as a
+# whole under the block's own constraints.
+synth-pas-join:
+	@rm -f $(PAS_JOINED) $(SYNTH_DIR)/$(PAS_TOP).timing; missing=; glue=$(SYNTH_DIR)/pas_glue/netlist.v; \
+	for u in $(PAS_UNITS); do test -f $(SYNTH_DIR)/$$u/netlist.v || missing="$$missing $$u"; done; \
+	test -f $$glue || missing="$$missing glue"; \
+	[ -z "$$missing" ] || { echo "synthesis $(PAS_TOP): not joined, no netlist of$$missing"; exit 1; }; \
+	instances=; for u in $(PAS_UNITS); do \
+	  instances="$$instances $$(sed -nE "s/^  $$u (#\(.*\) )?(u_[a-z_0-9]+) \($$/\2/p" $$glue)"; \
+	  params=$$(sed -nE "s/^  $$u #\((.*)\) u_[a-z_0-9]+ \($$/\1/p" $$glue \
+	    | tr ',' '\n' | sed -E "s/^ *\.([A-Za-z_0-9]+)\(32'sh([0-9a-fA-F]+)\)$$/\1 0x\2/; s/^ *\.([A-Za-z_0-9]+)\(1'b([01])\)$$/\1 \2/" \
+	    | while read name value; do printf -- '-G %s=%d ' $$name $$value; done); \
+	  $(GATESYN) ports --top $$u $$params -F rtl/asb_sim_models.f -f $(SYNTH_DIR)/$$u/sources.f \
+	    -o $(SYNTH_DIR)/$$u/ports.json \
+	    > $(SYNTH_DIR)/$$u/ports.log 2>&1 || { tail -n 5 $(SYNTH_DIR)/$$u/ports.log; exit 1; }; \
+	  $(PYTHON) tools/join_ports.py $$u $(SYNTH_DIR)/$$u/netlist.v $(SYNTH_DIR)/$$u/ports.json \
+	    || { echo "synthesis $(PAS_TOP): the ports of $$u differ from those the top expects ($$params)"; exit 1; }; \
+	done; \
+	{ for u in $(PAS_UNITS); do cat $(SYNTH_DIR)/$$u/netlist.v; done; \
+	  sed -E 's/^(  asb_[a-z_]+) #\(.*\) (u_[a-z_0-9]+ \()$$/\1 \2/' $$glue; \
+	} > $(PAS_JOINED).partial; \
+	dup=$$(grep -h '^module ' $(PAS_JOINED).partial | sort | uniq -d); \
+	[ -z "$$dup" ] || { echo "synthesis $(PAS_TOP): modules defined twice: $$dup"; exit 1; }; \
+	if grep -qE '^  asb_[a-z_]+ #\(' $(PAS_JOINED).partial; then \
+	  echo "synthesis $(PAS_TOP): a unit instance keeps its parameters"; exit 1; fi; \
+	mv $(PAS_JOINED).partial $(PAS_JOINED); \
+	echo "synthesis $(PAS_TOP): joined $(words $(PAS_UNITS)) units and the top, ports checked"; \
+	cells=0; for u in $(PAS_UNITS); do \
+	  n=$$(awk '$$1 == "cells" { print $$2; exit }' $(SYNTH_DIR)/$$u/timing 2>/dev/null); \
+	  [ -n "$$n" ] || { echo "synthesis $(PAS_TOP): no cell count of $$u"; exit 1; }; cells=$$(( cells + n )); done; \
+	if [ $$cells -gt $(SYNTH_JOIN_MAX_CELLS) ]; then \
+	  echo "synthesis $(PAS_TOP): not timed as a whole, $$cells cells in the units, over SYNTH_JOIN_MAX_CELLS $(SYNTH_JOIN_MAX_CELLS)"; \
+	  exit 1; fi; \
+	SYNTH_INSTANCES="$$instances" $(MAKE) --no-print-directory synth-report SYNTH_TOP=$(PAS_TOP) \
+	  SYNTH_NETLIST=$(PAS_JOINED) SYNTH_SDC=syn/asb_pas_top.sdc SYNTH_REPORT=$(SYNTH_DIR)/$(PAS_TOP).timing \
+	  || exit 1; \
+	between=$$(awk '$$1 == "between_ws_ps" { print $$2 }' $(SYNTH_DIR)/$(PAS_TOP).timing); \
+	echo "synthesis $(PAS_TOP): worst path between units $$between ps"; \
+	case "$$between" in [0-9]*) ;; *) echo "synthesis $(PAS_TOP): a path between units misses the clock"; exit 1;; esac
+
+synth-pas-table:
+	@for u in $(PAS_UNITS) $(PAS_TOP); do \
+	  r=$(SYNTH_DIR)/$$u/timing; l=$(SYNTH_DIR)/$$u/synth.log; \
+	  [ $$u = $(PAS_TOP) ] && { r=$(SYNTH_DIR)/$(PAS_TOP).timing; l=$(SYNTH_DIR)/pas_glue/synth.log; }; \
+	  if [ -f $$r ]; then sed -n '/^summary/,/^setup_ws_ps/p' $$r; \
+	  else echo "summary        $$u"; echo "missing        no report"; fi; \
+	  [ $$u = $(PAS_TOP) ] && [ -f $(PAS_JOINED) ] && echo "joined         yes"; \
+	  [ $$u = $(PAS_TOP) ] && grep -sh 'FLOW-040' $$l | head -n 1 \
+	    | sed -E 's/.* ([0-9]+) cells, ([0-9]+) of them registers, area ([0-9.]+);.*/glue \1 \3 \2/'; \
+	  grep -sh 'FLOW-040' $$l | head -n 1 | sed -E \
+	    -e 's/.* met with ([0-9.]+) ps .*/estimate_ps \1/' -e 's/.* missed by ([0-9.]+) ps.*/estimate_ps -\1/'; \
+	done | awk -f tools/synth_table.awk; \
+	awk '$$1 == "between_ws_ps" { print "worst path between units: " $$2 " ps" }' $(SYNTH_DIR)/$(PAS_TOP).timing 2>/dev/null || true
+
+# -----------------------------------------------------------------------------
 # Layout, unit by unit, at reduced sizes
 # -----------------------------------------------------------------------------
 PNR_UNITS ?= asb_frm_rx asb_chase asb_egress asb_tx asb_tx_rem asb_csr asb_demap asb_bch_pool \
-             asb_flip asb_sched asb_syn asb_blk_mem
+             asb_flip asb_sched asb_syn asb_blk_mem asb_pas_top
 PNR_BASE   = results/asap7/$(UNIT)/base
 PNR_DIR    = $(BUILD_DIR)/pnr/$(UNIT)
 PNR_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
