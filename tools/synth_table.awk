@@ -4,7 +4,7 @@
 # The last summary is the joined top, when it exists.
 
 function row(name, cells, area, flops, macros, marea, ws, estimate) {
-  printf "%-14s %10s %12s %9s %7s %12s %10s %10s\n", name, cells, area, flops, macros, marea, ws, estimate
+  printf "%-16s %10s %12s %9s %7s %12s %10s %10s\n", name, cells, area, flops, macros, marea, ws, estimate
 }
 
 $1 == "summary" { name = $2; order[++count] = name; next }

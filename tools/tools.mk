@@ -308,7 +308,8 @@ synth-pas-table:
 	  [ $$u = $(PAS_TOP) ] && grep -sh 'FLOW-040' $$l | head -n 1 \
 	    | sed -E 's/.* ([0-9]+) cells, ([0-9]+) of them registers, area ([0-9.]+);.*/glue \1 \3 \2/'; \
 	  grep -sh 'FLOW-040' $$l | head -n 1 | sed -E \
-	    -e 's/.* met with ([0-9.]+) ps .*/estimate_ps \1/' -e 's/.* missed by ([0-9.]+) ps.*/estimate_ps -\1/'; \
+	    -e 's/.* met with ([0-9.]+) ps .*/estimate_ps \1/' -e 's/.* missed by ([0-9.]+) ps.*/estimate_ps -\1/' \
+	    -e 's/.* no timed path has logic on it.*/estimate_ps none/'; \
 	done | awk -f tools/synth_table.awk; \
 	awk '$$1 == "between_ws_ps" { print "worst path between units: " $$2 " ps" }' $(SYNTH_DIR)/$(PAS_TOP).timing 2>/dev/null || true
 
