@@ -255,9 +255,11 @@ The open items of synthesis, layout and the formal proofs are listed below.
    K44   Hold through the A input of XOR2 and XNOR2 (x1, x2) is not  The fast-corner library has no A to Y arc for these cells
          checked at the fast corner.                                 (STA-1122).
    K45   The equivalence check compares registers free, in mode      Synthesis merges constant and duplicate registers, and a
-         ``replace``, with no clock-crossing sign-off. The           one-to-one pairing ends undecided. asb_csr has two clocks,
-         references of asb_csr, asb_egress, asb_syn, asb_blk_mem     so its job turns the control rule off.
-         and asb_tx contain an x, taken as don't care.
+         ``replace``, with no clock-crossing sign-off. The           one-to-one pairing ends undecided. asb_csr and asb_pas_top
+         references of asb_csr, asb_egress, asb_syn, asb_blk_mem,    have two clocks, so their jobs turn the control rule off.
+         asb_tx and asb_pas_top contain an x, taken as don't care.   The x of asb_pas_top is the default arm of the select of
+                                                                     the transmit intake's packet flag, which the enclosing
+                                                                     select never takes.
    K47   The register crossing's proofs (``steady``,                 Unbounded runs did not finish in 600 s. The unit test's
          ``core_reset``, ``apb_reset``) are bounded at 48 steps      reset sweep checks those cases in simulation. The bounded
          from an idle crossing with the link open (up to 24 edges    depth stands for this release as stated here, and the
@@ -301,18 +303,17 @@ The open items of the shaping companion block are listed below.
          and so do the frames behind it until the input pauses or a  beat a cycle. The input never stops for it. The Assabet-PAS
          shaped group leaves a free cycle (throughput_latency        Specification, section Latency and throughput, states the
          checks every beat against this rule).                       rule.
-   K91   Assabet-PAS has no make target of its own for synthesis,    The targets that synthesize the block in parts, lay it out
-         layout or gate-level runs yet. Runs of each unit at full    at N = 16 and run its netlists from X were written and run,
-         size with the options and unit constraints of make synth    but depend on a rework of make synth that is not in the
-         gave estimates of +12 ps (asb_pas_match, 849,519 cells),    repository yet. Their figures are therefore not given as
-         +3 ps (asb_pas_dematch, 800,480 cells), +37 ps (tx_in),     results of a make target. ``make synth-module`` cannot
-         +179 ps (tx_out), +382 ps (rx_in), +39 ps (rx_out) and      read the Assabet-PAS file list, whose paths are relative
-         +356 ps (csr), so the matcher and dematcher meet 2.5 ns     to the list, so the tx_in figure comes from its recipe run
-         with little margin.                                         by hand with that list.
+   K91   Assabet-PAS has no gate-level target yet. At full size    No gate-level target was added with those of synthesis and
+         the matcher and the dematcher meet 2.5 ns by the            layout. Each stage of the matcher compares and subtracts a
+         synthesis estimate with 12 and 3 ps to spare (``make        word of up to 128 bits and selects the word by the result,
+         synth-pas``), so a small change to either can fail          and each stage of the dematcher adds a coefficient of up
+         ``make synth``.                                             to 128 bits.
    K92   Read back without layout buffers, the full-size netlists    The paths run through nets of high fanout that layout
          of asb_pas_match (-350.5 ps), asb_pas_dematch (-205.3 ps),  buffers: the compare result of the matcher and the RAM
-         asb_pas_tx_out (-453.9 ps) and asb_pas_rx_out (-179.6 ps)   address of the 55 macros of each FIFO. Their estimates meet
-         miss 2.5 ns.                                                the clock.
+         asb_pas_tx_out (-453.9 ps) and asb_pas_rx_out (-179.6 ps)   address of the 55 macros of each FIFO, where one inverter
+         miss 2.5 ns, and so does the joined top (-526.3 ps, at the  drives 57 pins in 1,941 ps. The unit estimates meet the
+         write pointer of the transmit FIFO), all by ``make          clock, every path between units has +640.3 ps or more,
+         synth-pas``.                                                and the layout at N = 16 meets both corners.
    K93   The proofs of Assabet-PAS are not yet restated as           The checkers and the coverage builds were written but did
          concurrent assertions in its simulations, and its line and  not finish a run on the loaded machine, so they are not in
          branch coverage is not measured (not in make coverage).     the repository yet. The real Verilator build of the matcher

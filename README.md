@@ -136,7 +136,8 @@ The make targets are listed below.
 |               | (isolation and landing at 100) and the other long-list tests at the   |
 |               | size of `test`, each run without assertions and replayed from its     |
 |               | ports with them (Test Plan, section 17)                               |
-| `synth`       | full-size synthesis unit by unit, the netlists joined at the top      |
+| `synth`       | full-size synthesis unit by unit, the netlists joined at the top, for |
+|               | Assabet-FEC and then Assabet-PAS (`synth-pas` alone)                  |
 | `synth-units` | full-size synthesis of each unit                                      |
 | `synth-module`| one module of a unit alone, timed between registers                   |
 | `pnr`         | layout of `PNR_UNITS` at the sizes of section 6 (`pnr-UNIT` for one)  |
@@ -184,8 +185,13 @@ test adds its wall and CPU seconds to `build/test-times.txt`.
 configuration (`syn/pnr/config.mk`) and constraints (`syn/asb_unit.sdc`).
 The largest units are laid out at the reduced sizes below, which their
 layout lists in `syn/pnr/` set. The Chase array is laid out with 2 of its 10
-lanes and the pool with 4 of its 48. `make synth` synthesizes every unit at
-full size.
+lanes and the pool with 4 of its 48. Assabet-PAS is laid out whole at
+N = 16 and GROUP_BITS = 80, the size at which its lint also runs, from the
+same configuration and unit constraints, which give the APB ports the APB
+clock and every other port the core clock. At that size it has 34,151
+cells after synthesis (`make pnr-asb_pas_top`), below the 40,000 up to which
+a block is laid out whole. `make synth` synthesizes every unit of both
+blocks at full size.
 
 | Unit           | Size                             | Parameters of the layout list                           |
 |----------------|----------------------------------|---------------------------------------------------------|
@@ -201,6 +207,7 @@ full size.
 | asb_blk_mem    | 1 channel, 3+3 banks, 18 macros  | `NUM_CH=1`, `BUILT_DATA_BANKS=3`, `BUILT_TOG_BANKS=3`   |
 | asb_sched      | full                             |                                                         |
 | asb_flip       | 1 channel, 4 banks, 32 macros    | `NUM_CH=1`, `BUILT_BANKS=4`                             |
+| asb_pas_top    | N = 16, 80-bit groups, 8 macros  | `N=16`, `GROUP_BITS=80`                                 |
 
 The asb_flip layout build (`BUILT_BANKS` 4) leaves out the other banks and
 serves layout and equivalence only.
@@ -605,7 +612,11 @@ registers and resets in the Assabet-PAS Interface (`doc/pas/interface.rst`).
 ### 10.3 Building and testing
 
 `rtl/pas/asb_pas.f` lists the sources of `asb_pas_top`, with the simulation
-models of `rtl/asb_sim_models.f`. `scripts/pas_tables.py` generates the
+models of `rtl/asb_sim_models.f`. The layout list `syn/pnr/asb_pas_top.f`
+names the same sources from the repository root with the layout size, and
+synthesis and layout read it. The joined top is timed under
+`syn/asb_pas_top.sdc`, and the units and the layout under the unit
+constraints `syn/asb_unit.sdc`. `scripts/pas_tables.py` generates the
 binomial table `rtl/pas/asb_pas_binom_pkg.sv` and the table of `k` in the
 Specification, and `make lint` checks that both are current. The block's
 checks run within the targets of section 5:
@@ -622,6 +633,12 @@ checks run within the targets of section 5:
 | `mutants`     | the block's 30 rows of the fault-injection table                      |
 | `formal`      | the round trip of a matcher and dematcher pair at N = 8, the credit    |
 |               | counts of both paths and the transmit frame order, at small sizes      |
+| `synth`       | every unit at full size (N = 128), the top's own logic with the units  |
+|               | as black boxes, and the netlists joined after a port check and timed   |
+|               | as a whole (`synth-pas` alone)                                         |
+| `pnr`         | layout and sign-off of the whole `asb_pas_top` at the layout size      |
+|               | (`pnr-asb_pas_top` alone)                                              |
+| `equiv`       | equivalence of the routed netlist with the RTL                         |
 
 ### 10.4 Measured results
 
@@ -651,10 +668,51 @@ a soft reset of each path on a stalled beat, a core reset and an APB reset
 alone in mid-traffic with an access on every port in the first cycle after
 each, and the registers.
 
+Synthesis at the slow corner gave the figures below for each unit at full
+size (N = 128), from one run of `make synth-pas`, the Assabet-PAS part of
+`make synth`. The slack is that of the netlist read back without the
+buffers that layout adds, and the estimate is the synthesis tool's own,
+which allows for them.
+
+| Unit            | Cells     | Area, um2 | Flops   | Macros                           | Slack, ps | Estimate, ps |
+|-----------------|-----------|-----------|---------|----------------------------------|-----------|--------------|
+| asb_pas_match   | 849,519   | 118,237   | 212,138 |                                  | -350.5    | +12          |
+| asb_pas_dematch | 800,480   | 114,756   | 220,535 |                                  | -205.3    | +3           |
+| asb_pas_tx_in   | 38,672    | 5,060     | 4,225   |                                  | +9.1      | +37          |
+| asb_pas_tx_out  | 5,388     | 13,445    | 1,318   | 55 fakeregfile_64x64, 12,613 um2 | -453.9    | +179         |
+| asb_pas_rx_in   | 2,425     | 370       | 718     |                                  | +265.1    | +382         |
+| asb_pas_rx_out  | 28,784    | 16,492    | 4,164   | 55 fakeregfile_64x64, 12,613 um2 | -179.6    | +39          |
+| asb_pas_csr     | 3,600     | 477       | 828     |                                  | +233.6    | +150         |
+| asb_pas_top     | 1,728,868 | 268,837   | 443,926 | 110 macros, 25,226 um2           | -526.3    |              |
+
+The estimates meet 2.5 ns in every unit, those of the matcher and the
+dematcher by 12 and 3 ps (K91). The top has no logic of its own, and its
+joined netlist is timed as a whole under its own constraints. Its worst
+paths are those of the units alone and run through nets of high fanout
+that layout buffers (K92). The worst, at -526.3 ps, is the write pointer of
+the transmit FIFO, whose address net has one inverter driving 57 pins of
+the 55 macros in 1,941 ps. The next run through the compare result of a
+matcher position, which drives 41 pins and then 67. The worst path from
+one unit into another has +640.3 ps, from the receive configuration of
+asb_pas_csr to the ready register of asb_pas_rx_in.
+
+The whole top was laid out at N = 16 (`make pnr-asb_pas_top`) and its
+routed netlist checked against the RTL (`make equiv-asb_pas_top`), which
+gave the figures below. Every net is routed, the router left no DRC
+violation, and every port read by a cell has a minimum and a maximum delay
+path. The 14 input bits that no cell reads are PPROT and the write data
+bits that no register field holds.
+
+| Layout              | Cells  | Macros              | WC setup / hold | BC setup / hold | Hold buffers | Equivalence |
+|---------------------|--------|---------------------|-----------------|-----------------|--------------|-------------|
+| asb_pas_top, N = 16 | 36,810 | 8 fakeregfile_64x64 | +422.5 / +44.1  | +461.1 / +15.5  | 482          | equivalent  |
+
+The equivalence takes the one x of the RTL as don't care (K45). The layout
+took 89 s and the equivalence 15 s, each on four threads.
+
 ### 10.5 Misses
 
 The open items of the block are listed in the Known Issues document, K90
-to K93. The block has no synthesis, layout or gate-level target of its own
-yet, its proofs are not yet restated as assertions in simulation, and its
-coverage is not measured. The long runs of `make test-long` passed on
+to K93. The block has no gate-level target yet, its proofs are not yet
+restated as assertions in simulation, and its coverage is not measured. The long runs of `make test-long` passed on
 the design before its last register changes and have not been run since.
