@@ -3,6 +3,8 @@
 # =============================================================================
 # gatesyn tools/synth_report.tcl TOP NETLIST SDC REPORT LIB..
 
+# A unit left out of a netlist of unit groups is a module with its ports
+# alone, whose outputs nothing drives.
 lassign $argv top netlist sdc report
 foreach lib [lrange $argv 4 end] { read_liberty $lib }
 read_rtl $netlist
@@ -71,15 +73,22 @@ if {[llength $inputs] != 0} {
 # -----------------------------------------------------------------------------
 # Paths between the units of a joined netlist
 # -----------------------------------------------------------------------------
-# SYNTH_INSTANCES names the unit instances of the top. The worst path into
-# each unit from the registers and macros of the others is listed, and the
-# worst of their slacks closes the report.
+# SYNTH_INSTANCES names the unit instances of the top, and top for the
+# top's own registers. The worst path into each from the registers and
+# macros of the others is listed, and the worst of their slacks closes the
+# report.
 if {[info exists ::env(SYNTH_INSTANCES)] && [llength $::env(SYNTH_INSTANCES)] > 1} {
   set instances $::env(SYNTH_INSTANCES)
   foreach instance $instances { set members($instance) {} }
+  set with_top [info exists members(top)]
   foreach cell [all_registers -cells] {
-    set instance [lindex [split [get_full_name $cell] .] 0]
-    if {[info exists members($instance)]} { lappend members($instance) $cell }
+    set name [get_full_name $cell]
+    set instance [lindex [split $name .] 0]
+    if {[info exists members($instance)]} {
+      lappend members($instance) $cell
+    } elseif {$with_top && [string first . $name] < 0} {
+      lappend members(top) $cell
+    }
   }
 
   set out [open $report a]
@@ -93,6 +102,7 @@ if {[info exists ::env(SYNTH_INSTANCES)] && [llength $::env(SYNTH_INSTANCES)] > 
     set out [open $report a]
     puts $out "into $instance"
     close $out
+    if {[llength $others] == 0 || [llength $members($instance)] == 0} { continue }
     report_checks -from $others -to $members($instance) >> $report
   }
 

@@ -16,6 +16,7 @@ $1 == "macro"   { macros[name] += $3; marea[name] += $4; next }
 $1 == "setup_ws_ps" { ws[name] = $2; next }
 $1 == "estimate_ps" { estimate[name] = $2; next }
 $1 == "joined"  { joined[name] = 1; next }
+$1 == "between_ws_ps" { between[name] = $2; next }
 $1 == "glue"    { glue_cells = $2; glue_area = $3; glue_flops = $4; next }
 
 END {
@@ -36,8 +37,11 @@ END {
   if ((top in missing) && (top in joined)) {
     row("glue", glue_cells, sprintf("%.1f", glue_area), glue_flops, 0, "0.0", "-", estimate[top])
     row(top, sum_cells + glue_cells, sprintf("%.1f", sum_area + glue_area), sum_flops + glue_flops, sum_macros,
-        sprintf("%.1f", sum_marea), "not timed", "-")
-    printf "%s joined but not timed as a whole: the sums above are of the unit and glue netlists\n", top
+        sprintf("%.1f", sum_marea), (top in between) ? between[top] : "not timed", "-")
+    if (top in between)
+      printf "%s joined: the sums above are of the unit and glue netlists, and its slack is that of the paths between units\n", top
+    else
+      printf "%s joined but the paths between units are not timed: the sums above are of the unit and glue netlists\n", top
   } else if (top in missing) {
     printf "%s not joined: %d of %d units have a netlist, glue estimate %s ps\n", top, have, count - 1,
            estimate[top]

@@ -58,8 +58,11 @@ elab: tools-check
 SYNTH_DIR    = $(BUILD_DIR)/synth
 SYNTH_LIBS   = $(wildcard $(ASAP7_WC)) $(ASAP7_MACRO)
 SYNTH_FLAGS ?=
+# The figures have synthesis build and keep the buffer trees of the fanout
+# limit of syn/asb_synth.sdc rather than leave them to layout.
 SYNTH_OPTS   = $(foreach l,$(ASAP7_WC) $(ASAP7_MACRO),--lib $(l)) --threads $(THREADS) \
-               $(foreach d,$(DONT_USE),--dont-use '$(d)') --same-polarity $(SYNTH_FLAGS)
+               $(foreach d,$(DONT_USE),--dont-use '$(d)') --same-polarity \
+               --sdc syn/asb_synth.sdc --figures 'pin_trees 8 hand_over 0' $(SYNTH_FLAGS)
 TOP_UNITS   := asb_demap asb_frm_rx asb_chase asb_syn asb_blk_mem asb_bch_pool asb_sched \
                asb_flip asb_egress asb_tx asb_csr
 SYNTH_UNITS ?= $(TOP_UNITS)
@@ -76,25 +79,34 @@ synth_keep          = $(if $(SYNTH_KEEP_$(1)),$(foreach m,$(SYNTH_KEEP_$(1)),--k
 
 synth: tools-check
 	@failed=; for u in $(SYNTH_UNITS); do \
-	  $(MAKE) --no-print-directory $(SYNTH_DIR)/$$u/netlist.v $(SYNTH_DIR)/$$u/timing \
-	    || failed="$$failed $$u"; done; \
+	  $(MAKE) --no-print-directory synth-unit-$$u || failed="$$failed $$u"; done; \
 	$(MAKE) --no-print-directory synth-glue || failed="$$failed glue"; \
 	$(MAKE) --no-print-directory synth-join || failed="$$failed join"; \
+	$(MAKE) --no-print-directory synth-links || failed="$$failed links"; \
 	$(MAKE) --no-print-directory synth-table; \
 	$(MAKE) --no-print-directory synth-pas || failed="$$failed $(PAS_TOP)"; \
 	[ -z "$$failed" ] || { echo "synth failed:$$failed"; exit 1; }
 
 synth-units: tools-check
 	@failed=; for u in $(SYNTH_UNITS); do \
-	  $(MAKE) --no-print-directory $(SYNTH_DIR)/$$u/netlist.v $(SYNTH_DIR)/$$u/timing \
-	    || failed="$$failed $$u"; done; \
+	  $(MAKE) --no-print-directory synth-unit-$$u || failed="$$failed $$u"; done; \
 	$(MAKE) --no-print-directory synth-table; \
 	[ -z "$$failed" ] || { echo "synth-units failed:$$failed"; exit 1; }
+
+# A unit fails where its estimate misses the clock or the clock was relaxed
+# for it, and where its report lacks the summary. The check reads the log of
+# the netlist in use, so a netlist that is reused fails again.
+synth-unit-%: tools-check
+	@$(MAKE) --no-print-directory $(SYNTH_DIR)/$*/netlist.v $(SYNTH_DIR)/$*/timing || exit 1; \
+	if grep -qE 'FLOW-040.* missed by|FLOW-042' $(SYNTH_DIR)/$*/synth.log; then \
+	  echo "synthesis $*: the estimate misses the clock"; exit 1; fi; \
+	grep -q '^setup_ws_ps' $(SYNTH_DIR)/$*/timing || { rm -f $(SYNTH_DIR)/$*/timing; \
+	  echo "synthesis $*: the timing report has no summary"; exit 1; }
 
 .SECONDEXPANSION:
 
 # one unit at full size; a run that fails or is stopped leaves no netlist
-$(SYNTH_DIR)/%/netlist.v: syn/pnr/%.f $$(call synth_sources,$$*) syn/asb_unit.sdc
+$(SYNTH_DIR)/%/netlist.v: syn/pnr/%.f $$(call synth_sources,$$*) syn/asb_unit.sdc syn/asb_synth.sdc
 	@mkdir -p $(@D); rm -f $@ $(@D)/timing; start=$$(date +%s); \
 	grep -v '^-G' syn/pnr/$*.f > $(@D)/sources.f; \
 	rc=0; $(GATESYN) --top $* $(SYNTH_OPTS) $(call synth_keep,$*) --sdc syn/asb_unit.sdc \
@@ -115,14 +127,12 @@ synth-glue: tools-check
 	  > $$d/synth.log 2>&1 || rc=$$?; \
 	echo "synthesis $(TOP) without its units: exit $$rc after $$(( $$(date +%s) - start )) s"; \
 	grep -h 'FLOW-04[0-6]' $$d/synth.log || tail -n 5 $$d/synth.log; \
+	if grep -qE 'FLOW-040.* missed by|FLOW-042' $$d/synth.log; then rc=1; fi; \
 	[ $$rc = 0 ] && mv $$d/partial.v $$d/netlist.v
 
 # The unit netlists are built at their default parameters, so the
 # parameter values that the top gives each black box are dropped, and each
-# unit's ports at the top's values must match those of its netlist. The
-# joined netlist is timed as a whole only up to SYNTH_JOIN_MAX_CELLS: the
-# read-back of 9.2 million cells passed 9.3 GB while still parsing, and a
-# run that large is refused before it exhausts the memory of the machine.
+# unit's ports at the top's values must match those of its netlist.
 SYNTH_JOIN_MAX_CELLS ?= 4000000
 
 synth-join:
@@ -148,15 +158,42 @@ synth-join:
 	if grep -qE '^  asb_[a-z_]+ #\(' $(SYNTH_JOINED).partial; then \
 	  echo "synthesis $(TOP): a unit instance keeps its parameters"; exit 1; fi; \
 	mv $(SYNTH_JOINED).partial $(SYNTH_JOINED); \
-	echo "synthesis $(TOP): joined $(words $(TOP_UNITS)) units and the top, ports checked"; \
-	cells=0; for u in $(TOP_UNITS); do \
-	  n=$$(awk '$$1 == "cells" { print $$2; exit }' $(SYNTH_DIR)/$$u/timing 2>/dev/null); \
-	  [ -n "$$n" ] || { echo "synthesis $(TOP): no cell count of $$u"; exit 1; }; cells=$$(( cells + n )); done; \
-	if [ $$cells -gt $(SYNTH_JOIN_MAX_CELLS) ]; then \
-	  echo "synthesis $(TOP): not timed as a whole, $$cells cells in the units, over SYNTH_JOIN_MAX_CELLS $(SYNTH_JOIN_MAX_CELLS)"; \
-	  exit 1; fi; \
-	$(MAKE) --no-print-directory synth-report SYNTH_TOP=$(TOP) SYNTH_NETLIST=$(SYNTH_JOINED) \
-	  SYNTH_SDC=syn/asb_top.sdc SYNTH_REPORT=$(SYNTH_DIR)/$(TOP).timing
+	echo "synthesis $(TOP): joined $(words $(TOP_UNITS)) units and the top, ports checked"
+
+# The joined netlist of 9.2 million cells is not read back whole: that read
+# ran out of 16 GB while still parsing. Every path between two units, or
+# between a unit and the top's registers, is timed instead in a netlist of a
+# group of units, with the others as black boxes, under the top constraints.
+# The groups cover every pair of linked units and keep the netlists of each
+# under SYNTH_GROUP_MB of text. A group without its report, or with a
+# negative slack between its units, fails the target.
+SYNTH_GROUP_MB ?= 250
+SYNTH_LINKS     = $(SYNTH_DIR)/links
+
+synth-links:
+	@test -f $(SYNTH_JOINED) || { echo "synthesis $(TOP): links not timed, no joined netlist"; exit 1; }; \
+	rm -rf $(SYNTH_LINKS); mkdir -p $(SYNTH_LINKS); glue=$(SYNTH_DIR)/glue/netlist.v; \
+	$(PYTHON) tools/synth_groups.py $$glue $(SYNTH_DIR) $(SYNTH_GROUP_MB) $(TOP_UNITS) \
+	  > $(SYNTH_LINKS)/groups.txt || exit 1; \
+	failed=; n=0; while read -r group; do n=$$((n + 1)); \
+	  instances=top; net=$(SYNTH_LINKS)/group$$n.v; start=$$(date +%s); \
+	  { for u in $(TOP_UNITS); do \
+	      case " $$group " in \
+	        *" $$u "*) cat $(SYNTH_DIR)/$$u/netlist.v; \
+	                   instances="$$instances $$(sed -nE "s/^  $$u (#\(.*\) )?(u_[a-z_0-9]+) \($$/\2/p" $$glue)";; \
+	        *) cat $(SYNTH_DIR)/$$u/box.v;; \
+	      esac; done; \
+	    sed -E 's/^(  asb_[a-z_]+) #\(.*\) (u_[a-z_0-9]+ \()$$/\1 \2/' $$glue; } > $$net; \
+	  SYNTH_INSTANCES="$$instances" $(MAKE) --no-print-directory synth-report SYNTH_TOP=$(TOP) \
+	    SYNTH_NETLIST=$$net SYNTH_SDC=syn/asb_top.sdc SYNTH_REPORT=$(SYNTH_LINKS)/group$$n.timing \
+	    < /dev/null > /dev/null || { echo "synthesis $(TOP): group $$n ($$group) not timed"; failed=1; continue; }; \
+	  rm -f $$net; \
+	  between=$$(awk '$$1 == "between_ws_ps" { print $$2 }' $(SYNTH_LINKS)/group$$n.timing); \
+	  echo "synthesis $(TOP): group $$n ($$group), worst path between units $$between ps, $$(( $$(date +%s) - start )) s"; \
+	  case "$$between" in [0-9]*) ;; *) failed=1;; esac; \
+	done < $(SYNTH_LINKS)/groups.txt; \
+	[ $$n -gt 0 ] || { echo "synthesis $(TOP): no group to time"; exit 1; }; \
+	[ -z "$$failed" ] || { echo "synthesis $(TOP): a path between units misses the clock or is not timed"; exit 1; }
 
 # Cells, area, flops, macros and worst setup slack per unit and in total,
 # beside the slack that synthesis estimates once layout has buffered the
@@ -168,6 +205,9 @@ synth-table:
 	  if [ -f $$r ]; then sed -n '/^summary/,/^setup_ws_ps/p' $$r; \
 	  else echo "summary        $$u"; echo "missing        no report"; fi; \
 	  [ $$u = $(TOP) ] && [ -f $(SYNTH_JOINED) ] && echo "joined         yes"; \
+	  [ $$u = $(TOP) ] && cat $(SYNTH_LINKS)/group*.timing 2>/dev/null \
+	    | awk '$$1 == "between_ws_ps" { n++; if (n == 1 || $$2 + 0 < w + 0 || $$2 !~ /^-?[0-9]/) w = $$2 } \
+	           END { if (n) print "between_ws_ps " w }'; \
 	  [ $$u = $(TOP) ] && grep -sh 'FLOW-040' $$l \
 	    | sed -E 's/.* ([0-9]+) cells, ([0-9]+) of them registers, area ([0-9.]+);.*/glue \1 \3 \2/'; \
 	  grep -sh 'FLOW-040' $$l | sed -E \
@@ -236,7 +276,7 @@ synth-pas: tools-check
 	$(MAKE) --no-print-directory synth-pas-table; \
 	[ -z "$$failed" ] || { echo "synth $(PAS_TOP) failed:$$failed"; exit 1; }
 
-$(PAS_NETLISTS): $(SYNTH_DIR)/%/netlist.v: $(PAS_LIST) $(call synth_sources,$(PAS_TOP)) syn/asb_unit.sdc
+$(PAS_NETLISTS): $(SYNTH_DIR)/%/netlist.v: $(PAS_LIST) $(call synth_sources,$(PAS_TOP)) syn/asb_unit.sdc syn/asb_synth.sdc
 	@mkdir -p $(@D); rm -f $@ $(@D)/timing; start=$$(date +%s); \
 	grep -v '^-G' $(PAS_LIST) > $(@D)/sources.f; \
 	rc=0; $(GATESYN) --top $* $(SYNTH_OPTS) --sdc syn/asb_unit.sdc \
@@ -563,7 +603,7 @@ gls-unit: venv sim-check
 # The unit netlist at layout size, or the pnr netlist of the same size. A
 # reduced size is synthesized flat, as make pnr does: the modules that full
 # size keeps whole would triple the flip netlist at four banks.
-$(GLS_DIR)/%/netlist.v: syn/pnr/asb_%.f $$(call synth_sources,asb_$$*) syn/asb_unit.sdc
+$(GLS_DIR)/%/netlist.v: syn/pnr/asb_%.f $$(call synth_sources,asb_$$*) syn/asb_unit.sdc syn/asb_synth.sdc
 	@mkdir -p $(@D); rm -f $@; start=$$(date +%s); \
 	pnr=$(BUILD_DIR)/pnr/asb_$*/netlist.v; full=$(SYNTH_DIR)/asb_$*/netlist.v; \
 	if [ "$(strip $(call gls_params,$*))" = "$(strip $(call gls_layout_params,$*))" ] && [ -f $$pnr ] \
@@ -584,7 +624,7 @@ $(GLS_DIR)/%/netlist.v: syn/pnr/asb_%.f $$(call synth_sources,asb_$$*) syn/asb_u
 	mv $(@D)/partial.v $@
 
 # the one-channel aligner beside the four-channel one, each under its own name
-$(GLS_DIR)/frm_rx/netlist_one.v: syn/pnr/asb_frm_rx.f $(call synth_sources,asb_frm_rx) syn/asb_unit.sdc
+$(GLS_DIR)/frm_rx/netlist_one.v: syn/pnr/asb_frm_rx.f $(call synth_sources,asb_frm_rx) syn/asb_unit.sdc syn/asb_synth.sdc
 	@mkdir -p $(@D); rm -f $@; start=$$(date +%s); \
 	{ grep -v '^-G' syn/pnr/asb_frm_rx.f; echo -GNUM_CH=1; } > $(@D)/sources_one.f; \
 	$(GATESYN) --top asb_frm_rx $(SYNTH_OPTS) --sdc syn/asb_unit.sdc \
