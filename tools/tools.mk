@@ -94,14 +94,18 @@ synth-units: tools-check
 	[ -z "$$failed" ] || { echo "synth-units failed:$$failed"; exit 1; }
 
 # A unit fails where its estimate misses the clock or the clock was relaxed
-# for it, and where its report lacks the summary. The check reads the log of
-# the netlist in use, so a netlist that is reused fails again.
+# for it, and where its report lacks the summary. Above 4 million cells the
+# estimate leaves out the paths across the borders of modules built apart,
+# so there the netlist read back must meet the clock too. The check reads
+# the log of the netlist in use, so a netlist that is reused fails again.
 synth-unit-%: tools-check
 	@$(MAKE) --no-print-directory $(SYNTH_DIR)/$*/netlist.v $(SYNTH_DIR)/$*/timing || exit 1; \
 	if grep -qE 'FLOW-040.* missed by|FLOW-042' $(SYNTH_DIR)/$*/synth.log; then \
 	  echo "synthesis $*: the estimate misses the clock"; exit 1; fi; \
-	grep -q '^setup_ws_ps' $(SYNTH_DIR)/$*/timing || { rm -f $(SYNTH_DIR)/$*/timing; \
-	  echo "synthesis $*: the timing report has no summary"; exit 1; }
+	ws=$$(awk '$$1 == "setup_ws_ps" { print $$2 }' $(SYNTH_DIR)/$*/timing); \
+	[ -n "$$ws" ] || { rm -f $(SYNTH_DIR)/$*/timing; echo "synthesis $*: the timing report has no summary"; exit 1; }; \
+	if grep -q 'FLOW-040.*across borders of modules is not known' $(SYNTH_DIR)/$*/synth.log; then \
+	  case "$$ws" in [0-9]*) ;; *) echo "synthesis $*: the estimate leaves out paths across modules, and the netlist read back misses the clock by $$ws ps"; exit 1;; esac; fi
 
 .SECONDEXPANSION:
 
@@ -266,11 +270,7 @@ PAS_NETLISTS  = $(foreach u,$(PAS_UNITS),$(SYNTH_DIR)/$(u)/netlist.v)
 
 synth-pas: tools-check
 	@failed=; for u in $(PAS_UNITS); do \
-	  $(MAKE) --no-print-directory $(SYNTH_DIR)/$$u/netlist.v $(SYNTH_DIR)/$$u/timing \
-	    || { failed="$$failed $$u"; continue; }; \
-	  if grep -qE 'FLOW-040.* missed by|FLOW-042' $(SYNTH_DIR)/$$u/synth.log; then \
-	    echo "synthesis $$u: the estimate misses the clock"; failed="$$failed $$u"; fi; \
-	done; \
+	  $(MAKE) --no-print-directory synth-unit-$$u || failed="$$failed $$u"; done; \
 	$(MAKE) --no-print-directory synth-pas-glue || failed="$$failed glue"; \
 	$(MAKE) --no-print-directory synth-pas-join || failed="$$failed join"; \
 	$(MAKE) --no-print-directory synth-pas-table; \
