@@ -166,17 +166,41 @@ module asb_syn_emit
     end
   end
 
-  // The banks of the rows are found from the stored next row, ahead of the
-  // restart decision, to keep the division off the path from the tag.
-  logic [MAX_ROWS_TICK-1:0][    ROW_W-1:0] next_rows;
-  logic [MAX_ROWS_TICK-1:0][  CW_HI_W-1:0] next_hi;
-  logic [MAX_ROWS_TICK-1:0][CW_BANK_W-1:0] next_bank;
+  // The rows of every channel's next tick and their banks are found from the
+  // stored next row ahead of the channel select, to keep the division off the
+  // path from the tag. P(r) is looked up in this stage too, so that S2 only
+  // copies it into the accumulator controls of every bank. The restart choice
+  // of P(r) is left to S2, to keep it off the fanout of the restart decision.
+  logic [       NUM_CH-1:0][MAX_ROWS_TICK-1:0][    ROW_W-1:0] chan_rows;
+  logic [       NUM_CH-1:0][MAX_ROWS_TICK-1:0][  CW_HI_W-1:0] chan_hi;
+  logic [       NUM_CH-1:0][MAX_ROWS_TICK-1:0][CW_BANK_W-1:0] chan_bank;
+  logic [MAX_ROWS_TICK-1:0][        ROW_W-1:0]                next_rows;
+  logic [MAX_ROWS_TICK-1:0][      CW_HI_W-1:0]                next_hi;
+  logic [MAX_ROWS_TICK-1:0][    CW_BANK_W-1:0]                next_bank;
+  logic [MAX_ROWS_TICK-1:0][        SYN_W-1:0]                next_pos;
 
   always_comb begin
     for (int k = 0; k < MAX_ROWS_TICK; k++) begin
-      next_rows[k] = ch_next_row + ROW_W'(k);
-      next_hi[k]   = div48(next_rows[k]);
-      next_bank[k] = CW_BANK_W'(next_rows[k] - ROW_W'(next_hi[k]) * ROW_W'(BANKS));
+      next_rows[k] = ROW_W'(k);
+      next_hi[k]   = '0;
+      next_bank[k] = CW_BANK_W'(k);
+    end
+
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int k = 0; k < MAX_ROWS_TICK; k++) begin
+        chan_rows[c][k] = next_row_r[c] + ROW_W'(k);
+        chan_hi[c][k]   = div48(chan_rows[c][k]);
+        chan_bank[c][k] = CW_BANK_W'(chan_rows[c][k] - ROW_W'(chan_hi[c][k]) * ROW_W'(BANKS));
+      end
+      if (ch_sel[c]) begin
+        next_rows = chan_rows[c];
+        next_hi   = chan_hi[c];
+        next_bank = chan_bank[c];
+      end
+    end
+
+    for (int k = 0; k < MAX_ROWS_TICK; k++) begin
+      next_pos[k] = (next_rows[k] < ROW_W'(BLK_ROWS)) ? COL_POS[next_rows[k]] : '0;
     end
   end
 
@@ -330,9 +354,13 @@ module asb_syn_emit
   syn_tick_t                                   tick2_r;
   logic      [       NUM_CH-1:0][ BUFFERS-1:0] read_buffer2_r;
   logic      [MAX_ROWS_TICK-1:0][GRP_ROWS-1:0] lane_row2_r;
+  logic      [MAX_ROWS_TICK-1:0][   SYN_W-1:0] next_pos2_r;
+  logic                                        fresh2_r;
 
   always_ff @(posedge i_clk) begin
-    tick2_r <= tick1;
+    tick2_r     <= tick1;
+    next_pos2_r <= next_pos;
+    fresh2_r    <= fresh;
     if (!i_rst_n) tick2_r.valid <= 1'b0;
   end
 
@@ -351,7 +379,6 @@ module asb_syn_emit
   logic [     GRP_BITS-1:0]               group_bits;
   logic [     GRP_ROWS-1:0][ROW_BITS-1:0] group_rows;
   logic [MAX_ROWS_TICK-1:0][ROW_BITS-1:0] lane_rows;
-  logic [MAX_ROWS_TICK-1:0][   SYN_W-1:0] lane_pos;
 
   always_comb begin
     group_bits = '0;
@@ -368,7 +395,6 @@ module asb_syn_emit
       for (int p = 0; p < GRP_ROWS; p++) begin
         lane_rows[k] |= group_rows[p] & {ROW_BITS{lane_row2_r[k][p]}};
       end
-      lane_pos[k] = (tick2_r.row[k] < ROW_W'(BLK_ROWS)) ? COL_POS[tick2_r.row[k]] : '0;
     end
   end
 
@@ -393,8 +419,8 @@ module asb_syn_emit
   acc_ctl_t acc_nxt;
 
   always_comb begin
-    acc_nxt.ch  = tick2_r.ch;
-    acc_nxt.pos = lane_pos;
+    acc_nxt.ch = tick2_r.ch;
+    for (int k = 0; k < MAX_ROWS_TICK; k++) acc_nxt.pos[k] = fresh2_r ? COL_POS[k] : next_pos2_r[k];
     for (int k = 0; k < MAX_ROWS_TICK; k++) acc_nxt.row_en[k] = tick2_r.valid && tick2_r.row_valid[k] && tick2_r.wr;
     acc_nxt.add = |acc_nxt.row_en;
   end
