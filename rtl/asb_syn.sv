@@ -68,6 +68,7 @@ module asb_syn
   syn_tick_t                                    em_tick;
   logic      [MAX_ROWS_TICK-1:0][ ROW_BITS-1:0] em_rows;
   acc_ctl_t  [        BANKS-1:0]                em_acc;
+  store_op_t [       NUM_CH-1:0]                em_op;
   logic      [       NUM_CH-1:0][WIN_SLOTS-1:0] nzany;
 
   asb_syn_emit #(
@@ -83,7 +84,8 @@ module asb_syn
     .i_nzany (nzany),
     .o_tick  (em_tick),
     .o_rows  (em_rows),
-    .o_acc   (em_acc)
+    .o_acc   (em_acc),
+    .o_op    (em_op)
   );
 
   always_comb begin
@@ -135,6 +137,7 @@ module asb_syn
     .i_syn           (em_syn),
     .i_wipe          (wipe),
     .i_acc           (em_acc),
+    .i_op            (em_op),
     .i_acc_rows      (em_rows),
     .i_iss_valid     (i_iss_valid),
     .i_iss           (i_iss),

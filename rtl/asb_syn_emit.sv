@@ -24,7 +24,8 @@ module asb_syn_emit
   // emitted rows, one tick per cycle
   output syn_tick_t                                   o_tick,
   output logic      [MAX_ROWS_TICK-1:0][ROW_BITS-1:0] o_rows,
-  output acc_ctl_t  [        BANKS-1:0]               o_acc
+  output acc_ctl_t  [        BANKS-1:0]               o_acc,
+  output store_op_t [       NUM_CH-1:0]               o_op
 );
 
   // verilog_format: off
@@ -441,6 +442,33 @@ module asb_syn_emit
 
   for (genvar b = BUILT_BANKS; b < BANKS; b++) begin : g_no_acc_copy
     assign o_acc[b] = '0;
+  end
+
+  // The store operations common to every bank are registered once for each
+  // channel, kept apart in synthesis, so that no register of the tick drives
+  // the bank copies of all channels.
+  store_op_t op_nxt;
+
+  always_comb begin
+    op_nxt.wipe      = tick2_r.valid && tick2_r.wipe;
+    op_nxt.load      = tick2_r.valid && tick2_r.evt;
+    op_nxt.ch        = tick2_r.ch;
+    op_nxt.slot      = tick2_r.slot;
+    op_nxt.load_slot = slot_add(tick2_r.slot, SLOT_W'(1));
+  end
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_op_copy
+    (* keep *) store_op_t op_r;
+
+    always_ff @(posedge i_clk) begin
+      op_r <= op_nxt;
+      if (!i_rst_n) begin
+        op_r.wipe <= 1'b0;
+        op_r.load <= 1'b0;
+      end
+    end
+
+    assign o_op[c] = op_r;
   end
 
   // ---------------------------------------------------------------------------

@@ -60,6 +60,15 @@ package asb_syn_pkg;
     logic [MAX_ROWS_TICK-1:0][SYN_W-1:0] pos;     // P(r) of each lane
   } acc_ctl_t;
 
+  // store operations of a tick common to every bank, one copy per channel
+  typedef struct packed {
+    logic              wipe;
+    logic              load;
+    ch_t               ch;
+    logic [SLOT_W-1:0] slot;       // arriving block slot
+    logic [SLOT_W-1:0] load_slot;  // FROZEN slot
+  } store_op_t;
+
   // store operations of a tick in the syndrome stage, one copy per channel and bank
   typedef struct packed {
     logic               wipe;

@@ -14,7 +14,7 @@ module asb_syn_store
 
   // tick in the emission stage and the syndromes of its rows
   /* verilator lint_off UNUSEDSIGNAL */
-  input syn_tick_t                                i_tick,  // rows, tag and state unused
+  input syn_tick_t                                i_tick,  // lanes only, the rest in assertions
   /* verilator lint_on UNUSEDSIGNAL */
   input logic      [MAX_ROWS_TICK-1:0][SYN_W-1:0] i_syn,
   input logic      [       NUM_CH-1:0]            i_wipe,  // assertions only
@@ -22,6 +22,9 @@ module asb_syn_store
   // accumulator terms of the emitted rows, controls per bank
   input acc_ctl_t [        BANKS-1:0]               i_acc,
   input logic     [MAX_ROWS_TICK-1:0][ROW_BITS-1:0] i_acc_rows,
+
+  // store operations of the tick common to every bank, one copy per channel
+  input store_op_t [NUM_CH-1:0] i_op,
 
   // issue read
   input  logic                          i_iss_valid,
@@ -62,33 +65,40 @@ module asb_syn_store
   // The operations of a tick and the row syndrome of the lane that falls in a
   // bank are decoded in the emission stage and registered once for each
   // channel and bank, to avoid one register driving the entries of every
-  // channel.
-  logic      [MAX_ROWS_TICK-1:0]            lane_wr;
-  logic      [       SLOT_W-1:0]            load_slot;
-  bank_ctl_t [  BUILT_BANKS-1:0]            ctl_nxt;
-  logic      [  BUILT_BANKS-1:0][SYN_W-1:0] arr_val_nxt;
+  // channel. The operations common to every bank come from the channel's own
+  // copy in the emitter.
+  logic      [MAX_ROWS_TICK-1:0]                  lane_wr;
+  bank_ctl_t [       NUM_CH-1:0][BUILT_BANKS-1:0] ctl_nxt;
+  logic      [  BUILT_BANKS-1:0][      SYN_W-1:0] arr_val_nxt;
 
   always_comb begin
     for (int k = 0; k < MAX_ROWS_TICK; k++) lane_wr[k] = i_tick.valid && i_tick.wr && i_tick.row_valid[k];
-    load_slot = slot_add(i_tick.slot, SLOT_W'(1));
   end
 
   for (genvar b = 0; b < BUILT_BANKS; b++) begin : g_ctl
+    logic               arr;
+    logic [CW_HI_W-1:0] arr_hi;
+
     always_comb begin
-      ctl_nxt[b].wipe      = i_tick.valid && i_tick.wipe;
-      ctl_nxt[b].load      = i_tick.valid && i_tick.evt;
-      ctl_nxt[b].ch        = i_tick.ch;
-      ctl_nxt[b].slot      = i_tick.slot;
-      ctl_nxt[b].load_slot = load_slot;
-      ctl_nxt[b].arr       = 1'b0;
-      ctl_nxt[b].arr_hi    = '0;
-      arr_val_nxt[b]       = '0;
+      arr            = 1'b0;
+      arr_hi         = '0;
+      arr_val_nxt[b] = '0;
       for (int k = 0; k < MAX_ROWS_TICK; k++) begin
         if (lane_wr[k] && (i_tick.bank[k] == CW_BANK_W'(b))) begin
-          ctl_nxt[b].arr    = 1'b1;
-          ctl_nxt[b].arr_hi = i_tick.hi[k];
-          arr_val_nxt[b]    = i_syn[k];
+          arr            = 1'b1;
+          arr_hi         = i_tick.hi[k];
+          arr_val_nxt[b] = i_syn[k];
         end
+      end
+
+      for (int c = 0; c < NUM_CH; c++) begin
+        ctl_nxt[c][b].wipe      = i_op[c].wipe;
+        ctl_nxt[c][b].load      = i_op[c].load;
+        ctl_nxt[c][b].ch        = i_op[c].ch;
+        ctl_nxt[c][b].slot      = i_op[c].slot;
+        ctl_nxt[c][b].load_slot = i_op[c].load_slot;
+        ctl_nxt[c][b].arr       = arr;
+        ctl_nxt[c][b].arr_hi    = arr_hi;
       end
     end
   end
@@ -117,7 +127,7 @@ module asb_syn_store
 
       always_ff @(posedge i_clk) begin
         rst_n_r   <= i_rst_n;
-        ctl_r     <= ctl_nxt[b];
+        ctl_r     <= ctl_nxt[c][b];
         arr_val_r <= arr_val_nxt[b];
         if (!i_rst_n) begin
           ctl_r.wipe <= 1'b0;
@@ -255,11 +265,18 @@ module asb_syn_store
   a_clr_ch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (|i_clr_valid) |-> (int'(i_clr_ch) < NUM_CH) && (int'(i_clr_slot) < WIN_SLOTS));
-  a_load_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_tick.valid && i_tick.evt |-> (int'(load_slot) < WIN_SLOTS));
-
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chk_ch
+    a_load_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op[c].load |-> (int'(i_op[c].load_slot) < WIN_SLOTS));
+
+    // every channel copy holds the operations of the tick beside it
+    // verilog_format: off
+    a_op_copy : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_op[c].wipe == (i_tick.valid && i_tick.wipe)) && (i_op[c].load == (i_tick.valid && i_tick.evt))
+      && (i_op[c].ch == i_tick.ch) && (i_op[c].slot == i_tick.slot)
+      && (i_op[c].load_slot == slot_add(i_tick.slot, SLOT_W'(1))));
+    // verilog_format: on
+
     for (genvar b = 0; b < BANKS; b++) begin : g_chk_bank
       // verilog_format: off
       a_upd_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
