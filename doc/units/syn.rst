@@ -44,9 +44,10 @@ tick is presented at ``i_valid``.
    =====  ==========  ===========================================================
    S0     ``n``       input register, receive soft resets registered with the
                       tick; info bits permuted into group order
-   S1     ``n + 1``   channel state, buffer write, row schedule, block event
-   S2     ``n + 2``   row select from the buffer, P(r) lookup, accumulator
-                      controls copied per bank
+   S1     ``n + 1``   channel state, buffer write, row schedule, block event,
+                      P(r) lookup
+   S2     ``n + 2``   row select from the buffer, accumulator controls copied
+                      per bank, common store operations copied per channel
    S3     ``n + 3``   ``o_arr_*`` valid; row syndromes; accumulator terms; store
                       operations and row syndromes decoded and copied per
                       channel and bank
@@ -185,8 +186,9 @@ end of S3.
 The column terms go to the accumulator: ``P(r)`` is added to codeword ``c``
 for every set column ``c``. S3 broadcasts the three rows, and each bank forms
 the terms of its own codewords from them. ``P(r)`` comes from a table of 510
-entries. The three ``P(r)`` values, the write flag of each row and the
-channel are registered at the end of S2 once for every bank.
+entries, which is read in S1 from the next rows of the tick's channel. The
+three ``P(r)`` values, the write flag of each row and the channel are
+registered at the end of S2 once for every bank.
 
 The tick that emits row 509 of a live chain's arriving block makes a block
 event. In S1 the uncorrectable flag of the exiting block is taken as the OR
@@ -217,9 +219,13 @@ The arrival syndromes, the block event load and the restart wipe of a tick
 are decoded for each bank in S3 and registered in a copy of their own per
 channel and bank (``ctl_r`` and ``arr_val_r`` in ``g_ch[c].g_bank[b]``), so
 the channel compare, the slot decode and the row syndrome of S4 are local to
-the bank instance and drive its 77 entries only. The copies of S2 and S3
-carry the ``keep`` attribute, because synthesis would otherwise merge them
-back into one register that drives the entries of all 192 banks.
+the bank instance and drive its 77 entries only. The operations that are the
+same in every bank (wipe, load, channel, arriving slot and FROZEN slot) are
+registered at the end of S2 once per channel (``op_r`` in
+``u_emit.g_op_copy[c]``), and the 48 bank copies of a channel take them from
+that channel's copy. The copies of S2 and S3 carry the ``keep`` attribute,
+because synthesis would otherwise merge them back into one register that
+drives the entries of all 192 banks.
 
 The synchronous reset reaches the entries through two registered copies:
 one per bank instance in ``asb_syn_store`` (``rst_n_r``) and, inside the
@@ -340,6 +346,9 @@ The unit checks the following in simulation.
    ``a_iss_ch``, ``a_clr_ch``   issue and clears name a channel and slot of the
                                 build
    ``a_load_slot``              the loaded slot exists
+   ``a_op_copy``                every channel copy of the common store
+                                operations matches the tick of the emission
+                                stage
    ``a_upd_range``              an update names a slot and codeword of its bank
    ``a_wipe_copy``              every bank copy wipes exactly the channel that
                                 the tick of the syndrome stage restarts
@@ -428,39 +437,41 @@ given below.
    ==============================  ================================
    Quantity                        asb_syn
    ==============================  ================================
-   Run time                        557 s on 2 threads
-   Cells                           3,820,424
-   Registers                       539,390
-   Cell area                       523,921 um2
+   Run time                        137 s on 4 threads
+   Cells                           3,820,357
+   Registers                       539,520
+   Cell area                       523,955 um2
    Macros                          none
-   Slack, synthesis estimate       +397 ps
-   Slack, netlist read back        -4,920.5 ps
-   Same, from registers            -796.0 ps
-   Same, from the other inputs     -4,920.5 ps
+   Slack, synthesis estimate       +520 ps
+   Slack, netlist read back        -4,911.4 ps
+   Same, from registers            +58.8 ps
+   Same, from the other inputs     -4,911.4 ps
    ==============================  ================================
 
 The syndrome store holds 489,600 of the registers. The copies of the
-accumulator controls take 96 bits per bank, and each of the 192 bank
-instances holds 46 bits of store operations, row syndrome and reset, and
-eight reset copies of its own. The slack of the netlist read back is timed
-without buffers, so its paths are listed below by their start.
+accumulator controls take 96 bits per bank, those of the common store
+operations 10 bits per channel, and each of the 192 bank instances holds 46
+bits of store operations, row syndrome and reset, and eight reset copies of
+its own. The slack of the netlist read back is timed without buffers, so its
+paths are listed below by their start.
 
 .. table:: Worst paths of the netlist read back
 
    ========================  ==========================================================
    Start                     Path
    ========================  ==========================================================
-   ``i_iss``                 the issue slot and channel decode, 266 and 264 loads,
+   ``i_iss``                 the issue slot and channel decode, 265 and 264 loads,
                              into the read select of every bank
-   register ``tick3_r``      the block slot and channel of the emission stage tick,
-                             copied into the store operations of the 192 bank
-                             instances (197 and 192 loads)
+   register ``in_tag_r``     the channel of the input tick, through the channel
+                             state select (up to 61 loads) into the event tick
+                             count, met by 58.8 ps
    ========================  ==========================================================
 
 The layout buffers these nets. The reset of the store reaches the entries
-through the registered copies of section 6, and each row syndrome and store
-operation drives the 77 entries of one bank instance, so neither heads the
-list. The issue read has no register ahead of its select,
+through the registered copies of section 6, each row syndrome and store
+operation drives the 77 entries of one bank instance, and each channel copy
+of the common operations drives the 48 bank copies of its channel, so none of
+them heads the list. The issue read has no register ahead of its select,
 because the read must reach the pool in the cycle after the issue.
 
 The layout build has one channel and four store banks (``syn/pnr/asb_syn.f``).
@@ -472,11 +483,11 @@ It was placed and routed at both corners with the unit constraints
    ==============================  ================================
    Quantity                        Value
    ==============================  ================================
-   Cells                           147,076
-   Cell area                       19,570 um2
-   Setup slack, WC / BC            +775.3 ps / +1,363.8 ps
-   Hold slack, WC / BC             +22.4 ps / +22.2 ps
-   Hold buffers                    1,183
+   Cells                           145,507
+   Cell area                       19,479 um2
+   Setup slack, WC / BC            +1,059.7 ps / +1,402.7 ps
+   Hold slack, WC / BC             +22.8 ps / +20.0 ps
+   Hold buffers                    308
    Unrouted nets, router DRC       0, 0
    Equivalence with the RTL        proved, an x of the RTL taken as
                                    don't care (``make equiv-asb_syn``)
