@@ -29,6 +29,9 @@ module asb_pas_dematch
 );
 
   localparam int COUNT_W = $clog2(N + 1);
+  localparam int PARTS = 4;  // adder parts of one lane
+  localparam int PART_W = (N + PARTS - 1) / PARTS;
+  localparam int SUM_W = PARTS * PART_W;
 
   // ---------------------------------------------------------------------------
   // Stage contents
@@ -47,19 +50,34 @@ module asb_pas_dematch
     logic [LANES-1:0][N-1:0]       word;
   } stage_t;
 
-  logic   [N-1:0] valid_a_r;
-  logic   [N-1:0] valid_b_r;
-  stage_t [  N:0] link;  // link[p] enters position p, link[N] the checks
+  logic [N-1:0] valid_a_r;
+  logic [N-1:0] valid_b_r;
+  stage_t [N:0] link;  // link[p] enters position p, link[N] the checks
+  logic [LANES-1:0][N-1:0] coef[N];  // coef[p] is added at position p
 
-  // C(p, count + 1), zero where the block already holds N / 2 ones or more
-  function automatic logic [N-1:0] coef_of(int p, logic [COUNT_W-1:0] count);
-    coef_of = '0;
-    for (int j = 0; j < N / 2; j++) begin
-      if (int'(count) == j) coef_of = N'(binom(p, j + 1));
+  // Addend of position p: C(p, count + 1) for a one, zero where the block
+  // already holds N / 2 ones or more. In bypass a one adds 2^p, so the sum
+  // puts the bit back in its place.
+  function automatic logic [N-1:0] coef_of(int p, logic one, logic bypass, logic [COUNT_W-1:0] count);
+    if (!one) begin
+      coef_of = '0;
+    end else if (bypass) begin
+      coef_of = N'(1) << p;
+    end else begin
+      coef_of = '0;
+      for (int j = 0; j < N / 2; j++) begin
+        if (int'(count) == j) coef_of = N'(binom(p, j + 1));
+      end
     end
   endfunction
 
   assign link[0] = '{bypass: i_bypass, weight: i_weight, k: i_k, tag: i_tag, count: '0, word: i_block};
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      coef[0][l] = coef_of(0, i_block[l][0], i_bypass, '0);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Valid
@@ -79,45 +97,61 @@ module asb_pas_dematch
   // ---------------------------------------------------------------------------
   // Positions, 0 up to N - 1
   // ---------------------------------------------------------------------------
+  // Each lane's sum is split into PARTS parts of PART_W bits. Stage A adds
+  // the parts apart and keeps their carries, and stage B hands each carry on
+  // to the part above, so that no carry ripples through more than one part
+  // in a cycle. Stage B also looks up the addend of the next position.
   for (genvar p = 0; p < N; p++) begin : g_pos
-    localparam int COEF_W = p + 1;
+    localparam logic [N-1:0] SUM = {N{1'b1}} >> (N - 1 - p);  // rank bits once p is added
+    localparam logic [N-1:0] RANK = SUM >> 1;  // rank bits before
 
-    stage_t                         stage_a_nxt;
-    stage_t                         stage_a_r;
-    stage_t                         stage_b_nxt;
-    stage_t                         stage_b_r;
-    logic   [LANES-1:0][COEF_W-1:0] coef_nxt;
-    logic   [LANES-1:0][COEF_W-1:0] coef_r;
-    logic   [LANES-1:0][COEF_W-1:0] rank;
+    stage_t                        stage_a_nxt;
+    stage_t                        stage_a_r;
+    stage_t                        stage_b_nxt;
+    stage_t                        stage_b_r;
+    logic   [LANES-1:0][PARTS-2:0] carry_nxt;
+    logic   [LANES-1:0][PARTS-2:0] carry_r;
+    logic   [LANES-1:0][PARTS-1:0] carry_in;
+    logic   [ PART_W:0]            part;
+    logic   [SUM_W-1:0]            addend;
+    logic   [SUM_W-1:0]            sum_a;
+    logic   [SUM_W-1:0]            sum_b;
 
-    // Stage A: coefficient read and count
-    // In bypass a one adds 2^p, so the sum puts the bit back in its place.
+    // Stage A: add each part and count
     always_comb begin
       stage_a_nxt = link[p];
       for (int l = 0; l < LANES; l++) begin
-        if (!link[p].word[l][p]) begin
-          coef_nxt[l] = '0;
-        end else if (link[p].bypass) begin
-          coef_nxt[l] = COEF_W'(1) << p;
-        end else begin
-          coef_nxt[l] = COEF_W'(coef_of(p, link[p].count[l]));
+        addend = SUM_W'(coef[p][l]);
+        sum_a  = SUM_W'(link[p].word[l] & RANK);
+        for (int s = 0; s < PARTS; s++) begin
+          part = {1'b0, sum_a[s*PART_W+:PART_W]} + {1'b0, addend[s*PART_W+:PART_W]};
+          sum_a[s*PART_W+:PART_W] = part[PART_W-1:0];
+          if (s < PARTS - 1) carry_nxt[l][s] = part[PART_W];
         end
+        stage_a_nxt.word[l]  = (link[p].word[l] & ~SUM) | (N'(sum_a) & SUM);
         stage_a_nxt.count[l] = link[p].count[l] + COUNT_W'(link[p].word[l][p]);
       end
     end
 
     always_ff @(posedge i_clk) begin
       stage_a_r <= stage_a_nxt;
-      coef_r    <= coef_nxt;
+      carry_r   <= carry_nxt;
     end
 
-    // Stage B: add
+    // Stage B: carry into each part
+    // A carry passes a part whose sum is all ones.
     always_comb begin
       stage_b_nxt = stage_a_r;
       for (int l = 0; l < LANES; l++) begin
-        rank[l]                  = stage_a_r.word[l][p:0];
-        rank[l][p]               = 1'b0;
-        stage_b_nxt.word[l][p:0] = rank[l] + coef_r[l];
+        sum_b          = SUM_W'(stage_a_r.word[l] & SUM);
+        carry_in[l][0] = 1'b0;
+        for (int s = 1; s < PARTS; s++) begin
+          carry_in[l][s] = carry_r[l][s-1] || (carry_in[l][s-1] && (&sum_b[(s-1)*PART_W+:PART_W]));
+        end
+        for (int s = 0; s < PARTS; s++) begin
+          sum_b[s*PART_W+:PART_W] = sum_b[s*PART_W+:PART_W] + PART_W'(carry_in[l][s]);
+        end
+        stage_b_nxt.word[l] = (stage_a_r.word[l] & ~SUM) | (N'(sum_b) & SUM);
       end
     end
 
@@ -126,6 +160,30 @@ module asb_pas_dematch
     end
 
     assign link[p+1] = stage_b_r;
+
+    // Stage B: addend of the next position
+    if (p < N - 1) begin : g_next
+      localparam int COEF_W = p + 2;
+
+      logic [LANES-1:0][COEF_W-1:0] coef_nxt;
+      logic [LANES-1:0][COEF_W-1:0] coef_r;
+
+      always_comb begin
+        for (int l = 0; l < LANES; l++) begin
+          coef_nxt[l] = COEF_W'(coef_of(p + 1, stage_a_r.word[l][p+1], stage_a_r.bypass, stage_a_r.count[l]));
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        coef_r <= coef_nxt;
+      end
+
+      always_comb begin
+        for (int l = 0; l < LANES; l++) begin
+          coef[p+1][l] = N'(coef_r[l]);
+        end
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
