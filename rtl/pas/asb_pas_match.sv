@@ -25,6 +25,10 @@ module asb_pas_match
   output logic [TAG_W-1:0]        o_tag
 );
 
+  localparam int PARTS = 8;  // subtractor parts of one lane
+  localparam int PART_W = (N + PARTS - 1) / PARTS;
+  localparam int SUM_W = PARTS * PART_W;
+
   // ---------------------------------------------------------------------------
   // Stage contents
   // ---------------------------------------------------------------------------
@@ -73,6 +77,10 @@ module asb_pas_match
   // ---------------------------------------------------------------------------
   // Positions, N - 1 down to 0
   // ---------------------------------------------------------------------------
+  // Each lane's difference is split into PARTS parts of PART_W bits. Stage A
+  // compares the parts apart, and stage B finds the borrow into each part
+  // from those results before it subtracts, so that no borrow ripples
+  // through more than one part in a cycle.
   for (genvar p = N - 1; p >= 0; p--) begin : g_pos
     localparam int COEF_W = p + 1;
     localparam logic [N-1:0] LOW = {N{1'b1}} >> (N - 1 - p);
@@ -89,11 +97,21 @@ module asb_pas_match
     logic [LANES-1:0][     N-1:0] word_b_r;
     logic [LANES-1:0][COEF_W-1:0] coef_nxt;
     logic [LANES-1:0][COEF_W-1:0] coef_r;
-    logic [LANES-1:0][  COEF_W:0] diff;
+    logic [LANES-1:0][ PARTS-1:0] below_nxt;
+    logic [LANES-1:0][ PARTS-1:0] below_r;
+    logic [LANES-1:0][ PARTS-1:0] equal_nxt;
+    logic [LANES-1:0][ PARTS-1:0] equal_r;
+    logic [LANES-1:0][   PARTS:0] borrow;
     logic [LANES-1:0]             take;
     logic [LANES-1:0][COEF_W-1:0] low;
+    logic [ PART_W:0]             part;
+    logic [SUM_W-1:0]             rest_a;
+    logic [SUM_W-1:0]             addend_a;
+    logic [SUM_W-1:0]             rest_b;
+    logic [SUM_W-1:0]             addend_b;
+    logic [SUM_W-1:0]             diff;
 
-    // Stage A: coefficient read
+    // Stage A: coefficient read and compare of each part
     // In bypass the coefficient is 2^p, so the compare takes bit p of the word
     // and the subtract clears it.
     always_comb begin
@@ -102,6 +120,14 @@ module asb_pas_match
           coef_nxt[l] = COEF_W'(1) << p;
         end else begin
           coef_nxt[l] = COEF_W'(coef_of(p, weight[p+1][l]));
+        end
+
+        rest_a   = SUM_W'(word[p+1][l] & LOW);
+        addend_a = SUM_W'(coef_nxt[l]);
+        for (int s = 0; s < PARTS; s++) begin
+          part = {1'b0, rest_a[s*PART_W+:PART_W]} - {1'b0, addend_a[s*PART_W+:PART_W]};
+          below_nxt[l][s] = part[PART_W];
+          equal_nxt[l][s] = (part == '0);
         end
       end
     end
@@ -112,14 +138,27 @@ module asb_pas_match
       weight_a_r <= weight[p+1];
       word_a_r   <= word[p+1];
       coef_r     <= coef_nxt;
+      below_r    <= below_nxt;
+      equal_r    <= equal_nxt;
     end
 
-    // Stage B: compare and subtract
+    // Stage B: borrow into each part and subtract
+    // A borrow passes a part that equals its part of the coefficient.
     always_comb begin
       for (int l = 0; l < LANES; l++) begin
-        diff[l]         = {1'b0, word_a_r[l][p:0]} - {1'b0, coef_r[l]};
-        take[l]         = !diff[l][COEF_W];
-        low[l]          = take[l] ? diff[l][COEF_W-1:0] : word_a_r[l][p:0];
+        borrow[l][0] = 1'b0;
+        for (int s = 0; s < PARTS; s++) begin
+          borrow[l][s+1] = below_r[l][s] || (equal_r[l][s] && borrow[l][s]);
+        end
+        take[l]  = !borrow[l][PARTS];
+
+        rest_b   = SUM_W'(word_a_r[l] & LOW);
+        addend_b = SUM_W'(coef_r[l]);
+        for (int s = 0; s < PARTS; s++) begin
+          diff[s*PART_W+:PART_W] = rest_b[s*PART_W+:PART_W] - addend_b[s*PART_W+:PART_W] - PART_W'(borrow[l][s]);
+        end
+
+        low[l]          = COEF_W'(take[l] ? diff : rest_b);
         low[l][p]       = take[l];
         word_b_nxt[l]   = (word_a_r[l] & ~LOW) | N'(low[l]);
         weight_b_nxt[l] = weight_a_r[l] - W_W'(take[l]);
