@@ -5,4 +5,4 @@
 # Read after the unit or top constraints. Synthesis builds the buffer trees
 # of wide nets into the netlist under this limit instead of leaving them to
 # layout, so that the netlist read back is timed with the loads it drives.
-set_max_fanout 16 [current_design]
+set_max_fanout 32 [current_design]
