@@ -107,17 +107,19 @@ module asb_flip
   // ---------------------------------------------------------------------------
   // Result intake and bank keys
   // ---------------------------------------------------------------------------
-  logic       [CHX_W-1:0] res_ch;
-  logic                   res_cur;
-  logic                   res_live;
-  logic       [BANKS-1:0] act_raw;
-  logic       [BANKS-1:0] act;
-  logic       [FLIPS-1:0] fv_raw;
-  logic       [BANKS-1:0] tv_raw;
-  logic                   col_raw;
-  rec_t                   rec;
-  logic                   rec_store;
-  bank_keys_t [BANKS-1:0] keys;
+  logic       [ CHX_W-1:0] res_ch;
+  logic       [NUM_CH-1:0] cur_at;
+  logic       [NUM_CH-1:0] live_at;
+  logic                    res_cur;
+  logic                    res_live;
+  logic       [ BANKS-1:0] act_raw;
+  logic       [ BANKS-1:0] act;
+  logic       [ FLIPS-1:0] fv_raw;
+  logic       [ BANKS-1:0] tv_raw;
+  logic                    col_raw;
+  rec_t                    rec;
+  logic                    rec_store;
+  bank_keys_t [ BANKS-1:0] keys;
 
   // A layout build drops the flips whose update or toggle falls in a bank
   // that it leaves out.
@@ -127,11 +129,21 @@ module asb_flip
 
   assign res_ch = CHX_W'(i_res_iss.ch);
 
+  // The epoch and generation checks are formed against every channel and the
+  // result's channel picks one last, to keep its select off the front of
+  // these late paths.
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      cur_at[c] = (i_res_iss.epoch == i_epoch[c]);
+      live_at[c] = cur_at[c] &&
+          !gen_stale(i_res_iss.sf_cnt, i_res_iss.arr_blk, i_res_iss.slot, i_sf_cnt[c], i_arr_blk[c]);
+    end
+  end
+
   always_comb begin
     flip_t flip;
-    res_cur = i_res_valid && (i_res_iss.epoch == i_epoch[chx(res_ch)]);
-    res_live = res_cur &&
-        !gen_stale(i_res_iss.sf_cnt, i_res_iss.arr_blk, i_res_iss.slot, i_sf_cnt[chx(res_ch)], i_arr_blk[chx(res_ch)]);
+    res_cur = i_res_valid && cur_at[chx(res_ch)];
+    res_live = i_res_valid && live_at[chx(res_ch)];
     act_raw = i_res_lane_valid & i_res_accept & ~i_res_fail & ~i_res_reject;
     act = act_raw & {BANKS{res_live}};
 
@@ -202,9 +214,12 @@ module asb_flip
   pkeys_t     [ BANKS-1:0] m_keys_r;
   logic       [ BANKS-1:0] a_act_r;
   logic       [STAT_W-1:0] a_cw_r;
+  logic                    a_live_r;
+  logic       [STAT_W-1:0] a_cw;
   logic                    d_ops_r;
   rec_t                    d_rec_r;
   logic       [ BANKS-1:0] d_act_r;
+  logic                    m_take;
   logic                    m_valid;
   rec_t                    m_rec_r;
   logic                    adm_acc;
@@ -225,7 +240,8 @@ module asb_flip
       a_rec_r  <= rec;
       a_keys_r <= keys;
       a_act_r  <= act;
-      a_cw_r   <= STAT_W'($countones(act));
+      a_cw_r   <= STAT_W'($countones(act_raw));
+      a_live_r <= res_live;
     end
     if (a_valid_r) begin
       d_ops_r <= a_ops_r;
@@ -237,17 +253,55 @@ module asb_flip
     m_keys_r <= d_keys_r;
   end
 
-  // The event ticks and block counters are taken into stage A one cycle old,
-  // as a snapshot of the result cycle, so that no input port starts the long
-  // slack arithmetic. The deadline margin counts the extra cycle.
-  logic [NUM_CH-1:0][     SLOT_W-1:0] adm_arr_blk_r;
-  logic [NUM_CH-1:0][            1:0] adm_sf_cnt_r;
-  logic [NUM_CH-1:0][EVT_TICKS_W-1:0] adm_ticks_r;
+  // The codeword count is taken before the generation check and gated behind
+  // the register, because the check settles late in the result cycle.
+  assign a_cw = a_live_r ? a_cw_r : '0;
+
+  // The share class of the channel, the distance of the target slot and the
+  // deadlines of the block events are formed in the result cycle from the
+  // ports and the registered map and are registered with the record, so that
+  // stage A starts at registers. The deadline margin counts the cycle of age.
+  logic   [NUM_CH-1:0][1:0] ch_share;
+  logic   [NUM_CH-1:0][1:0] ch_sh;
+  logic   [       4:0]      res_dist;
+  slack_t [   E_MAX:1]      res_dl;
+  logic   [       1:0]      a_share_r;
+  logic   [       4:0]      a_dist_r;
+  slack_t [   E_MAX:1]      a_dl_r;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      ch_share[c] = share_class(map_r, ch_t'(c), NUM_CH);
+      ch_sh[c]    = turn_shift(map_r, ch_t'(c), NUM_CH);
+    end
+  end
+
+  // distance of the target slot from the arriving block
+  always_comb begin
+    logic [4:0] now_pos;
+    logic [4:0] iss_pos;
+    logic [4:0] adv;
+    now_pos  = sf_pos(i_sf_cnt[chx(res_ch)], i_arr_blk[chx(res_ch)]);
+    iss_pos  = sf_pos(i_res_iss.sf_cnt, i_res_iss.arr_blk);
+    adv      = (now_pos >= iss_pos) ? (now_pos - iss_pos) : (now_pos + 5'(SF_POS_N) - iss_pos);
+    res_dist = 5'(slot_sub(i_res_iss.arr_blk, i_res_iss.slot)) + adv;
+  end
+
+  // deadline of each block event
+  always_comb begin
+    slack_t ticks_left;
+    ticks_left = (i_evt_ticks[chx(res_ch)] == '0) ? slack_t'(-1) : slack_t'(i_evt_ticks[chx(res_ch)]) - slack_t'(1);
+    for (int k = 1; k <= E_MAX; k++) begin
+      res_dl[k] = ((ticks_left + slack_t'((k - 1) * BLK_TICKS_MIN)) <<< ch_sh[chx(res_ch)]) - slack_t'(DL_MARGIN);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    adm_arr_blk_r <= i_arr_blk;
-    adm_sf_cnt_r  <= i_sf_cnt;
-    adm_ticks_r   <= i_evt_ticks;
+    if (res_cur) begin
+      a_share_r <= ch_share[chx(res_ch)];
+      a_dist_r  <= res_dist;
+      a_dl_r    <= res_dl;
+    end
   end
 
   logic [NUM_CH-1:0][WIN_SLOTS-1:0] adm_pend;
@@ -263,19 +317,18 @@ module asb_flip
   ) u_adm (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
-    .i_map        (map_r),
     .i_epoch      (i_epoch),
-    .i_arr_blk    (adm_arr_blk_r),
-    .i_sf_cnt     (adm_sf_cnt_r),
-    .i_evt_ticks  (adm_ticks_r),
     .i_flush      (epoch_chg),
     .i_valid      (a_valid_r),
     .i_iss        (a_rec_r.iss),
     .i_ops        (a_ops_r),
+    .i_share      (a_share_r),
+    .i_dist       (a_dist_r),
+    .i_dl         (a_dl_r),
     .i_has_col    (a_rec_r.has_col),
     .i_has_row    (a_rec_r.has_row),
     .i_keys       (a_keys_r),
-    .i_cw         (a_cw_r),
+    .i_cw         (a_cw),
     .i_tog_pop    (tog_pop),
     .i_syn_pop    (syn_pop),
     .i_cv_free    (cv_free),
@@ -294,7 +347,8 @@ module asb_flip
   end
 
   always_comb begin
-    m_valid = adm_acc && m_ops_r && !epoch_chg[chx(CHX_W'(m_rec_r.iss.ch))];
+    m_take  = adm_acc && m_ops_r;
+    m_valid = m_take && !epoch_chg[chx(CHX_W'(m_rec_r.iss.ch))];
   end
 
   // ---------------------------------------------------------------------------
@@ -376,6 +430,7 @@ module asb_flip
     .i_epoch     (i_epoch),
     .i_arr_blk   (i_arr_blk),
     .i_flush     (epoch_chg),
+    .i_rec_take  (m_take),
     .i_rec_valid (m_valid),
     .i_rec       (m_rec_r),
     .i_rec_keys  (m_keys_r),
@@ -709,8 +764,10 @@ module asb_flip
     end else begin
       rec_stale_r <= rec_stale;
       for (int c = 0; c < NUM_CH; c++) begin
+        logic               res_drop;
         logic [STALE_W-1:0] add;
-        logic [STALE_W-1:0] acc;
+        logic [STALE_W-1:0] acc_keep;
+        logic [STALE_W-1:0] acc_drop;
         logic [ STAT_W-1:0] rej;
         logic [ STAT_W-1:0] fail;
         logic [2*BANKS-1:0] stale_lo;
@@ -723,12 +780,16 @@ module asb_flip
           stale_hi[2*b]   = syn_stale[b][c][1];
           stale_hi[2*b+1] = tog_stale[b][c][1];
         end
-        add = STALE_W'(i_res_valid && (chx(res_ch) == CHX_W'(c)) && !res_live) + STALE_W'(rec_stale_r[c]) +
-            flush_ops[c] + STALE_W'(flush_held_r[c]) + STALE_W'(flush_res_r[c]) + STALE_W'($countones(stale_lo)) +
-            (STALE_W'($countones(stale_hi)) << 1);
-        acc = stale_acc_r[c] - STALE_W'(o_stale[c]) + add;
-        stale_acc_r[c] <= acc;
-        o_stale[c]     <= (acc > STALE_W'(STAT_MAX)) ? STAT_W'(STAT_MAX) : acc[STAT_W-1:0];
+        // The discard of a result at intake settles late, so the count is
+        // formed with and without it and the discard picks one.
+        res_drop = i_res_valid && (chx(res_ch) == CHX_W'(c)) && !live_at[c];
+        add = STALE_W'(rec_stale_r[c]) + flush_ops[c] + STALE_W'(flush_held_r[c]) + STALE_W'(flush_res_r[c]) +
+            STALE_W'($countones(stale_lo)) + (STALE_W'($countones(stale_hi)) << 1);
+        acc_keep = stale_acc_r[c] - STALE_W'(o_stale[c]) + add;
+        acc_drop = acc_keep + 1'b1;
+        stale_acc_r[c] <= res_drop ? acc_drop : acc_keep;
+        if (res_drop) o_stale[c] <= (acc_drop > STALE_W'(STAT_MAX)) ? STAT_W'(STAT_MAX) : acc_drop[STAT_W-1:0];
+        else o_stale[c] <= (acc_keep > STALE_W'(STAT_MAX)) ? STAT_W'(STAT_MAX) : acc_keep[STAT_W-1:0];
 
         rej  = STAT_W'($countones(i_res_lane_valid & i_res_reject));
         fail = STAT_W'($countones(i_res_lane_valid & i_res_fail));
@@ -794,6 +855,15 @@ module asb_flip
     // verilog_format: off
     a_gen_stale : assert property (@(posedge i_clk) disable iff (!i_rst_n || stale_ok)
       !(i_res_valid && res_cur && !res_live && (chx(res_ch) == CHX_W'(c))));
+    // verilog_format: on
+
+    // the share class gives the turn shift and the partition sizes
+    // verilog_format: off
+    a_share_class : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (share_shift(ch_share[c]) == ch_sh[c])
+      && (share_size(ch_share[c], TQ_DEPTH) == part_size(map_r, c, NUM_CH, TQ_DEPTH))
+      && (share_size(ch_share[c], SQ_DEPTH) == part_size(map_r, c, NUM_CH, SQ_DEPTH))
+      && (share_size(ch_share[c], CV_DEPTH) == part_size(map_r, c, NUM_CH, CV_DEPTH)));
     // verilog_format: on
 
     // At a block event no admitted record may still target the exiting block

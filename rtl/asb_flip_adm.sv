@@ -8,19 +8,18 @@ module asb_flip_adm
 #(
   parameter int NUM_CH = MAX_CH
 ) (
-  input logic                                 i_clk,
-  input logic                                 i_rst_n,
-  input map_e                                 i_map,
-  input epoch_t [NUM_CH-1:0]                  i_epoch,
-  input logic   [NUM_CH-1:0][     SLOT_W-1:0] i_arr_blk,
-  input logic   [NUM_CH-1:0][            1:0] i_sf_cnt,
-  input logic   [NUM_CH-1:0][EVT_TICKS_W-1:0] i_evt_ticks,
-  input logic   [NUM_CH-1:0]                  i_flush,
+  input logic                i_clk,
+  input logic                i_rst_n,
+  input epoch_t [NUM_CH-1:0] i_epoch,
+  input logic   [NUM_CH-1:0] i_flush,
 
   // record one cycle after the pool result
   input logic                    i_valid,
   input iss_t                    i_iss,
   input logic                    i_ops,
+  input logic       [       1:0] i_share,
+  input logic       [       4:0] i_dist,
+  input slack_t     [   E_MAX:1] i_dl,
   input logic                    i_has_col,
   input logic                    i_has_row,
   input bank_keys_t [ BANKS-1:0] i_keys,
@@ -66,34 +65,30 @@ module asb_flip_adm
   logic      [NKEY_W-1:0] a_nt_max;
   logic      [ OPS_W-1:0] a_ops_n;
 
-  asb_flip_adm_a #(
-    .NUM_CH(NUM_CH)
-  ) u_a (
-    .i_map      (i_map),
-    .i_arr_blk  (i_arr_blk),
-    .i_sf_cnt   (i_sf_cnt),
-    .i_evt_ticks(i_evt_ticks),
-    .i_iss      (i_iss),
-    .i_has_col  (i_has_col),
-    .i_has_row  (i_has_row),
-    .i_keys     (i_keys),
-    .o_passed   (a_passed),
-    .o_chk      (a_chk),
-    .o_m_k      (a_m_k),
-    .o_m_x      (a_m_x),
-    .o_g_k      (a_g_k),
-    .o_g_x      (a_g_x),
-    .o_u_k      (a_u_k),
-    .o_u_x      (a_u_x),
-    .o_u_n      (a_u_n),
-    .o_g_m1     (a_g_m1),
-    .o_u_m1     (a_u_m1),
-    .o_g_c      (a_g_c),
-    .o_g_cw     (a_g_cw),
-    .o_u_c      (a_u_c),
-    .o_u_cw     (a_u_cw),
-    .o_nt_max   (a_nt_max),
-    .o_ops_n    (a_ops_n)
+  asb_flip_adm_a u_a (
+    .i_share  (i_share),
+    .i_dist   (i_dist),
+    .i_dl     (i_dl),
+    .i_has_col(i_has_col),
+    .i_has_row(i_has_row),
+    .i_keys   (i_keys),
+    .o_passed (a_passed),
+    .o_chk    (a_chk),
+    .o_m_k    (a_m_k),
+    .o_m_x    (a_m_x),
+    .o_g_k    (a_g_k),
+    .o_g_x    (a_g_x),
+    .o_u_k    (a_u_k),
+    .o_u_x    (a_u_x),
+    .o_u_n    (a_u_n),
+    .o_g_m1   (a_g_m1),
+    .o_u_m1   (a_u_m1),
+    .o_g_c    (a_g_c),
+    .o_g_cw   (a_g_cw),
+    .o_u_c    (a_u_c),
+    .o_u_cw   (a_u_cw),
+    .o_nt_max (a_nt_max),
+    .o_ops_n  (a_ops_n)
   );
 
   // ---------------------------------------------------------------------------
@@ -104,12 +99,12 @@ module asb_flip_adm
   ) u_d (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
-    .i_map        (i_map),
     .i_epoch      (i_epoch),
     .i_flush      (i_flush),
     .i_valid      (i_valid),
     .i_iss        (i_iss),
     .i_ops        (i_ops),
+    .i_share      (i_share),
     .i_has_col    (i_has_col),
     .i_has_row    (i_has_row),
     .i_cw         (i_cw),

@@ -10,7 +10,6 @@ module asb_flip_adm_d
 ) (
   input logic                i_clk,
   input logic                i_rst_n,
-  input map_e                i_map,
   input epoch_t [NUM_CH-1:0] i_epoch,
   input logic   [NUM_CH-1:0] i_flush,
 
@@ -20,6 +19,7 @@ module asb_flip_adm_d
   input iss_t              i_iss,
   /* verilator lint_on UNUSEDSIGNAL */
   input logic              i_ops,
+  input logic [       1:0] i_share,
   input logic              i_has_col,
   input logic              i_has_row,
   input logic [STAT_W-1:0] i_cw,
@@ -69,27 +69,13 @@ module asb_flip_adm_d
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Channel constants of the map
-  // ---------------------------------------------------------------------------
-  logic [NUM_CH-1:0][QCNT_W-1:0] tq_size;
-  logic [NUM_CH-1:0][QCNT_W-1:0] sq_size;
-  logic [NUM_CH-1:0][    CV_W:0] cv_size;
-
-  always_comb begin
-    for (int c = 0; c < NUM_CH; c++) begin
-      tq_size[c] = QCNT_W'(part_size(i_map, c, NUM_CH, TQ_DEPTH));
-      sq_size[c] = QCNT_W'(part_size(i_map, c, NUM_CH, SQ_DEPTH));
-      cv_size[c] = (CV_W + 1)'(part_size(i_map, c, NUM_CH, CV_DEPTH));
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Stage A to D registers
   // ---------------------------------------------------------------------------
   logic      [ CHX_W-1:0] a_ch;
   logic                   d_valid_r;
   logic      [ CHX_W-1:0] d_ch_r;
   logic      [NUM_CH-1:0] d_sel_r;  // the channel again, one-hot
+  logic      [       1:0] d_share_r;
   epoch_t                 d_epoch_r;
   logic      [SLOT_W-1:0] d_slot_r;
   logic                   d_ops_r;
@@ -128,6 +114,7 @@ module asb_flip_adm_d
     if (i_valid) begin
       d_ch_r      <= a_ch;
       d_sel_r     <= NUM_CH'(1) << chx(a_ch);
+      d_share_r   <= i_share;
       d_epoch_r   <= i_iss.epoch;
       d_slot_r    <= i_iss.slot;
       d_ops_r     <= i_ops;
@@ -282,6 +269,14 @@ module asb_flip_adm_d
   // checks already reduced over the banks.
   typedef logic signed [TIME_W+1:0] rel_t;
 
+  // The bounds of a bank are picked here from registered slacks, away from
+  // the state, whose selects arrive later.
+  function automatic slack_t chk_bound(logic no, logic any, logic pick, slack_t st, slack_t su);
+    if (no) chk_bound = SLACK_NO;
+    else if (!any) chk_bound = SLACK_MAX;
+    else chk_bound = pick ? st : su;
+  endfunction
+
   logic [TIME_W-1:0] m;
   logic [TIME_W-1:0] g;
   logic [TIME_W-1:0] u;
@@ -302,7 +297,9 @@ module asb_flip_adm_d
 
   // The start of a waiting record is the longest path of the loop. Its inputs
   // are selected by a one-hot copy of the channel, away from the wide bank
-  // multiplexers, and the waits are formed for every channel and then picked.
+  // multiplexers, the shares of the record's channel come with the record
+  // as its share class, and the waits are formed for every channel and then
+  // picked.
   logic [NUM_CH-1:0] wait_t_ch;
   logic [NUM_CH-1:0] wait_u_ch;
   logic [QCNT_W-1:0] tq_sel;
@@ -325,21 +322,20 @@ module asb_flip_adm_d
     m       = '0;
     g       = '0;
     u       = '0;
-    tq_sel  = '0;
-    sq_sel  = '0;
-    cv_sel  = '0;
+    tq_sel  = QCNT_W'(share_size(d_share_r, TQ_DEPTH));
+    sq_sel  = QCNT_W'(share_size(d_share_r, SQ_DEPTH));
+    cv_sel  = (CV_W + 1)'(share_size(d_share_r, CV_DEPTH));
     cvq_sel = '0;
     for (int c = 0; c < NUM_CH; c++) begin
       m |= {TIME_W{d_sel_r[c]}} & mh_r[c];
       g |= {TIME_W{d_sel_r[c]}} & gh_r[c];
       u |= {TIME_W{d_sel_r[c]}} & uh_r[c];
-      tq_sel |= {QCNT_W{d_sel_r[c]}} & tq_size[c];
-      sq_sel |= {QCNT_W{d_sel_r[c]}} & sq_size[c];
-      cv_sel |= {(CV_W + 1) {d_sel_r[c]}} & cv_size[c];
       cvq_sel |= {(CV_W + 1) {d_sel_r[c]}} & cvq_r[c];
     end
 
-    d_live   = d_valid_r && (d_epoch_r == i_epoch[chx(d_ch_r)]) && !i_flush[chx(d_ch_r)];
+    // A record in stage D carries the epoch of the last cycle (checked by
+    // assertion), so only an epoch change in this cycle ends it.
+    d_live   = d_valid_r && !(|(d_sel_r & i_flush));
 
     // A bank whose share cannot take the record behind what is admitted, or a
     // full column vector share, may hold the merge. The record is then timed
@@ -357,17 +353,22 @@ module asb_flip_adm_d
     rel_upd  = rel_t'(u) - rel_t'(sq_sel) + rel_t'(d_u_n_r);
     rel_cv   = (TIME_W + 1)'(g) + (TIME_W + 1)'(cv_sel);
 
-    // The candidates are compared in the form g < rw - (g's offset), with the
-    // offsets taken off in stage A. A candidate below zero needs no compare of
-    // its own: where the record could start at m, the slack is at least 3.
+    // Each candidate is compared with the slack of a waiting record, so the
+    // record's counts stay off the slacks of stage A. A candidate below zero
+    // needs no compare of its own: where the record could start at m, the
+    // slack is at least 3.
     for (int b = 0; b < BANKS; b++) begin
+      slack_t r;
+      slack_t rw;
+      r = chk_bound(d_chk_r[b].nr, d_chk_r[b].tv || d_chk_r[b].uv, d_chk_r[b].pt, d_chk_r[b].rt, d_chk_r[b].ru);
+      rw = chk_bound(d_chk_r[b].nw, d_chk_r[b].tv || d_chk_r[b].uv, d_chk_r[b].pwt, d_chk_r[b].rwt, d_chk_r[b].rwu);
       fit[b] = ($signed({2'b0, ht_r[chx(d_ch_r)][b]}) <= d_chk_r[b].qt) &&
           ($signed({2'b0, hu_r[chx(d_ch_r)][b]}) <= d_chk_r[b].qu);
-      now_ok[b] = ($signed({2'b0, m}) < d_chk_r[b].r);
-      m_ok[b] = ($signed({2'b0, m}) < d_chk_r[b].rw);
-      tog_ok[b] = ($signed({3'b0, g}) < d_chk_r[b].rw_tog);
-      upd_ok[b] = ($signed({3'b0, u}) < d_chk_r[b].rw_upd);
-      cv_ok[b] = ($signed({3'b0, g}) < d_chk_r[b].rw_cv);
+      now_ok[b] = ($signed({2'b0, m}) < r);
+      m_ok[b] = ($signed({2'b0, m}) < rw);
+      tog_ok[b] = (rel_tog < rw);
+      upd_ok[b] = (rel_upd < rw);
+      cv_ok[b] = ($signed({1'b0, rel_cv}) < rw);
     end
     ok_now  = &(fit & now_ok);
     ok_wait = (&(fit & m_ok)) && (!wait_t || (&tog_ok)) && (!wait_u || (&upd_ok)) && (!wait_cv || (&cv_ok));
@@ -518,6 +519,24 @@ module asb_flip_adm_d
   // ---------------------------------------------------------------------------
   // Backlog state
   // ---------------------------------------------------------------------------
+  // The decision settles late, so the entry counts are formed with and
+  // without the record and the decision picks one.
+  logic [NUM_CH-1:0][BANKS-1:0][BL_W-1:0] blt_left;
+  logic [NUM_CH-1:0][BANKS-1:0][BL_W-1:0] blu_left;
+  logic [NUM_CH-1:0][BANKS-1:0][BL_W-1:0] blt_take;
+  logic [NUM_CH-1:0][BANKS-1:0][BL_W-1:0] blu_take;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        blt_left[c][b] = blt_r[c][b] - BL_W'(i_tog_pop[b][c]);
+        blu_left[c][b] = blu_r[c][b] - BL_W'(i_syn_pop[b][c]);
+        blt_take[c][b] = blt_left[c][b] + BL_W'(d_chk_r[b].nt);
+        blu_take[c][b] = blu_left[c][b] + BL_W'(d_chk_r[b].nu);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ht_r  <= '0;
@@ -542,8 +561,8 @@ module asb_flip_adm_d
           hu_r[c][b]  <= (take && d_chk_r[b].uv) ? clip(hu_new[b])
                          : cap_u[c][b] ? tmin(dec_sat(hu_r[c][b]), hu_cap[c][b]) : dec_sat(hu_r[c][b]);
           // verilog_format: on
-          blt_r[c][b] <= blt_r[c][b] + (take ? BL_W'(d_chk_r[b].nt) : '0) - BL_W'(i_tog_pop[b][c]);
-          blu_r[c][b] <= blu_r[c][b] + (take ? BL_W'(d_chk_r[b].nu) : '0) - BL_W'(i_syn_pop[b][c]);
+          blt_r[c][b] <= take ? blt_take[c][b] : blt_left[c][b];
+          blu_r[c][b] <= take ? blu_take[c][b] : blu_left[c][b];
         end
         mh_r[c] <= take ? clip(mh_new) : settled[c] ? '0 : dec_sat(mh_r[c]);
         // verilog_format: off
@@ -596,13 +615,17 @@ module asb_flip_adm_d
   // reports what is left as discarded.
   logic [NUM_CH-1:0][STALE_W-1:0] ops_r;
   logic [NUM_CH-1:0][STALE_W-1:0] ops_left;
+  logic [NUM_CH-1:0][STALE_W-1:0] ops_take;
 
+  // The decision settles late, so the count is formed with and without the
+  // record and the decision picks one.
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
       logic [BANK_OPS_W-1:0] pops;
       pops = '0;
       for (int b = 0; b < BANKS; b++) pops += BANK_OPS_W'(i_tog_pop[b][c]) + BANK_OPS_W'(i_syn_pop[b][c]);
       ops_left[c] = ops_r[c] - STALE_W'(pops);
+      ops_take[c] = ops_left[c] + STALE_W'(d_ops_n_r);
     end
   end
 
@@ -612,9 +635,7 @@ module asb_flip_adm_d
       o_flush_ops <= '0;
     end else begin
       for (int c = 0; c < NUM_CH; c++) begin
-        ops_r[c]       <= i_flush[c] ? '0
-                          : ops_left[c] + ((accept && d_ops_r && (d_ch_r == CHX_W'(c)))
-                                           ? STALE_W'(d_ops_n_r) : '0);
+        ops_r[c]       <= i_flush[c] ? '0 : (accept && d_ops_r && (d_ch_r == CHX_W'(c))) ? ops_take[c] : ops_left[c];
         o_flush_ops[c] <= i_flush[c] ? ops_left[c] : '0;
       end
     end
@@ -640,18 +661,29 @@ module asb_flip_adm_d
   // ---------------------------------------------------------------------------
   // Pending flags and occupancy of the two stages
   // ---------------------------------------------------------------------------
+  // The flags reach the scheduler in the cycle. A record in either stage
+  // carries the epoch of the last cycle, because intake drops other results
+  // and stage D takes no record in an epoch change, so the flags are formed
+  // from registers and gated last by the channel's epoch change. An assertion
+  // checks them against the epoch compare of the record.
   always_comb begin
     o_pend = '0;
     o_busy = '0;
-    if (i_valid && (i_iss.epoch == i_epoch[chx(a_ch)])) begin
-      o_busy[a_ch] = 1'b1;
-      if (i_has_row) o_pend[a_ch][slot_add(i_iss.slot, SLOT_W'(1))] = 1'b1;
-      if (i_has_col) o_pend[a_ch][slot_sub(i_iss.slot, SLOT_W'(1))] = 1'b1;
-    end
-    if (d_live) begin
-      o_busy[chx(d_ch_r)] = 1'b1;
-      if (d_has_row_r) o_pend[chx(d_ch_r)][slot_add(d_slot_r, SLOT_W'(1))] = 1'b1;
-      if (d_has_col_r) o_pend[chx(d_ch_r)][slot_sub(d_slot_r, SLOT_W'(1))] = 1'b1;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (i_valid && (a_ch == CHX_W'(c))) begin
+        o_busy[c] = 1'b1;
+        if (i_has_row) o_pend[c][slot_add(i_iss.slot, SLOT_W'(1))] = 1'b1;
+        if (i_has_col) o_pend[c][slot_sub(i_iss.slot, SLOT_W'(1))] = 1'b1;
+      end
+      if (d_valid_r && d_sel_r[c]) begin
+        o_busy[c] = 1'b1;
+        if (d_has_row_r) o_pend[c][slot_add(d_slot_r, SLOT_W'(1))] = 1'b1;
+        if (d_has_col_r) o_pend[c][slot_sub(d_slot_r, SLOT_W'(1))] = 1'b1;
+      end
+      if (i_flush[c]) begin
+        o_busy[c] = 1'b0;
+        o_pend[c] = '0;
+      end
     end
   end
 
@@ -659,6 +691,33 @@ module asb_flip_adm_d
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // flags of the two stages by the epoch of each record
+  logic [NUM_CH-1:0][WIN_SLOTS-1:0] pend_epoch;
+  logic [NUM_CH-1:0]                busy_epoch;
+
+  always_comb begin
+    pend_epoch = '0;
+    busy_epoch = '0;
+    if (i_valid && (i_iss.epoch == i_epoch[chx(a_ch)])) begin
+      busy_epoch[a_ch] = 1'b1;
+      if (i_has_row) pend_epoch[a_ch][slot_add(i_iss.slot, SLOT_W'(1))] = 1'b1;
+      if (i_has_col) pend_epoch[a_ch][slot_sub(i_iss.slot, SLOT_W'(1))] = 1'b1;
+    end
+    if (d_valid_r && (d_epoch_r == i_epoch[chx(d_ch_r)]) && !i_flush[chx(d_ch_r)]) begin
+      busy_epoch[chx(d_ch_r)] = 1'b1;
+      if (d_has_row_r) pend_epoch[chx(d_ch_r)][slot_add(d_slot_r, SLOT_W'(1))] = 1'b1;
+      if (d_has_col_r) pend_epoch[chx(d_ch_r)][slot_sub(d_slot_r, SLOT_W'(1))] = 1'b1;
+    end
+  end
+
+  a_pend_epoch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_pend == pend_epoch) && (o_busy == busy_epoch));
+
+  // verilog_format: off
+  a_live_epoch : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    d_valid_r |-> (d_epoch_r == i_epoch[chx(d_ch_r)]) || i_flush[chx(d_ch_r)]);
+  // verilog_format: on
+
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chk
     // no pop beyond the backlog
     for (genvar b = 0; b < BANKS; b++) begin : g_bank

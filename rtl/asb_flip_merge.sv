@@ -17,7 +17,8 @@ module asb_flip_merge
   input logic   [NUM_CH-1:0][SLOT_W-1:0] i_arr_blk,
   input logic   [NUM_CH-1:0]             i_flush,
 
-  // accepted records
+  // accepted records, before and after the epoch check of their channel
+  input logic               i_rec_take,
   input logic               i_rec_valid,
   input rec_t               i_rec,
   input pkeys_t [BANKS-1:0] i_rec_keys,
@@ -206,10 +207,13 @@ module asb_flip_merge
   // always the owner's head, so its match is checked by assertion only. An
   // epoch change leaves the selection alone: the old record is then not
   // live, and nothing of it is kept past the cycle.
+  // An arrival is taken as work before the epoch check of its channel,
+  // which settles late. In the cycle of its channel's epoch change it is
+  // merged like an old record in progress, and the flush drops what it does.
   always_comb begin
     cur_ok = cont_r;
     nxt_ok = pref_r;
-    arr_ok = i_rec_valid && !cur_ok && !nxt_ok && (chx(arr_ch) == m) && !any_eff[chx(m)];
+    arr_ok = i_rec_take && !cur_ok && !nxt_ok && (chx(arr_ch) == m) && !any_eff[chx(m)];
     work_valid = cur_ok || nxt_ok || arr_ok;
     work_new = !cur_ok;
     if (cur_ok) begin
@@ -670,20 +674,32 @@ module asb_flip_merge
   // ---------------------------------------------------------------------------
   // Pending flags of uncounted updates
   // ---------------------------------------------------------------------------
+  // The flags reach the scheduler in the cycle. A stored record, an arrival
+  // and a live entry write always carry the epoch of the last cycle, because
+  // an epoch change clears what is stored and stops what is taken in its
+  // cycle. Each flag is therefore the OR of registered terms, gated last by
+  // the channel's epoch change, and an assertion checks it against the epoch
+  // compare of every term. The writes are seen from their flags, not from
+  // their counts.
   always_comb begin
     o_pend = '0;
-    for (int i = 0; i < RS_DEPTH; i++) begin
-      if (st_valid_r[i] && (st_epoch_r[i] == i_epoch[chx(st_ch_r[i])])) begin
-        if (st_row_r[i]) o_pend[chx(st_ch_r[i])][slot_add(st_slot_r[i], SLOT_W'(1))] = 1'b1;
-        if (st_col_r[i]) o_pend[chx(st_ch_r[i])][slot_sub(st_slot_r[i], SLOT_W'(1))] = 1'b1;
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int i = 0; i < RS_DEPTH; i++) begin
+        if (st_valid_r[i] && (chx(st_ch_r[i]) == CHX_W'(c))) begin
+          if (st_row_r[i]) o_pend[c][slot_add(st_slot_r[i], SLOT_W'(1))] = 1'b1;
+          if (st_col_r[i]) o_pend[c][slot_sub(st_slot_r[i], SLOT_W'(1))] = 1'b1;
+        end
+      end
+      if (e3_valid_r && e3_cur_r && (chx(e3_ch_r) == CHX_W'(c))) begin
+        if (row_wr != '0) o_pend[c][slot_add(e3_slot_r, SLOT_W'(1))] = 1'b1;
+        if (col_wr != '0) o_pend[c][slot_sub(e3_slot_r, SLOT_W'(1))] = 1'b1;
+      end
+      if (i_flush[c]) o_pend[c] = '0;
+      if (i_rec_valid && (chx(arr_ch) == CHX_W'(c))) begin
+        if (i_rec.has_row) o_pend[c][slot_add(i_rec.iss.slot, SLOT_W'(1))] = 1'b1;
+        if (i_rec.has_col) o_pend[c][slot_sub(i_rec.iss.slot, SLOT_W'(1))] = 1'b1;
       end
     end
-    if (i_rec_valid && (i_rec.iss.epoch == i_epoch[chx(arr_ch)])) begin
-      if (i_rec.has_row) o_pend[chx(arr_ch)][slot_add(i_rec.iss.slot, SLOT_W'(1))] = 1'b1;
-      if (i_rec.has_col) o_pend[chx(arr_ch)][slot_sub(i_rec.iss.slot, SLOT_W'(1))] = 1'b1;
-    end
-    if (o_wr_cur && (row_cnt != '0)) o_pend[chx(e3_ch_r)][slot_add(e3_slot_r, SLOT_W'(1))] = 1'b1;
-    if (o_wr_cur && (col_cnt != '0)) o_pend[chx(e3_ch_r)][slot_sub(e3_slot_r, SLOT_W'(1))] = 1'b1;
   end
 
   // ---------------------------------------------------------------------------
@@ -709,6 +725,36 @@ module asb_flip_merge
   // verilog_format: off
   a_rec_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rec_valid |-> (rs_held[chx(arr_ch)] < rs_size[chx(arr_ch)]));
+  // verilog_format: on
+
+  // pending flags by the epoch of every term
+  logic [NUM_CH-1:0][WIN_SLOTS-1:0] pend_epoch;
+
+  always_comb begin
+    pend_epoch = '0;
+    for (int i = 0; i < RS_DEPTH; i++) begin
+      if (st_valid_r[i] && (st_epoch_r[i] == i_epoch[chx(st_ch_r[i])])) begin
+        if (st_row_r[i]) pend_epoch[chx(st_ch_r[i])][slot_add(st_slot_r[i], SLOT_W'(1))] = 1'b1;
+        if (st_col_r[i]) pend_epoch[chx(st_ch_r[i])][slot_sub(st_slot_r[i], SLOT_W'(1))] = 1'b1;
+      end
+    end
+    if (i_rec_valid && (i_rec.iss.epoch == i_epoch[chx(arr_ch)])) begin
+      if (i_rec.has_row) pend_epoch[chx(arr_ch)][slot_add(i_rec.iss.slot, SLOT_W'(1))] = 1'b1;
+      if (i_rec.has_col) pend_epoch[chx(arr_ch)][slot_sub(i_rec.iss.slot, SLOT_W'(1))] = 1'b1;
+    end
+    if (o_wr_cur && (row_cnt != '0)) pend_epoch[chx(e3_ch_r)][slot_add(e3_slot_r, SLOT_W'(1))] = 1'b1;
+    if (o_wr_cur && (col_cnt != '0)) pend_epoch[chx(e3_ch_r)][slot_sub(e3_slot_r, SLOT_W'(1))] = 1'b1;
+  end
+
+  a_pend_epoch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pend == pend_epoch);
+
+  // a taken record is valid unless its channel changes epoch
+  // verilog_format: off
+  a_rec_take : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rec_take |-> (i_rec_valid == !i_flush[chx(arr_ch)]));
+  a_rec_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rec_valid |-> i_rec_take);
   // verilog_format: on
 
   // The flips still to merge are tracked from the record itself, apart from

@@ -50,29 +50,34 @@ package asb_flip_pkg;
   localparam int K_W = 9;  // service cycles of one record in one bank
 
   typedef logic signed [SLACK_W-1:0] slack_t;
-  typedef logic signed [SLACK_W:0] thr_t;
+
+  localparam slack_t SLACK_MAX = slack_t'((1 << (SLACK_W - 1)) - 1);  // no bound
+  localparam slack_t SLACK_NO = slack_t'(-1);  // a bound that cannot be met
 
   // checks of one bank, formed in stage A and compared in stage D
   typedef struct packed {
-    logic              tv;      // toggle entries present
-    logic              uv;      // update entries present
-    logic [5:0]        t3;      // toggle service of the entries
-    logic [5:0]        t3m;     // the same less one, where entries exist
+    logic              tv;   // toggle entries present
+    logic              uv;   // update entries present
+    logic [5:0]        t3;   // toggle service of the entries
+    logic [5:0]        t3m;  // the same less one, where entries exist
     logic [NKEY_W-1:0] nt;
     logic [NKEY_W-1:0] nu;
-    logic [NKEY_W-1:0] num;     // the same less one, where entries exist
+    logic [NKEY_W-1:0] num;  // the same less one, where entries exist
     logic [K_W-1:0]    kt;
     logic [K_W-1:0]    kwt;
     logic [K_W-1:0]    ku;
     logic [K_W-1:0]    kwu;
-    slack_t            qt;      // bound on the toggle horizon
+    slack_t            qt;   // bound on the toggle horizon
     slack_t            qu;
-    slack_t            r;       // bound on the merge horizon
-    slack_t            rw;      // the same when the record may wait
-    thr_t              rw_tog;  // rw for the waits on gh, uh and the
-    thr_t              rw_upd;  // column vectors, moved to the state side
-    thr_t              rw_cv;
-    logic signed [6:0] ft;      // queue space left after the record
+    slack_t            rt;   // bound on the merge horizon by the toggles
+    slack_t            ru;   // and by the updates
+    slack_t            rwt;  // the same when the record may wait
+    slack_t            rwu;
+    logic              pt;   // the toggle bound is the lower one
+    logic              pwt;
+    logic              nr;   // no bound of 3 or more
+    logic              nw;
+    logic signed [6:0] ft;   // queue space left after the record
     logic signed [6:0] fu;
   } bank_chk_t;
 
@@ -169,6 +174,32 @@ package asb_flip_pkg;
     for (int c = 0; c < ch; c++) part_base += part_size(map, c, num_ch, depth);
   endfunction
 
+  // Share class of a channel: 0 at weight 4, 1 at 2, 2 at 1 and 3 for a
+  // channel without slots. The turn shift and every partition size follow
+  // from it, so logic that holds only the class sees two bits.
+  function automatic logic [1:0] share_class(map_e map, ch_t ch, int num_ch);
+    if (num_ch == 1) begin
+      share_class = 2'd0;
+    end else begin
+      // verilog_format: off
+      case (ch_weight(map, ch))
+      // verilog_format: on
+        3'd4:    share_class = 2'd0;
+        3'd2:    share_class = 2'd1;
+        3'd1:    share_class = 2'd2;
+        default: share_class = 2'd3;
+      endcase
+    end
+  endfunction
+
+  function automatic int share_size(logic [1:0] share, int depth);
+    share_size = (share == 2'd3) ? 0 : (depth >> share);
+  endfunction
+
+  function automatic logic [1:0] share_shift(logic [1:0] share);
+    share_shift = (share == 2'd3) ? 2'd2 : share;
+  endfunction
+
   // log2 of the calendar period of a channel: 0 at weight 4, 1 at 2, 2 at 1
   function automatic logic [1:0] turn_shift(map_e map, ch_t ch, int num_ch);
     if (num_ch == 1) begin
@@ -205,7 +236,9 @@ package asb_flip_pkg;
   // ---------------------------------------------------------------------------
   // The target slot held distance role_iss from the arriving block at issue.
   // It is recycled once the channel has advanced so far that the distance
-  // reaches the window size.
+  // reaches the window size. The check forms the first recycled position
+  // from the issue alone and compares the present position with it, because
+  // the issue comes from registers in the banks and the present from ports.
   localparam int SF_POS_N = 4 * SF_BLOCKS;  // block positions of the superframe count
 
   function automatic logic [4:0] sf_pos(logic [1:0] sf_cnt, logic [SLOT_W-1:0] arr_blk);
@@ -214,15 +247,21 @@ package asb_flip_pkg;
 
   function automatic logic gen_stale(logic [1:0] sf_iss, logic [SLOT_W-1:0] arr_iss, logic [SLOT_W-1:0] tgt,
                                      logic [1:0] sf_now, logic [SLOT_W-1:0] arr_now);
-    logic [4:0] now_pos;
-    logic [4:0] iss_pos;
-    logic [4:0] adv;
-    logic [4:0] dist_now;
+    logic        [       4:0] now_pos;
+    logic        [       4:0] iss_pos;
+    logic        [SLOT_W-1:0] dist_iss;
+    logic        [SLOT_W-1:0] room;
+    logic        [       5:0] lo_ahead;
+    logic signed [       6:0] lo_wrap;
     now_pos   = sf_pos(sf_now, arr_now);
     iss_pos   = sf_pos(sf_iss, arr_iss);
-    adv       = (now_pos >= iss_pos) ? (now_pos - iss_pos) : (now_pos + 5'(SF_POS_N) - iss_pos);
-    dist_now  = 5'(slot_sub(arr_iss, tgt)) + adv;
-    gen_stale = (adv >= 5'(WIN_SLOTS)) || (dist_now >= 5'(WIN_SLOTS));
+    dist_iss  = slot_sub(arr_iss, tgt);
+    room      = (dist_iss >= SLOT_W'(WIN_SLOTS)) ? '0 : SLOT_W'(WIN_SLOTS) - dist_iss;
+
+    // first recycled position, ahead of the issue or past the wrap
+    lo_ahead  = 6'(iss_pos) + 6'(room);
+    lo_wrap   = $signed({1'b0, lo_ahead}) - $signed(7'(SF_POS_N));
+    gen_stale = (6'(now_pos) >= lo_ahead) || ((now_pos < iss_pos) && ($signed({2'b0, now_pos}) >= lo_wrap));
   endfunction
 
   // ---------------------------------------------------------------------------

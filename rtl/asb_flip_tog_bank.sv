@@ -183,11 +183,11 @@ module asb_flip_tog_bank
       for (int c = 0; c < NUM_CH; c++) begin
         logic [QCNT_W-1:0] cnt_n;
         logic [QCNT_W-1:0] used_n;
+        logic [QCNT_W-1:0] used_rsv[4];
         logic [Q_W-1:0]    tail_n;
         cnt_n  = cnt_r[c];
         used_n = used_r[c];
         tail_n = tail_r[c];
-        if (i_rsv_ch == ch_t'(c)) used_n = used_n + QCNT_W'(i_rsv);
         if (sel_valid[c]) begin
           used_n = used_n - 1'b1;
           cnt_n  = cnt_n - 1'b1;
@@ -201,6 +201,12 @@ module asb_flip_tog_bank
             end
           end
         end
+
+        // The reservation comes late from the merge, so the count is formed
+        // for each reservation and the reservation picks one.
+        for (int r = 0; r < 4; r++) used_rsv[r] = used_n + QCNT_W'(r);
+        if (i_rsv_ch == ch_t'(c)) used_n = used_rsv[i_rsv];
+
         cnt_r[c]  <= cnt_n;
         used_r[c] <= used_n;
         tail_r[c] <= tail_n;

@@ -147,11 +147,13 @@ the result cycle ``R``.
    Cycle    Work
    =======  ===============================================================
    R        stale check, accepted lanes, error positions split into bank
-            and row index, key bitmaps of every bank
-   R+1      admission stage A: key counts, merge turns and deadlines of
-            every bank, slacks against them
-   R+2      admission stage D: the decision against the backlog, which is
-            updated at the end of the cycle
+            and row index, key bitmaps of every bank; share class of the
+            channel, distance of the target slot and event deadlines
+   R+1      admission stage A: key counts, merge turns and service cycles
+            of every bank, slacks against the deadlines
+   R+2      admission stage D: the bounds of every bank picked, the
+            decision against the backlog, which is updated at the end of
+            the cycle
    R+3      ``o_clr_*`` of an admitted record valid, applied at the end of
             the cycle; busy drops at the same edge; record written to the
             result space; merge selection on the record in an own turn
@@ -367,7 +369,10 @@ ever carries another channel's work.
 The channel map is registered at the input of the unit, because it steers
 the partitions of every bank and the addresses of the record RAM. A map
 change therefore reaches the flip path one cycle after the scheduler. The
-map is written only while ``o_idle`` is high for every channel.
+map is written only while ``o_idle`` is high for every channel. The intake
+takes the share class of a result's channel (weight 4, 2, 1 or none) from
+the registered map and passes it down the admission stages with the record,
+so the stages read no map of their own.
 
 7 Admission
 ===========
@@ -395,11 +400,12 @@ every operation.
 Events from E3 on are checked as E3. A record with an operation whose event
 has already passed (a target recycled since the issue) is rejected.
 
-The check converts ticks to cycles conservatively. Stage A takes
-``i_evt_ticks`` and the block counters as registered in the result cycle,
-two cycles before the decision, so that its slack arithmetic starts at
-registers. With ``T`` ticks shown in that cycle, a channel of weight ``w``
-gets its ticks at least ``4 / w`` cycles apart, and the store shows a tick
+The check converts ticks to cycles conservatively. The deadlines of the
+events and the distance of the target slot are formed in the result cycle
+from ``i_evt_ticks`` and the block counters, two cycles before the decision,
+and registered with the record, so that the slack arithmetic of stage A
+starts at registers. With ``T`` ticks shown in that cycle, a channel of
+weight ``w`` gets its ticks at least ``4 / w`` cycles apart, and the store shows a tick
 five cycles after it arrives, so the event tick of ``E(k)`` arrives no
 earlier than ``(T - 1 + 218 (k - 1)) × 4 / w - 4`` cycles after that cycle.
 An update must be applied two cycles before the event tick, and a toggle
@@ -511,34 +517,40 @@ record, and nothing is rejected (section 9).
 The decision and the update of the horizons form a loop of one cycle,
 because records of one channel can arrive in consecutive cycles. Stage A
 therefore forms everything that does not depend on the backlog: the counts,
-turns, deadlines and slacks of every bank, and the slack of a waiting record
-shifted by the offset of each of its three waits (``G`` less twice the
-toggle share plus ``2 ntmax``, ``U`` less the update share plus ``numax``, and
-``G`` plus the vector share). A waiting record starts after the latest of
-these times, so its check is the AND of one compare per time. Stage D holds
-only compares of the state against constants of the record, the AND over
-the banks, taken once for a record that starts at ``M`` and once for one that
-waits, and a select by the waits.
+turns and service cycles of every bank, and for each bound the toggle and
+the update slack together with the pick of the smaller one and whether it is
+below 3. Stage D picks the bounds of every bank from these registers, which
+settle long before the state they are compared with. A waiting record
+starts after the latest of three times (``G`` less twice the toggle share
+plus ``2 ntmax``, ``U`` less the update share plus ``numax``, and ``G`` plus the
+vector share). Stage D forms these times for its candidates in any case, so
+the check of a waiting record is the AND of one compare per time against
+the waiting slack of every bank. Stage D holds these compares of the state,
+the AND over the banks, taken once for a record that starts at ``M`` and once
+for one that waits, and a select by the waits.
 
 Stage A runs from the registered key bitmaps to the registered bank checks
-in one cycle, and at full size this is the longest path of the admission.
-Its deadlines are formed once for the record in the two classes that a bank
-can take (column and row), each also lowered by 3 and shifted by the three
-wait offsets. A bank picks its class by whether it holds a column key and
-subtracts its merge turns and service cycles from the picked terms in one
-sum for each slack. The smaller of the toggle and update slacks, and whether
-it is below 3, are decided by compares of the service cycles against the
-class deadlines, which do not wait for the turn count. The slacks of a
-waiting record are formed for both candidates and picked last, so no add
-follows the compares. The checks keep the values of their definitions
-above.
+in one cycle. The share class of the record's channel, the distance of its
+target slot and the deadlines of the events come from registers of the
+result cycle, so neither the map nor the block counters take part in it.
+The deadlines are formed once for the record in the two classes that a bank
+can take (column and row). A bank picks its class by whether it holds a
+column key and subtracts its service cycles from the picked deadline. The
+service cycles fit in nine bits, so only the low nine bits of a deadline are
+subtracted, and the borrow picks between its high bits and the same less
+one, which are formed once for the record. The picks between the toggle and
+the update slack are compares of the service cycles against the gap of the
+class deadlines and run beside the subtractions. The checks keep the values
+of their definitions above.
 
 The new horizons are the maximum of the bank's own term and the record's
 term. The cycle that passes is taken off the record's counts in stage A and
 off ``F`` before the add, so that nothing follows the maximum. The inputs of
-``F`` are selected by a one-hot copy of the channel, and the waits are formed
-for every channel and then picked, which keeps the wide bank multiplexers
-off that path.
+``F`` are selected by a one-hot copy of the channel, the shares come from the
+record's share class, and the waits are formed for every channel and then
+picked, which keeps the wide bank multiplexers off that path. The entry
+counts of the banks are formed with and without the record, and the
+decision picks one.
 
 ``G`` and ``U`` are bounded over two cycles (section 7.3). The largest bank
 horizon comes from a tournament of three rounds of four, each round with its
@@ -576,8 +588,8 @@ is registered in ``asb_flip``.
 Every path between registers of the module meets 2.5 ns in both builds, and
 the largest horizon reaches its register with more than 200 ps to spare.
 The figures were taken on the module as one, before its logic was placed
-unchanged in ``asb_flip_adm_a`` and ``asb_flip_adm_d``, and were not
-repeated on the two stages.
+in ``asb_flip_adm_a`` and ``asb_flip_adm_d`` in the form described above,
+and were not repeated on the two stages.
 
 8 Epochs and stale operations
 =============================
@@ -599,11 +611,23 @@ channel's busy and pending counts and its reservations restart at zero, so
 ``o_idle`` rises one or two cycles after the change when no result of the new
 epoch is in flight.
 
+Every record in the admission stages and the result space, and every entry
+write of the merge, carries the epoch of the last cycle, because results of
+another epoch are dropped at intake and an epoch change clears or stops the
+rest. Their pending and busy flags are therefore formed from registers and
+cleared by the channel's epoch change alone, which assertions check against
+a compare of each epoch. For the same reason the merge takes an arriving
+record as work before the epoch check of its channel. In the cycle of that
+channel's change the record is merged like an old one in progress, and the
+flush drops what it does.
+
 An operation is stale when its epoch differs from the channel's epoch or when
 its target slot has been recycled. The target held distance ``d`` from the
 arriving block at issue, and the channel has advanced by ``a`` blocks since
 (from the superframe count and the arriving block index, modulo 28). The slot
-is recycled once ``d + a`` reaches 7. Stale results are dropped at intake and
+is recycled once ``d + a`` reaches 7. The check forms the first recycled
+position from the issue alone and compares the present position with it, so
+the block counters at the ports enter last. Stale results are dropped at intake and
 stale entries when they leave a queue. An update or toggle request that
 becomes stale while it waits in its output register is withdrawn, and a
 toggle request is withdrawn without a handshake in that case. Each discard
