@@ -226,11 +226,27 @@ module asb_flip
   logic                    adm_rej;
   logic                    m_ops_r;
 
+  // The pending flags of the record in stage A are formed as it enters, so
+  // that the flags reach the scheduler from registers and not from the
+  // decode of the record.
+  logic [NUM_CH-1:0][WIN_SLOTS-1:0] a_pend_nxt;
+  logic [NUM_CH-1:0][WIN_SLOTS-1:0] a_pend_r;
+
+  always_comb begin
+    a_pend_nxt = '0;
+    if (res_cur) begin
+      if (rec.has_row) a_pend_nxt[chx(CHX_W'(rec.iss.ch))][slot_add(rec.iss.slot, SLOT_W'(1))] = 1'b1;
+      if (rec.has_col) a_pend_nxt[chx(CHX_W'(rec.iss.ch))][slot_sub(rec.iss.slot, SLOT_W'(1))] = 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       a_valid_r <= 1'b0;
+      a_pend_r  <= '0;
     end else begin
       a_valid_r <= res_cur;
+      a_pend_r  <= a_pend_nxt;
     end
   end
 
@@ -320,6 +336,7 @@ module asb_flip
     .i_epoch      (i_epoch),
     .i_flush      (epoch_chg),
     .i_valid      (a_valid_r),
+    .i_pend_a     (a_pend_r),
     .i_iss        (a_rec_r.iss),
     .i_ops        (a_ops_r),
     .i_share      (a_share_r),

@@ -15,6 +15,7 @@ module asb_flip_adm
 
   // record one cycle after the pool result
   input logic                    i_valid,
+  input logic [NUM_CH-1:0][WIN_SLOTS-1:0] i_pend_a,
   input iss_t                    i_iss,
   input logic                    i_ops,
   input logic       [       1:0] i_share,
@@ -102,6 +103,7 @@ module asb_flip_adm
     .i_epoch      (i_epoch),
     .i_flush      (i_flush),
     .i_valid      (i_valid),
+    .i_pend_a     (i_pend_a),
     .i_iss        (i_iss),
     .i_ops        (i_ops),
     .i_share      (i_share),

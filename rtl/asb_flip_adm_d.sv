@@ -15,6 +15,7 @@ module asb_flip_adm_d
 
   // record in stage A
   input logic              i_valid,
+  input logic [NUM_CH-1:0][WIN_SLOTS-1:0] i_pend_a,
   /* verilator lint_off UNUSEDSIGNAL */
   input iss_t              i_iss,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -670,11 +671,8 @@ module asb_flip_adm_d
     o_pend = '0;
     o_busy = '0;
     for (int c = 0; c < NUM_CH; c++) begin
-      if (i_valid && (a_ch == CHX_W'(c))) begin
-        o_busy[c] = 1'b1;
-        if (i_has_row) o_pend[c][slot_add(i_iss.slot, SLOT_W'(1))] = 1'b1;
-        if (i_has_col) o_pend[c][slot_sub(i_iss.slot, SLOT_W'(1))] = 1'b1;
-      end
+      o_pend[c] = i_pend_a[c];
+      if (i_valid && (a_ch == CHX_W'(c))) o_busy[c] = 1'b1;
       if (d_valid_r && d_sel_r[c]) begin
         o_busy[c] = 1'b1;
         if (d_has_row_r) o_pend[c][slot_add(d_slot_r, SLOT_W'(1))] = 1'b1;

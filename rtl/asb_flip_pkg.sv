@@ -245,23 +245,37 @@ package asb_flip_pkg;
     sf_pos = (5'(sf_cnt) << 3) - 5'(sf_cnt) + 5'(arr_blk);
   endfunction
 
-  function automatic logic gen_stale(logic [1:0] sf_iss, logic [SLOT_W-1:0] arr_iss, logic [SLOT_W-1:0] tgt,
-                                     logic [1:0] sf_now, logic [SLOT_W-1:0] arr_now);
-    logic        [       4:0] now_pos;
-    logic        [       4:0] iss_pos;
-    logic        [SLOT_W-1:0] dist_iss;
-    logic        [SLOT_W-1:0] room;
-    logic        [       5:0] lo_ahead;
-    logic signed [       6:0] lo_wrap;
-    now_pos   = sf_pos(sf_now, arr_now);
-    iss_pos   = sf_pos(sf_iss, arr_iss);
-    dist_iss  = slot_sub(arr_iss, tgt);
-    room      = (dist_iss >= SLOT_W'(WIN_SLOTS)) ? '0 : SLOT_W'(WIN_SLOTS) - dist_iss;
+  // The bounds depend on the issue and the target alone, so a bank can form
+  // them when it loads a request and compare the present position later.
+  typedef struct packed {
+    logic [4:0] iss_pos;
+    logic [5:0] lo_ahead;
+    logic [6:0] lo_wrap;
+  } stale_bound_t;
+
+  function automatic stale_bound_t stale_bound(logic [1:0] sf_iss, logic [SLOT_W-1:0] arr_iss,
+                                               logic [SLOT_W-1:0] tgt);
+    logic [SLOT_W-1:0] dist_iss;
+    logic [SLOT_W-1:0] room;
+    dist_iss = slot_sub(arr_iss, tgt);
+    room     = (dist_iss >= SLOT_W'(WIN_SLOTS)) ? '0 : SLOT_W'(WIN_SLOTS) - dist_iss;
 
     // first recycled position, ahead of the issue or past the wrap
-    lo_ahead  = 6'(iss_pos) + 6'(room);
-    lo_wrap   = $signed({1'b0, lo_ahead}) - $signed(7'(SF_POS_N));
-    gen_stale = (6'(now_pos) >= lo_ahead) || ((now_pos < iss_pos) && ($signed({2'b0, now_pos}) >= lo_wrap));
+    stale_bound.iss_pos  = sf_pos(sf_iss, arr_iss);
+    stale_bound.lo_ahead = 6'(stale_bound.iss_pos) + 6'(room);
+    stale_bound.lo_wrap  = 7'($signed({1'b0, stale_bound.lo_ahead}) - $signed(7'(SF_POS_N)));
+  endfunction
+
+  function automatic logic stale_at(stale_bound_t bound, logic [1:0] sf_now, logic [SLOT_W-1:0] arr_now);
+    logic [4:0] now_pos;
+    now_pos  = sf_pos(sf_now, arr_now);
+    stale_at = (6'(now_pos) >= bound.lo_ahead) ||
+               ((now_pos < bound.iss_pos) && ($signed({2'b0, now_pos}) >= $signed(bound.lo_wrap)));
+  endfunction
+
+  function automatic logic gen_stale(logic [1:0] sf_iss, logic [SLOT_W-1:0] arr_iss, logic [SLOT_W-1:0] tgt,
+                                     logic [1:0] sf_now, logic [SLOT_W-1:0] arr_now);
+    gen_stale = stale_at(stale_bound(sf_iss, arr_iss, tgt), sf_now, arr_now);
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -98,15 +98,17 @@ module asb_flip_tog_bank
   // whose epoch has ended, is withdrawn without a handshake, so that it can
   // never reach the block that now occupies the slot.
   logic   [NUM_CH-1:0] req_r;
-  stamp_t [NUM_CH-1:0] req_stamp_r;
-  logic   [NUM_CH-1:0] held_cur;
-  logic   [NUM_CH-1:0] held_stale;
+  stamp_t       [NUM_CH-1:0] req_stamp_r;
+  stale_bound_t [NUM_CH-1:0] req_bound_r;
+  logic         [NUM_CH-1:0] held_cur;
+  logic         [NUM_CH-1:0] held_stale;
 
+  // The stale bounds of a held request are formed when it is loaded, so that
+  // only the present position is compared on the way to o_tog_valid.
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
       held_cur[c] = (req_stamp_r[c].epoch == i_epoch[c]);
-      held_stale[c] = req_r[c] && (!held_cur[c] || gen_stale(req_stamp_r[c].sf_cnt, req_stamp_r[c].arr_blk,
-                                                             o_tog_slot[c], i_sf_cnt[c], i_arr_blk[c]));
+      held_stale[c] = req_r[c] && (!held_cur[c] || stale_at(req_bound_r[c], i_sf_cnt[c], i_arr_blk[c]));
     end
   end
 
@@ -262,6 +264,7 @@ module asb_flip_tog_bank
         o_tog_hi[c]    <= pop_ent[c].hi;
         req_bits_r[c]  <= req[c];
         req_stamp_r[c] <= pop_ent[c].stamp;
+        req_bound_r[c] <= stale_bound(pop_ent[c].stamp.sf_cnt, pop_ent[c].stamp.arr_blk, pop_ent[c].slot);
       end
     end
   end
