@@ -779,52 +779,34 @@ instantiated 48 times, and the rest is built flat. A flat build of all 48
 banks did not finish synthesis. The figures below were taken with two
 threads on a shared machine.
 
-.. table:: Full-size synthesis (``make synth-units SYNTH_UNITS=asb_flip``)
+.. table:: Full-size synthesis (``make synth``)
 
    ==========================  ==============================
    Figure                      Value
    ==========================  ==============================
-   run time                    1,981 s, on a loaded machine
-   cells                       2,026,629
-   area                        279,443 um2, of which 11,237
+   run time                    239 s on three threads
+   cells                       2,149,470
+   area                        286,600 um2, of which 11,237
                                um2 in 49 macros
-   flops                       192,815
-   setup slack, synthesis      -154 ps, from ``a_keys_r``
-   estimate                    through the slack arithmetic
-                               of stage A to ``d_chk_r``
-   setup slack, read back      -11,834 ps, through the
-   without buffers             unbuffered nets of section 4
+   flops                       194,540
+   setup slack, synthesis      +16 ps, from ``i_res_pos``
+   estimate                    to ``a_keys_r``
+   setup slack, read back      -423.2 ps
    ==========================  ==============================
 
-The read-back slack runs through nets of high fanout that layout buffers, as
-in the other units. Of the 49 macros, 17 hold the key bitmaps beside the
-records. The synthesis estimate misses by 154 ps between registers in stage
-A of the admission, from the key bitmaps through the counts, the turns and
-the slack subtractions to the registered bank checks. Synthesis reports
-that the clock is out of its reach, so other paths may miss by as much as
-the worst.
+Of the 49 macros, 17 hold the key bitmaps beside the records. The read-back
+slack runs through gates of the smallest size that drive many loads, which
+layout sizes up. The paths from the unit to the scheduler and to the block
+memory are timed with those units by ``make synth``. To keep them short,
+the pending flags of a record in stage A are formed as it enters the stage
+and registered, and a toggle bank forms the stale bounds of a request when
+it loads it (``stale_bound`` of the package), so that only the present
+position is compared on the way to ``o_tog_valid``.
 
-These full-size figures were taken before stage A formed its slacks as
-single sums (section 7.4). The full-size run after that change was stopped
-by lack of memory after 2,775 s and has not been repeated, so the unit is
-not yet known to meet 2.5 ns at full size. The own logic of ``asb_flip``
-alone (``make synth-module MODULE=asb_flip`` with the 48 bank instances, the
-selections, the entry formations and the merge as black boxes) gives the
-estimates below.
-
-.. table:: Own logic of ``asb_flip`` alone, synthesis estimate
-
-   ===================  ========  =========================================
-   Stage A              Slack     Latest path
-   ===================  ========  =========================================
-   before the change    +33 ps    ``a_keys_r`` to ``d_chk_r`` (``rw_tog``
-                                  of one bank)
-   single sums          +80 ps    a toggle bank output to ``o_stale``; no
-                                  stage A path is the latest
-   ===================  ========  =========================================
-
-Each module was also synthesized alone at the parameters of the default
-build, with the libraries, cells and constraints of ``make synth-units``
+The module figures below were taken before the deadlines and the share
+class moved to the result cycle and before the registered flags and bounds
+above, and have not been taken again. Each module was synthesized alone at
+the parameters of the default build, with the libraries, cells and constraints of ``make synth-units``
 (``make synth-module MODULE=...`` with ``MODULE_BOXES``, two threads on a
 shared machine). ``asb_flip_merge`` was built with its 48 selections and 48
 entry formations as black boxes, and the ``asb_flip`` row holds the module's
