@@ -429,45 +429,46 @@ compilation.
 =======================
 
 The four-channel build was synthesized at full size for the slow ASAP7
-corner with the unit constraints (``make synth-units``). The figures are
-given below.
+corner with the unit constraints and the fanout limit of full-size
+synthesis (``make synth``). The figures are given below.
 
 .. table:: Full-size synthesis
 
    ==============================  ================================
    Quantity                        asb_syn
    ==============================  ================================
-   Run time                        137 s on 4 threads
-   Cells                           3,820,357
+   Run time                        43 s on 5 threads
+   Cells                           3,907,827
    Registers                       539,520
-   Cell area                       523,955 um2
+   Cell area                       527,554 um2
    Macros                          none
-   Slack, synthesis estimate       +520 ps
-   Slack, netlist read back        -4,911.4 ps
-   Same, from registers            +58.8 ps
-   Same, from the other inputs     -4,911.4 ps
+   Slack, synthesis estimate       +441 ps
+   Slack, netlist read back        -43.7 ps
+   Same, from registers            -43.7 ps
+   Same, from the other inputs     +10.2 ps
    ==============================  ================================
 
 The syndrome store holds 489,600 of the registers. The copies of the
 accumulator controls take 96 bits per bank, those of the common store
 operations 10 bits per channel, and each of the 192 bank instances holds 46
 bits of store operations, row syndrome and reset, and eight reset copies of
-its own. The slack of the netlist read back is timed without buffers, so its
-paths are listed below by their start.
+its own. The netlist read back carries the buffer trees of the fanout limit
+but the gate sizes of synthesis, so its worst paths are listed below by
+their start.
 
 .. table:: Worst paths of the netlist read back
 
    ========================  ==========================================================
    Start                     Path
    ========================  ==========================================================
-   ``i_iss``                 the issue slot and channel decode, 265 and 264 loads,
-                             into the read select of every bank
+   ``i_iss``                 the issue slot and channel decode, through buffer trees
+                             into the read select of every bank, met by 10.2 ps
    register ``in_tag_r``     the channel of the input tick, through the channel
-                             state select (up to 61 loads) into the event tick
-                             count, met by 58.8 ps
+                             state select (gates of the smallest size driving 25
+                             to 33 loads) into the next row, missed by 43.7 ps
    ========================  ==========================================================
 
-The layout buffers these nets. The reset of the store reaches the entries
+Layout sizes these gates up. The reset of the store reaches the entries
 through the registered copies of section 6, each row syndrome and store
 operation drives the 77 entries of one bank instance, and each channel copy
 of the common operations drives the 48 bank copies of its channel, so none of
