@@ -164,13 +164,14 @@ synth-join:
 	mv $(SYNTH_JOINED).partial $(SYNTH_JOINED); \
 	echo "synthesis $(TOP): joined $(words $(TOP_UNITS)) units and the top, ports checked"
 
-# The joined netlist of 9.2 million cells is not read back whole: that read
-# ran out of 16 GB while still parsing. Every path between two units, or
-# between a unit and the top's registers, is timed instead in a netlist of a
-# group of units, with the others as black boxes, under the top constraints.
-# The groups cover every pair of linked units and keep the netlists of each
-# under SYNTH_GROUP_MB of text. A group without its report, or with a
-# negative slack between its units, fails the target.
+# The joined netlist of 9.4 million cells is not read back whole: a read of
+# the 9.2 million before the fanout limit ran out of 16 GB while still
+# parsing. Every path between two units, or between a unit and the top's
+# registers, is timed instead in a netlist of a group of units, with the
+# others as black boxes, under the top constraints. The groups cover every
+# pair of linked units and keep the netlists of each under SYNTH_GROUP_MB of
+# text. A group without its report, or with a negative slack between its
+# units, fails the target.
 SYNTH_GROUP_MB ?= 250
 SYNTH_LINKS     = $(SYNTH_DIR)/links
 
