@@ -122,8 +122,8 @@ findings below held up and were fixed in the plan. Every covering test is a
 test of ``make test`` on the block, unless it is marked "(long)". The status
 of these rows comes from the block's tests of ``make test`` on seed 1, on
 the design as it stands, and for P4 also from the full-size synthesis of
-the matcher (+12 ps by the estimate) and dematcher (+3 ps) in ``make
-synth`` (Known Issues, K91). The long runs of ``make test-long`` on the
+the matcher (+288 ps by the estimate) and dematcher (+214 ps) in ``make
+synth``. The long runs of ``make test-long`` on the
 block passed before its last register changes.
 
 .. table:: Review findings of Assabet-PAS

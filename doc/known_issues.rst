@@ -231,22 +231,11 @@ The open items of synthesis, layout and the formal proofs are listed below.
    ====  ==========================================================  ============================================================
    ID    Issue                                                       Reason
    ====  ==========================================================  ============================================================
-   K41   asb_flip misses 2.5 ns at full size by the synthesis        Two restructures of the merge loop and one of stage A took
-         estimate (-230 ps, from the epoch input ``i_epoch``         those paths off the failing list. The epoch compare feeds
-         through the flush of the toggle banks to ``used_r`` of      the flush of all 48 banks in the cycle of the change;
-         bank 37, across the border of the bank module, which is     registering it needs the epoch change one cycle earlier from
-         built once and given a guessed share of the period). The    the syndrome unit, which has not been done. Reading the
-         best earlier figure was -90 ps, and the admission stage A   joined netlist back passed 9.3 GB while still parsing, so
-         path (-154 ps before) is no longer the worst since its      the join refuses to time a netlist above 4 million cells.
-         slack sums were rewritten with the same values. ``make
-         synth`` joins every unit after a check of their ports, but
-         the joined netlist of 9.2 million cells is not timed as a
-         whole, so the target stops with an error.
    K42   ``make gls-unit`` passes on the netlists of asb_chase (2    The netlists simulate at 0.5 to 6 cycles a second. The
          lanes), asb_bch_pool (4 lanes), asb_sched and asb_demap     left-out flip tests put every flip into absent banks or read
          with their whole unit tests, on asb_csr without its tests   assertions. The transmit interleaver test was stopped by the
-         that read internal signals, and with subsets on asb_egress  machine's memory. The joined netlist of 9.2 million cells
-         (7 of 11 tests), asb_tx (1 channel, 1 of 6 tests),          would need about 73 GB in the simulator.
+         that read internal signals, and with subsets on asb_egress  machine's memory. The joined netlist of 9.4 million cells
+         (7 of 11 tests), asb_tx (1 channel, 1 of 6 tests),          would need about 75 GB in the simulator.
          asb_frm_rx (both sizes, 2 of 9 unit tests and a short lock
          test), asb_syn (a short arrival and readout test at 4
          banks, which sees the uncorrectable flag only clear) and
@@ -272,12 +261,19 @@ The open items of synthesis, layout and the formal proofs are listed below.
                                                                      because an APB reset came during the stop, ends with
                                                                      PSLVERR after 32 pclk cycles and is not applied
                                                                      (Specification, section Resets).
-   K56   Read back without buffers, the full-size netlists time      The paths run through nets of high fanout that only layout
-         below 2.5 ns at the slow corner in asb_flip (-10,149.9      buffers: in asb_syn the issue slot and channel decode from
-         ps), asb_syn (-4,920.5 ps; -796.0 ps from registers),       ``i_iss`` (266 and 264 loads, kept unregistered because the
-         asb_egress (-368.8 ps), asb_tx (-353.6 ps), asb_bch_pool    read must reach the pool in the next cycle), in asb_flip the
-         (-171.3 ps) and asb_sched (-147.9 ps). The layouts of       registered channel map. The full sizes of these units have
-         these units meet timing at their layout sizes.              not been laid out.
+   K56   Read back with the buffer trees of the fanout limit, the    The paths run through gates of the smallest size that drive
+         full-size netlists of asb_flip (-423.2 ps), asb_tx (-414.4  10 to 33 loads at 130 to 320 ps each, whose size layout's
+         ps), asb_sched (-199.9 ps), asb_bch_pool (-195.7 ps),       repair sets. The estimates, which allow for that, meet 2.5
+         asb_demap (-47.8 ps) and asb_syn (-43.7 ps) time below 2.5  ns, and the layouts of these units meet timing at their
+         ns at the slow corner (``make synth``).                     layout sizes. The full sizes have not been laid out.
+   K96   A path between units misses 2.5 ns in make synth by 479.0   Both ends are logic, about 1.2 ns in asb_flip and 1.6 ns in
+         ps: from the update flags of the flip unit's merge stage    asb_sched, and 0.6 ns of it are gates of the smallest size
+         (``e3_key_r`` through the entry formation to ``o_pend``)    that drive 20 to 33 loads, which layout sizes up. The stage
+         through the scheduler's issue decision (``i_pend`` to       A flags and the stale bounds of the toggle banks were
+         ``o_iss_lane_hi``), read back in the group of asb_syn,      registered, which took two such paths (-520.5 and -18.3 ps)
+         asb_bch_pool, asb_sched, asb_flip and asb_csr. ``make       off the list. The merge flags need the formation of the
+         synth`` fails on it.                                        entries one stage earlier, which has not been done. The
+                                                                     full-size top has not been laid out.
    K59   ``o_tx_tready``, ``o_rx_tvalid``, ``o_tx_valid`` and        They are gated by the reset so that no transfer is taken at
          ``o_pready`` depend combinationally on their reset inputs.  an edge that resets the logic behind the port. The layouts
                                                                      of asb_csr and asb_tx time them and meet both corners, and
@@ -303,17 +299,14 @@ The open items of the shaping companion block are listed below.
          and so do the frames behind it until the input pauses or a  beat a cycle. The input never stops for it. The Assabet-PAS
          shaped group leaves a free cycle (throughput_latency        Specification, section Latency and throughput, states the
          checks every beat against this rule).                       rule.
-   K91   Assabet-PAS has no gate-level target yet. At full size    No gate-level target was added with those of synthesis and
-         the matcher and the dematcher meet 2.5 ns by the            layout. Each stage of the matcher compares and subtracts a
-         synthesis estimate with 12 and 3 ps to spare (``make        word of up to 128 bits and selects the word by the result,
-         synth-pas``), so a small change to either can fail          and each stage of the dematcher adds a coefficient of up
-         ``make synth``.                                             to 128 bits.
-   K92   Read back without layout buffers, the full-size netlists    The paths run through nets of high fanout that layout
-         of asb_pas_match (-350.5 ps), asb_pas_dematch (-205.3 ps),  buffers: the compare result of the matcher and the RAM
-         asb_pas_tx_out (-453.9 ps) and asb_pas_rx_out (-179.6 ps)   address of the 55 macros of each FIFO, where one inverter
-         miss 2.5 ns, and so does the joined top (-526.3 ps, at the  drives 57 pins in 1,941 ps. The unit estimates meet the
-         write pointer of the transmit FIFO), all by ``make          clock, every path between units has +640.3 ps or more,
-         synth-pas``.                                                and the layout at N = 16 meets both corners.
+   K91   Assabet-PAS has no gate-level target yet.                   No gate-level target was added with those of synthesis and
+                                                                     layout.
+   K92   Read back with the buffer trees of the fanout limit, the    The paths from the reset input run through its tree, which
+         full-size netlist of asb_pas_rx_in misses 2.5 ns by 89.9    layout builds, and the others through gates of the smallest
+         ps, and the joined top by 460.6 ps from the reset input     size that drive many loads, which layout sizes up. The unit
+         and by 251.3 ps from registers within asb_pas_tx_in         estimates meet the clock, every path between units has
+         (``make synth``).                                           +146.9 ps or more, and the layout at N = 16 meets both
+                                                                     corners.
    K93   The proofs of Assabet-PAS are not yet restated as           The checkers and the coverage builds were written but did
          concurrent assertions in its simulations, and its line and  not finish a run on the loaded machine, so they are not in
          branch coverage is not measured (not in make coverage).     the repository yet. The real Verilator build of the matcher

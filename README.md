@@ -136,8 +136,9 @@ The make targets are listed below.
 |               | (isolation and landing at 100) and the other long-list tests at the   |
 |               | size of `test`, each run without assertions and replayed from its     |
 |               | ports with them (Test Plan, section 17)                               |
-| `synth`       | full-size synthesis unit by unit, the netlists joined at the top, for |
-|               | Assabet-FEC and then Assabet-PAS (`synth-pas` alone)                  |
+| `synth`       | full-size synthesis unit by unit, the netlists joined at the top and  |
+|               | the paths between units timed, for Assabet-FEC and then Assabet-PAS   |
+|               | (`synth-pas` alone)                                                   |
 | `synth-units` | full-size synthesis of each unit                                      |
 | `synth-module`| one module of a unit alone, timed between registers                   |
 | `pnr`         | layout of `PNR_UNITS` at the sizes of section 6 (`pnr-UNIT` for one)  |
@@ -188,7 +189,7 @@ layout lists in `syn/pnr/` set. The Chase array is laid out with 2 of its 10
 lanes and the pool with 4 of its 48. Assabet-PAS is laid out whole at
 N = 16 and GROUP_BITS = 80, the size at which its lint also runs, from the
 same configuration and unit constraints, which give the APB ports the APB
-clock and every other port the core clock. At that size it has 34,151
+clock and every other port the core clock. At that size it has 36,040
 cells after synthesis (`make pnr-asb_pas_top`), below the 40,000 up to which
 a block is laid out whole. `make synth` synthesizes every unit of both
 blocks at full size.
@@ -301,48 +302,56 @@ results are given in the table below.
 ### 7.2 Synthesis
 
 Synthesis at the slow corner gave the figures below for each unit at full
-size, from one run of `make synth` on the release. The slack is that of
-the netlist read back without the buffers that layout adds, and the
-estimate is the synthesis tool's own, which allows for them. The bank and
-entry modules of asb_flip and the bank of asb_syn are each built once and
-used in all 48 places.
+size, from one run of `make synth`. Each unit is synthesized under the unit
+constraints and the fanout limit of 32 loads in `syn/asb_synth.sdc`, whose
+buffer trees stay in the netlist. The estimate is the synthesis tool's own,
+which allows for the wires, the clock tree and the gate sizes of layout. The
+slack is that of the netlist read back with ideal clocks, wires by fanout
+and the gate sizes that synthesis chose. A unit passes when its estimate
+meets 2.5 ns, and a unit above 4 million cells, whose estimate leaves out
+the paths across the modules that are built apart, also needs its read-back
+to meet it. The bank and entry modules of asb_flip and the bank of asb_syn
+are each built once and used in all 48 places.
 
 | Unit         | Cells     | Area, um2 | Flops     | Macros                                       | Slack, ps  | Estimate, ps |
 |--------------|-----------|-----------|-----------|----------------------------------------------|------------|--------------|
-| asb_demap    | 144,849   | 18,924    | 11,552    |                                              | +29.6      | +6           |
-| asb_frm_rx   | 194,474   | 29,275    | 50,169    |                                              | +147.0     | +90          |
-| asb_chase    | 277,811   | 38,588    | 55,265    |                                              | +613.8     | +882         |
-| asb_syn      | 3,820,424 | 523,921   | 539,390   |                                              | -4,920.5   | +397         |
-| asb_blk_mem  | 846,891   | 1,610,385 | 106,420   | 768 fakeram7_64x256, 120 fakeram7_256x256,   | +46.1      | +309         |
+| asb_demap    | 147,332   | 18,933    | 11,552    |                                              | -47.8      | +19          |
+| asb_frm_rx   | 197,352   | 29,211    | 50,169    |                                              | +15.5      | +109         |
+| asb_chase    | 277,975   | 38,603    | 55,265    |                                              | +613.7     | +903         |
+| asb_syn      | 3,907,827 | 527,554   | 539,520   |                                              | -43.7      | +441         |
+| asb_blk_mem  | 877,525   | 1,611,052 | 106,420   | 768 fakeram7_64x256, 120 fakeram7_256x256,   | +53.1      | +217         |
 |              |           |           |           | 1,495,598 um2 of the area                    |            |              |
-| asb_bch_pool | 494,493   | 52,214    | 9,175     |                                              | -171.3     | +12          |
-| asb_sched    | 83,710    | 9,179     | 4,306     |                                              | -147.9     | 0            |
-| asb_egress   | 127,408   | 25,934    | 39,670    | 21 fakeregfile_64x64, 4,816 um2              | -368.8     | +210         |
-| asb_tx       | 1,107,758 | 163,528   | 238,682   |                                              | -353.6     | +29          |
-| asb_csr      | 31,676    | 4,730     | 8,433     |                                              | +43.8      | +28          |
-| asb_flip     | 2,044,146 | 281,278   | 192,868   | 49 fakeregfile_64x64, 11,237 um2             | -10,149.9  | -230         |
-| top logic    | 94        | 11        | 24        |                                              |            | +415         |
-| Total        | 9,173,598 | 2,757,930 | 1,255,954 | 958 macros, 1,511,650 um2                    | not timed  |              |
+| asb_bch_pool | 498,586   | 52,303    | 9,175     |                                              | -195.7     | +3           |
+| asb_sched    | 85,152    | 9,162     | 4,306     |                                              | -199.9     | +4           |
+| asb_flip     | 2,149,470 | 286,600   | 194,540   | 49 fakeregfile_64x64, 11,237 um2             | -423.2     | +16          |
+| asb_egress   | 133,003   | 26,003    | 39,670    | 21 fakeregfile_64x64, 4,816 um2              | +225.0     | +11          |
+| asb_tx       | 1,132,726 | 163,222   | 238,682   |                                              | -414.4     | +11          |
+| asb_csr      | 32,311    | 4,754     | 8,433     |                                              | +204.6     | +20          |
+| top logic    | 94        | 11        | 24        |                                              |            | +165         |
+| Total        | 9,439,353 | 2,767,411 | 1,257,756 | 958 macros, 1,511,650 um2                    | -479.0     |              |
 
-The syndrome store (489,600 bits) takes 142,767 um2 of asb_syn's flop area
-(27%), and 96% with its bank logic. The transmit column remainders (122,400
-bits) take 35,692 um2 of asb_tx (21.8%), and about 55% with their XOR
-logic. The estimates meet 2.5 ns in every unit except asb_flip, whose
-estimate misses by 230 ps from the epoch input to the flush of the toggle
-banks (section 8). The negative read-back slacks run through nets of high
-fanout that layout buffers (K56). `make synth` joins the netlists after a
-check of their ports and then stops with an error, because it does not
-time a joined netlist above 4 million cells (K41).
+Every estimate meets 2.5 ns. The worst, +3 ps in asb_bch_pool and +4 ps in
+asb_sched, leave little room for a change of their logic. The negative
+read-back slacks run through gates of the smallest size that drive 10 to
+33 loads at 130 to 320 ps each, which layout sizes up (K56). The syndrome
+store (489,600 bits) takes most of asb_syn's flop area, and the transmit
+column remainders (122,400 bits) about a fifth of asb_tx.
 
-The asb_csr row comes from the `synth-units` rule of that unit alone, run
-after the APB clock was constrained at 1.25 ns, the shortest pclk period of
-the Interface. Its worst APB path has +315 ps. The other rows come from the
-release run. The repaired emitter of asb_syn and the repaired egress meet
-2.5 ns alone by the estimate (`make synth-module`: asb_syn_emit +170 ps at
-four channels, asb_egress +112 ps), and so do the repaired modules of
-asb_flip (asb_flip_adm_d +2 ps, asb_flip_adm +34 ps, asb_flip_merge +17 ps).
-The full-size runs of those three units were not repeated, so the asb_flip
-row and its miss (K41) are those of the release.
+The joined netlist is too large to be read back whole, because a read ran
+out of 16 GB while still parsing. `make synth` therefore times the paths
+between units in four groups of units, each read back with the other units
+as black boxes under the top constraints. Every pair of units that an
+output links to an input, directly or through the top's gates, and the
+top's own registers, are timed together in one group at least. The Total
+row gives the worst slack of those paths. Three groups meet 2.5 ns (+552.1,
++470.3 and +263.1 ps), and the group of asb_syn, asb_bch_pool, asb_sched,
+asb_flip and asb_csr misses by 479.0 ps, from the update flags of the flip
+unit's merge stage (`e3_key_r` through the entry formation to `o_pend`)
+through the scheduler's issue decision (`i_pend` to `o_iss_lane_hi`), so
+`make synth` fails (K96). Both ends of that path are logic, about 1.2 ns in
+asb_flip and 1.6 ns in asb_sched, and 0.6 ns of it are gates of the
+smallest size that drive 20 to 33 loads. The paths within a unit are those
+of its own row.
 
 Only the paths into the first flop of each synchronizer wrapper are left
 untimed between the core and APB clocks. The request payload and the
@@ -356,12 +365,17 @@ have no hold check. The router and the synthesis tool take no
 The layout figures below are worst slacks in ps at the slow (WC) and fast
 (BC) corners, each unit at its size of section 6 from the same
 configuration and constraints, with every net routed and no router DRC
-violation (`make pnr`, `make equiv`). asb_syn, asb_egress, asb_flip and
-asb_csr were laid out again after the repairs of their RTL and of the
-register crossing's constraints, the others in the release 1.0 runs, whose
-RTL and constraints have not changed since. Each routed netlist was proved
-equivalent to the RTL of this repository. The asb_csr figures cover both
-clocks, the APB clock at 1.25 ns.
+violation (`make pnr`, `make equiv`). After the last changes of the RTL,
+asb_frm_rx, asb_chase, asb_egress, asb_tx, asb_tx_rem, asb_csr and asb_flip
+were laid out again in one run of `make pnr`, stopped after asb_csr to
+free the machine, and asb_flip then alone (`make pnr-asb_flip`, `make
+equiv-asb_flip`). asb_syn was laid out alone after its last change. The
+rows of asb_demap, asb_bch_pool, asb_sched and asb_blk_mem come from the
+runs before, on the RTL and constraints that they have now, and were not
+repeated. The repeated layouts gave the same figures as before for every
+unit whose RTL had not changed. The routed netlists of asb_flip and
+asb_syn were proved equivalent to their RTL after their last changes, and
+those of the other units on the runs before. The asb_csr figures cover both clocks, the APB clock at 1.25 ns.
 
 | Unit                    | Cells   | WC setup / hold | BC setup / hold | Hold buffers | Equivalence |
 |-------------------------|---------|-----------------|-----------------|--------------|-------------|
@@ -373,15 +387,16 @@ clocks, the APB clock at 1.25 ns.
 | asb_csr                 | 33,543  | +420.5 / +52.9  | +459.0 / +25.2  | 0            | equivalent  |
 | asb_demap               | 164,397 | +536.7 / +26.6  | +1530.9 / +34.3 | 136          | equivalent  |
 | asb_bch_pool            | 47,684  | +373.0 / +59.5  | +1098.3 / +33.7 | 0            | equivalent  |
-| asb_syn                 | 146,967 | +964.3 / +28.4  | +1400.9 / +25.3 | 1,210        | equivalent  |
+| asb_syn                 | 145,507 | +1059.7 / +22.8 | +1402.7 / +20.0 | 308          | equivalent  |
 | asb_blk_mem             | 40,413  | +851.0 / +21.7  | +1314.8 / +19.1 | 1,008        | equivalent  |
 | asb_sched               | 111,980 | +97.7 / +64.3   | +917.2 / +34.9  | 0            | equivalent  |
-| asb_flip                | 210,967 | +123.0 / +34.3  | +561.4 / +16.3  | 916          | equivalent  |
+| asb_flip                | 214,079 | +177.7 / +42.1  | +608.6 / +13.4  | 3,040        | equivalent  |
 
 Each equivalence takes an x of the RTL as don't care where the RTL has one
-(K45). The layouts ran two threads each, from 136 s (asb_tx_rem) to 5,126 s
-(asb_demap), several at once beside other work. The four repeated layouts
-took 95 s (asb_csr) to 653 s (asb_egress).
+(K45). The layouts of the last runs took 85 s (asb_tx_rem) to 1,465 s
+(asb_egress) on three threads beside other work, asb_flip 620 s and its
+equivalence 138 s. In the runs before, asb_demap took 5,126 s on two
+threads.
 
 ### 7.4 Gate-level simulation
 
@@ -506,8 +521,9 @@ lists every open item of the block.
 - The time of `make ci` on 2 cores has not been measured on an idle
   machine, and the run pinned to 2 cores beside other work was stopped before
   it ended (section 7.6, K38).
-- asb_flip misses 2.5 ns at full size by the synthesis estimate, by 230 ps
-  from the epoch input to the flush of its toggle banks (K41).
+- A path between units, from the flip unit's merge stage through the
+  scheduler's issue decision, misses 2.5 ns by 479.0 ps in `make synth`,
+  which fails on it (section 7.2, K96).
 - The flip-path admission still rejects one record of the flip unit's
   4x100G program load that would have landed in time (K15).
 - With corrections crowded into one toggle bank, three flagged blocks and
@@ -517,10 +533,7 @@ lists every open item of the block.
   (`fault_tests:crowded_bank`, K94).
 - The 300-block runs of `make test-long` were not repeated after the
   repairs of the emitter, the egress and the flip-path admission (K20).
-- The joined netlist is not timed as a whole, because reading it back
-  passed 9.3 GB while still parsing, and `make synth` stops with an error
-  after the join (K41).
-- The joined netlist is not simulated, because it would need about 73 GB
+- The joined netlist is not simulated, because it would need about 75 GB
   (K42). Several units ran subsets of their tests at gate level (section
   7.4).
 - The inner-decoder target is met only with the scale set from the noise
@@ -669,32 +682,31 @@ alone in mid-traffic with an access on every port in the first cycle after
 each, and the registers.
 
 Synthesis at the slow corner gave the figures below for each unit at full
-size (N = 128), from one run of `make synth-pas`, the Assabet-PAS part of
-`make synth`. The slack is that of the netlist read back without the
-buffers that layout adds, and the estimate is the synthesis tool's own,
-which allows for them.
+size (N = 128), from one run of `make synth`, under the unit constraints and
+the fanout limit of section 7.2. The slack is that of the netlist read back
+with the gate sizes of synthesis, and the estimate is the synthesis tool's
+own, which allows for layout.
 
 | Unit            | Cells     | Area, um2 | Flops   | Macros                           | Slack, ps | Estimate, ps |
 |-----------------|-----------|-----------|---------|----------------------------------|-----------|--------------|
-| asb_pas_match   | 849,519   | 118,237   | 212,138 |                                  | -350.5    | +12          |
-| asb_pas_dematch | 800,480   | 114,756   | 220,535 |                                  | -205.3    | +3           |
-| asb_pas_tx_in   | 38,672    | 5,060     | 4,225   |                                  | +9.1      | +37          |
-| asb_pas_tx_out  | 5,388     | 13,445    | 1,318   | 55 fakeregfile_64x64, 12,613 um2 | -453.9    | +179         |
-| asb_pas_rx_in   | 2,425     | 370       | 718     |                                  | +265.1    | +382         |
-| asb_pas_rx_out  | 28,784    | 16,492    | 4,164   | 55 fakeregfile_64x64, 12,613 um2 | -179.6    | +39          |
-| asb_pas_csr     | 3,600     | 477       | 828     |                                  | +233.6    | +150         |
-| asb_pas_top     | 1,728,868 | 268,837   | 443,926 | 110 macros, 25,226 um2           | -526.3    |              |
+| asb_pas_match   | 879,308   | 123,383   | 216,613 |                                  | +11.2     | +288         |
+| asb_pas_dematch | 778,578   | 114,420   | 222,130 |                                  | +100.1    | +214         |
+| asb_pas_tx_in   | 40,706    | 5,091     | 4,225   |                                  | +62.7     | +13          |
+| asb_pas_tx_out  | 5,601     | 13,455    | 1,318   | 55 fakeregfile_64x64, 12,613 um2 | +16.4     | +349         |
+| asb_pas_rx_in   | 2,465     | 372       | 718     |                                  | -89.9     | +4           |
+| asb_pas_rx_out  | 30,163    | 16,554    | 4,164   | 55 fakeregfile_64x64, 12,613 um2 | +144.4    | +46          |
+| asb_pas_csr     | 3,654     | 478       | 828     |                                  | +288.3    | +266         |
+| asb_pas_top     | 1,740,475 | 273,753   | 449,996 | 110 macros, 25,226 um2           | -460.6    |              |
 
-The estimates meet 2.5 ns in every unit, those of the matcher and the
-dematcher by 12 and 3 ps (K91). The top has no logic of its own, and its
-joined netlist is timed as a whole under its own constraints. Its worst
-paths are those of the units alone and run through nets of high fanout
-that layout buffers (K92). The worst, at -526.3 ps, is the write pointer of
-the transmit FIFO, whose address net has one inverter driving 57 pins of
-the 55 macros in 1,941 ps. The next run through the compare result of a
-matcher position, which drives 41 pins and then 67. The worst path from
-one unit into another has +640.3 ps, from the receive configuration of
-asb_pas_csr to the ready register of asb_pas_rx_in.
+The estimates meet 2.5 ns in every unit. The matcher and the dematcher
+split their index compare and rank sum into parts across their existing
+stages, so that no carry runs the whole word in one cycle. The top has no
+logic of its own, and its joined netlist is timed as a whole under its own
+constraints. Its worst paths start at the reset input, whose tree layout
+builds, and, from registers, run within asb_pas_tx_in (-251.3 ps), through
+gates of the smallest size that drive many loads (K92). The worst path from
+one unit into another has +146.9 ps, into the ready register of
+asb_pas_rx_in.
 
 The whole top was laid out at N = 16 (`make pnr-asb_pas_top`) and its
 routed netlist checked against the RTL (`make equiv-asb_pas_top`), which
@@ -705,10 +717,11 @@ bits that no register field holds.
 
 | Layout              | Cells  | Macros              | WC setup / hold | BC setup / hold | Hold buffers | Equivalence |
 |---------------------|--------|---------------------|-----------------|-----------------|--------------|-------------|
-| asb_pas_top, N = 16 | 36,810 | 8 fakeregfile_64x64 | +422.5 / +44.1  | +461.1 / +15.5  | 482          | equivalent  |
+| asb_pas_top, N = 16 | 38,164 | 8 fakeregfile_64x64 | +425.7 / +43.6  | +462.2 / +13.6  | 295          | equivalent  |
 
 The equivalence takes the one x of the RTL as don't care (K45). The layout
-took 89 s and the equivalence 15 s, each on four threads.
+took 106 s on four threads, after the last changes of the matcher and the
+dematcher.
 
 ### 10.5 Misses
 
