@@ -302,7 +302,9 @@ results are given in the table below.
 ### 7.2 Synthesis
 
 Synthesis at the slow corner gave the figures below for each unit at full
-size, from one run of `make synth`. Each unit is synthesized under the unit
+size, from one run of `make synth`, which reused the netlists of every unit
+but asb_flip from a run of the same sources before the last change of that
+unit. Each unit is synthesized under the unit
 constraints and the fanout limit of 32 loads in `syn/asb_synth.sdc`, whose
 buffer trees stay in the netlist. The estimate is the synthesis tool's own,
 which allows for the wires, the clock tree and the gate sizes of layout. The
