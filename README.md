@@ -413,9 +413,10 @@ asb_syn (1 channel, 4 banks, a short arrival and readout test, 271 s) and
 asb_flip (1 channel, 4 banks, 10 of 14 one-channel tests, 198 s).
 
 After the repairs `make gls-unit` was run again on the netlists of the
-repeated layouts: asb_syn (the same test, 230 s), asb_egress (8 tests,
-3,507 s, without the new `test_cut_block`), asb_flip (11 tests, 179 s)
-and asb_csr (6 tests) passed.
+repeated layouts: asb_egress (8 tests, 3,507 s, without the new
+`test_cut_block`) and asb_csr (6 tests) passed. After the last changes of
+their RTL it passed again on asb_syn (2 tests, 151 s) and asb_flip (11
+tests, 307 s), each on the netlist of its last layout.
 
 ### 7.5 Checks of make ci
 
