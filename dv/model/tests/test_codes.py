@@ -43,7 +43,8 @@ def test_generator_is_product_of_minimal_polynomials():
 
 def test_field_polynomial_is_primitive(galois_bch):
     galois, _ = galois_bch
-    assert galois.Poly.Int(0x409).is_primitive()
+    degrees = [d for d in range(11) if (0x409 >> d) & 1]
+    assert galois.Poly.Degrees(degrees).is_primitive()
 
 
 def test_generator_matches_galois(galois_bch):
@@ -117,7 +118,7 @@ def test_decode_zero_to_three_errors_against_galois(galois_bch):
     assert np.all(status[counts > 0] == 1)
     for r in range(n):
         assert positions[r][positions[r] >= 0].tolist() == errors[r].tolist()
-    theirs, nerr = code.decode(galois.GF2(rx), output="codeword", errors=True)
+    theirs, nerr = code.decode(galois.GF2(rx), output="codeword", return_errors=True)
     theirs = np.array(theirs)
     assert np.array_equal(np.array(nerr), counts)
     assert np.array_equal(theirs, cw)
@@ -136,7 +137,7 @@ def test_decode_beyond_t_agrees_with_galois(galois_bch):
     for r in range(n):
         rx[r, rng.choice(1020, 4 + r % 4, replace=False)] ^= 1
     status, positions = bch.decode(bch.syndrome(rx))
-    dec, nerr = code.decode(galois.GF2(rx), output="codeword", errors=True)
+    dec, nerr = code.decode(galois.GF2(rx), output="codeword", return_errors=True)
     dec = np.array(dec)
     nerr = np.array(nerr)
     for r in range(n):
@@ -165,7 +166,7 @@ def test_shortened_positions_rejected_like_galois(galois_bch):
             words.append(word_with_syndrome(syn))
     rx = np.array(words)
     status, _ = bch.decode(bch.syndrome(rx))
-    _, nerr = code.decode(galois.GF2(rx), errors=True)
+    _, nerr = code.decode(galois.GF2(rx), return_errors=True)
     assert np.all(status == -1)
     assert np.all(np.array(nerr) == -1)
 
@@ -183,7 +184,7 @@ def test_inconsistent_single_error_rejected_like_galois(galois_bch):
     syns.append(0x3C5 << 20)
     status, positions = bch.decode(np.array(syns))
     words = np.array([word_with_syndrome(s) for s in syns])
-    theirs, nerr = code.decode(galois.GF2(words), output="codeword", errors=True)
+    theirs, nerr = code.decode(galois.GF2(words), output="codeword", return_errors=True)
     theirs = np.array(theirs)
     nerr = np.array(nerr)
     assert np.all(status[:3] == -1)

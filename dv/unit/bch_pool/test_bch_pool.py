@@ -300,7 +300,7 @@ def make_vectors(count, seed):
     for c in (CAT_MANY, CAT_RANDOM):
         sample.append(np.nonzero((cats == c) & (outcome == ACCEPT))[0][:GALOIS_SAMPLE // 2])
     sample = np.unique(np.concatenate(sample))
-    decoded, nerr = code.decode(galois.GF2(words[sample]), output="codeword", errors=True)
+    decoded, nerr = code.decode(galois.GF2(words[sample]), output="codeword", return_errors=True)
     decoded = np.asarray(decoded, dtype=np.uint8)
     for k, n in enumerate(sample):
         if nerr[k] < 0:
