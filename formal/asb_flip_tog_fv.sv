@@ -164,7 +164,17 @@ module asb_flip_tog_fv
   // Reserved entries not yet written, and the pointers of each share.
   logic [NUM_CH-1:0] pend_ok;
   logic [NUM_CH-1:0] ptr_ok;
+  logic [NUM_CH-1:0] bound_ok;
   logic              wr_ok;
+
+  // the stale bounds of a held request are those of its stamp and slot
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      bound_ok[c] = !u_dut.req_r[c]
+                    || (u_dut.req_bound_r[c] == stale_bound(u_dut.req_stamp_r[c].sf_cnt, u_dut.req_stamp_r[c].arr_blk,
+                                                            tog_slot[c]));
+    end
+  end
 
   assign wr_ok = (int'(wr_ch_r) < NUM_CH) && (wr_n_r <= 2'd2);
 
@@ -201,6 +211,7 @@ module asb_flip_tog_fv
   f_wr       : assert property (@(posedge i_clk) !rst_n || wr_ok);
   f_pend     : assert property (@(posedge i_clk) !rst_n || (pend_ok == '1));
   f_ptr      : assert property (@(posedge i_clk) !rst_n || (ptr_ok == '1));
+  f_bound    : assert property (@(posedge i_clk) !rst_n || (bound_ok == '1));
 
   // ---------------------------------------------------------------------------
   // Concurrent forms for simulation
@@ -215,6 +226,7 @@ module asb_flip_tog_fv
   a_wr   : assert property (@(posedge i_clk) disable iff (!rst_n) wr_ok);
   a_pend : assert property (@(posedge i_clk) disable iff (!rst_n) pend_ok == '1);
   a_ptr  : assert property (@(posedge i_clk) disable iff (!rst_n) ptr_ok == '1);
+  a_bound : assert property (@(posedge i_clk) disable iff (!rst_n) bound_ok == '1);
 `endif
 
 endmodule
