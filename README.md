@@ -421,10 +421,14 @@ tests, 307 s), each on the netlist of its last layout.
 ### 7.5 Checks of make ci
 
 The checks of `make ci` gave the figures below, from one run of `.ci/run`
-on a clean clone on 8 cores, with Assabet-PAS in every step. The run took
-1,179 s; the test step set the time (1,103 s, 4,148 s of CPU), and the
-second lane ran coverage (670 s), the fault runs (271 s), lint (203 s),
-the proofs (57 s) and elaboration (17 s). Only documents changed after it.
+on a clean clone on 8 cores, with Assabet-PAS in every step, on the RTL and
+tests of this repository. The test step took 2,106 s (8,107 s of CPU) and
+the second lane ran coverage (1,225 s), the fault runs (508 s), lint (343
+s) and elaboration (33 s). In that run the toggle bank proof failed its
+induction step, because its harness did not yet hold the registered stale
+bounds of a held request to their stamp. The invariant was added to the
+harness and `make formal` then passed alone. Only documents changed after
+that.
 
 | Check                                   | Result                                                                 | Make target     |
 |-----------------------------------------|------------------------------------------------------------------------|-----------------|
@@ -433,8 +437,8 @@ the proofs (57 s) and elaboration (17 s). Only documents changed after it.
 | Fault injection, 99 one-line faults     | 94 killed by their tests, 3 proved equivalent, 2 waived                | `make mutants`  |
 | Formal proofs                           | 8 proved unbounded or by induction, 3 bounded at depth 48 (K47), the   | `make formal`   |
 |                                         | transmit frame order of Assabet-PAS bounded at depth 22                |                 |
-| Line and branch coverage of the unit    | 99.3% of lines and 98.7% of branches, every unit of Assabet-FEC at     | `make coverage` |
-| testbenches                             | 97.0% or more of both, the shared library 33 of 33 lines and 14 of 14  |                 |
+| Line and branch coverage of the unit    | 99.3% of lines and 98.6% of branches, every unit of Assabet-FEC at     | `make coverage` |
+| testbenches                             | 96.7% or more of both, the shared library 33 of 33 lines and 14 of 14  |                 |
 |                                         | branches                                                               |                 |
 | Lint and elaboration                    | no warning or finding in any of the four builds or in Assabet-PAS at   | `make lint`,    |
 |                                         | either size                                                            | `make elab`     |
